@@ -1,0 +1,370 @@
+Interface specification
+=======================
+
+Tellurite-MCE is one clock domain with one synchronous, active-low reset. It
+has an APB4 subordinate port for control, an AXI4 manager port for all memory
+traffic, and level interrupts. Software drives it through 16 queue pairs in
+host memory. This document specifies everything visible at those ports.
+
+Ports
+-----
+
+===================  =====  =====  ==================================================
+Port                 Dir    Width  Description
+===================  =====  =====  ==================================================
+``i_clk``            in     1      clock, 425 MHz
+``i_rst_n``          in     1      synchronous reset, active low
+``i_psel``           in     1      APB select
+``i_penable``        in     1      APB enable
+``i_pwrite``         in     1      APB write
+``i_paddr``          in     12     APB byte address
+``i_pwdata``         in     32     APB write data
+``i_pstrb``          in     4      APB write strobes
+``i_pprot``          in     3      APB protection, ignored
+``o_prdata``         out    32     APB read data
+``o_pready``         out    1      APB ready
+``o_pslverr``        out    1      APB error
+``o_axi_ar*``        out           AR channel: ``arvalid``, ``arid[3:0]``,
+                                   ``araddr[47:0]``, ``arlen[7:0]``, ``arsize[2:0]``,
+                                   ``arburst[1:0]``, ``arlock``, ``arcache[3:0]``,
+                                   ``arprot[2:0]``, ``arqos[3:0]``; ``i_axi_arready``
+``i_axi_r*``         in            R channel: ``rvalid``, ``rid[3:0]``,
+                                   ``rdata[255:0]``, ``rresp[1:0]``, ``rlast``;
+                                   ``o_axi_rready``
+``o_axi_aw*``        out           AW channel, same fields as AR; ``i_axi_awready``
+``o_axi_w*``         out           W channel: ``wvalid``, ``wdata[255:0]``,
+                                   ``wstrb[31:0]``, ``wlast``; ``i_axi_wready``
+``i_axi_b*``         in            B channel: ``bvalid``, ``bid[3:0]``,
+                                   ``bresp[1:0]``; ``o_axi_bready``
+``o_irq``            out    16     completion interrupt, one per queue, level
+``o_irq_err``        out    1      error interrupt, level
+===================  =====  =====  ==================================================
+
+Reset
+-----
+
+While ``i_rst_n`` is low, ``o_pready`` is low and every AXI valid and ready
+output is low, so no port accepts or offers a transfer. Reset returns every
+register to the value given below, empties every queue, lane and buffer, and
+forgets every job and every outstanding AXI transaction. The AXI interconnect
+must be reset with the engine. An APB access that starts in the first cycle
+after reset ends completes normally. Host memory is never touched by reset.
+
+APB access rules
+----------------
+
+Every access completes in its access phase with no wait states. Addresses are
+byte addresses of 32-bit registers. ``PSLVERR`` is asserted, and a write has
+no effect, for:
+
+* an address with ``PADDR[1:0]`` not zero, or an unmapped address;
+* a write to a read-only register;
+* a write of a value that the register's description refuses.
+
+An unmapped or misaligned read returns 0. Byte lanes whose ``PSTRB`` bit is 0
+keep their old value; the checks that can refuse a write are applied to the
+merged value. ``PPROT`` is ignored.
+
+A register write and a hardware update of the same register in the same cycle
+are both applied where they touch different bits. Where they touch the same
+bit, the outcome is given with the register.
+
+Global registers
+----------------
+
+==========  ==================  ======  ==========  ============================================
+Offset      Name                Access  Reset       Fields
+==========  ==================  ======  ==========  ============================================
+``0x000``   ``ID``              RO      0x544D4345  identification
+``0x004``   ``VERSION``         RO      0x00010000  version
+``0x008``   ``CAPABILITY``      RO      0x00204410  ``[7:0]`` queues, ``[11:8]`` compression
+                                                    lanes, ``[15:12]`` decompression lanes,
+                                                    ``[23:16]`` job slots
+``0x00C``   ``CTRL``            RW      0           ``[0]`` ENABLE: descriptor reads and
+                                                    dispatch are allowed
+``0x010``   ``STATUS``          RO      0           ``[0]`` IDLE: no job held, no read or write
+                                                    outstanding
+``0x014``   ``WDOG_LIMIT``      RW      0           job watchdog limit in cycles, 0 disables
+``0x018``   ``LANE_CTRL``       RW      0           ``[7:0]`` out-of-service request, bits 0 to 3
+                                                    compression lanes, 4 to 7 decompression
+                                                    lanes
+``0x01C``   ``LANE_STATUS``     RO      0           ``[7:0]`` lane holds a job,
+                                                    ``[15:8]`` lane out of service and empty
+``0x020``   ``IRQ_STATUS``      RO      0           ``[15:0]`` ``o_irq``, ``[16]`` ``o_irq_err``
+``0x024``   ``ERR_STATUS``      RW1C    0           ``[0]`` error pending, drives ``o_irq_err``
+``0x030``   ``CNT_ECC_CORR``    RW      0           corrected SECDED errors, saturating; any
+                                                    write clears
+``0x034``   ``CNT_PARITY``      RW      0           hash table parity errors, saturating; any
+                                                    write clears
+``0x040``   ``LOG_STATUS``      RO,     0           ``[4:0]`` entries held (0 to 16),
+                                RW1C                ``[8]`` overflow, write 1 to clear
+``0x044``   ``LOG_DATA``        RO      0           oldest entry, 0 when empty (see below)
+``0x048``   ``LOG_POP``         WO      --          any write removes the oldest entry
+==========  ==================  ======  ==========  ============================================
+
+A counter that is written in the same cycle as it counts is cleared; the event
+is lost. ``LOG_POP`` on an empty log has no effect and no error. An event that
+finds the log full is dropped and sets the overflow bit.
+
+Error log entry (``LOG_DATA``):
+
+=========  ==========================================================
+Bits       Field
+=========  ==========================================================
+``[3:0]``  event: 1 corrected SECDED error, 2 hash table parity error,
+           3 job ended with an error, 4 descriptor read error,
+           5 completion write error
+``[7:4]``  lane (0 to 3 compression, 4 to 7 decompression), 15 if none
+``[11:8]`` queue, 0 if none
+``[16:12]`` job slot
+``[23:17]`` reserved, 0
+``[31:24]`` detail: for event 3, ``{status, detail}`` of the completion;
+           for events 4 and 5, the AXI response; otherwise 0
+=========  ==========================================================
+
+``ERR_STATUS[0]`` is set by every logged event except 1 and 2, and by a
+dropped event of any other kind. Software clears it by writing 1. A set and a
+clear in the same cycle leave it set.
+
+Events detected in the same cycle are logged in this order: completion write
+error, descriptor read error, job errors by job slot, parity errors by lane,
+corrected errors by lane.
+
+Queue registers
+---------------
+
+Queue ``q`` (0 to 15) has 16 registers at ``0x100 + 0x40 * q``.
+
+=========  ==================  ======  =======  ============================================
+Offset     Name                Access  Reset    Fields
+=========  ==================  ======  =======  ============================================
+``0x00``   ``SQ_BASE_LO``      RW      0        ``[31:12]`` SQ base address bits 31:12;
+                                                ``[11:0]`` read 0
+``0x04``   ``SQ_BASE_HI``      RW      0        ``[15:0]`` SQ base address bits 47:32
+``0x08``   ``CQ_BASE_LO``      RW      0        as ``SQ_BASE_LO`` for the CQ
+``0x0C``   ``CQ_BASE_HI``      RW      0        as ``SQ_BASE_HI`` for the CQ
+``0x10``   ``RING_SIZE``       RW      0x101    ``[3:0]`` log2 of SQ entries,
+                                                ``[11:8]`` log2 of CQ entries; 1 to 12
+``0x14``   ``CTRL``            RW      0        ``[0]`` ENABLE, ``[1]`` DRAIN (write 1),
+                                                ``[2]`` ABORT (write 1)
+``0x18``   ``STATUS``          RO      0        see below
+``0x1C``   ``WEIGHT``          RW      1        ``[7:0]`` round-robin weight, 0 acts as 1
+``0x20``   ``SQ_TAIL``         RW      0        ``[11:0]`` SQ tail doorbell
+``0x24``   ``SQ_HEAD``         RO      0        ``[11:0]`` SQ head
+``0x28``   ``CQ_HEAD``         RW      0        ``[11:0]`` CQ head doorbell
+``0x2C``   ``CQ_TAIL``         RO      0x10000  ``[11:0]`` CQ tail, ``[16]`` phase of the
+                                                next record
+``0x30``   ``IRQ_COUNT``       RW      0        ``[7:0]`` completions per interrupt,
+                                                0 disables
+``0x34``   ``IRQ_TIME``        RW      0        ``[23:0]`` cycles, 0 disables
+``0x38``   ``IRQ_STATUS``      RW1C    0        ``[0]`` interrupt pending, drives ``o_irq[q]``
+=========  ==================  ======  =======  ============================================
+
+``STATUS`` bits: ``[0]`` ENABLED, ``[1]`` DRAINING, ``[2]`` ABORTING,
+``[3]`` HALTING, ``[4]`` DRAINED, ``[5]`` ABORT_DONE, ``[6]`` HALTED,
+``[7]`` BUSY (a descriptor read in flight, a prefetched descriptor or a job
+held), ``[9:8]`` halt cause (1 descriptor read error, 2 completion write
+error).
+
+Configuration writes. ``SQ_BASE_*``, ``CQ_BASE_*`` and ``RING_SIZE`` can be
+written only while the queue is disabled and not busy; otherwise the write is
+refused. A ``RING_SIZE`` field outside 1 to 12 is refused.
+
+Enable. Writing ``CTRL.ENABLE = 1`` to a queue that is disabled and not busy
+sets ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1,
+and clears DRAINED, ABORT_DONE, HALTED and the halt cause. Writing 1 to an
+enabled queue has no effect. Writing 1 to a disabled queue that is still busy
+is refused. Writing 0 to an enabled queue starts a drain.
+
+Drain. Writing ``CTRL.DRAIN = 1`` to an enabled queue stops new descriptor
+reads. Descriptors already in flight are accepted as they return and their
+jobs run normally. When no read is in flight and no job or prefetched
+descriptor is left, the queue is disabled and DRAINED is set.
+
+Abort. Writing ``CTRL.ABORT = 1`` to an enabled or draining queue stops new
+descriptor reads, and descriptors that return afterwards are discarded without
+being accepted. Accepted descriptors still waiting in prefetch slots complete
+with ``ABORTED``. Jobs on lanes are stopped and complete with ``ABORTED``
+once their own AXI transactions have retired. Jobs that have left their lane
+(waiting for write responses or the completion write) complete with their own
+status, except that a verify in progress ends as ``ABORTED``. When no read is
+in flight and no job is left, the queue is disabled, ABORT_DONE is set, and
+``SQ_HEAD`` points at the first descriptor not accepted. DRAIN or ABORT
+written to a disabled queue has no effect. ABORT during a drain turns it into
+an abort; DRAIN during an abort has no effect.
+
+Halt. A descriptor read with an error response halts the queue. That
+descriptor and every later descriptor of the queue still in flight are
+discarded without being accepted and get no completion; ``SQ_HEAD`` stays at
+the first of them. The queue stops new reads, its accepted jobs run normally,
+and when nothing is left it is disabled with HALTED set and cause 1. A
+completion record write with an error response halts the queue with cause 2
+in the same way. That record is lost and ``CQ_TAIL`` does not advance for it,
+so the queue's next record is written to the same slot.
+
+Doorbells. ``SQ_TAIL`` accepts any value below the SQ size while the queue is
+enabled, and the entries from ``SQ_HEAD`` up to the tail are posted. A write
+while the queue is disabled, or of a value not below the size, is refused.
+``CQ_HEAD`` accepts a value that moves the head forward by at most the number
+of records written (``CQ_TAIL - CQ_HEAD`` modulo the size); any other value is
+refused. A doorbell written in the same cycle as the fetcher reads the queue's
+state takes effect from the next cycle. A ``CQ_HEAD`` write in the same cycle
+as a credit reservation is applied after it, so the reservation sees the
+smaller number of free credits.
+
+Interrupt coalescing. Each published record (``CQ_TAIL`` advance) adds one to
+the queue's count; the first one after an interrupt also starts its timer.
+The interrupt is raised when the count reaches ``IRQ_COUNT`` (if not 0) or
+the timer reaches ``IRQ_TIME`` cycles (if not 0); count and timer then
+restart from 0. ``IRQ_STATUS[0]`` and ``o_irq[q]`` stay set until software
+writes 1; a raise and a clear in the same cycle leave it set.
+
+Descriptor
+----------
+
+Descriptors are 32 bytes, little endian, at ``SQ base + 32 * index``.
+
+=============  ==================  =================================================
+Bits           Field               Meaning
+=============  ==================  =================================================
+``[3:0]``      opcode              1 compress, 2 decompress
+``[7:4]``      reserved            must be 0
+``[8]``        word mode           compress in word mode
+``[9]``        page 16K            page is 16 KB, otherwise 4 KB
+``[10]``       verify              compress, then decompress the output and check it
+``[11]``       stream CRC valid    decompress: check ``stream_crc``
+``[15:12]``    reserved            must be 0
+``[31:16]``    tag                 returned in the completion
+``[47:32]``    length              compress: output limit in bytes;
+                                   decompress: compressed length in bytes
+``[63:48]``    reserved            must be 0
+``[111:64]``   source address      compress: page; decompress: compressed data
+``[127:112]``  reserved            must be 0
+``[175:128]``  destination         compress: compressed output; decompress: page
+``[191:176]``  reserved            must be 0
+``[223:192]``  page CRC            decompress: CRC-32 of the original page
+``[255:224]``  stream CRC          decompress: CRC-32 of the compressed bytes
+=============  ==================  =================================================
+
+A descriptor fails its checks, and completes with ``DESC_ERR`` without any
+memory access, for the first of these that applies (detail code in
+parentheses):
+
+1. opcode not 1 or 2 (1);
+2. a reserved bit set (2);
+3. compress with stream CRC valid, or decompress with word mode or verify (3);
+4. the page address (compress source, decompress destination) not aligned to
+   the page size (4);
+5. length 0, or above the page size's bound of 4,128 (4 KB) or 16,464 (16 KB)
+   bytes (5);
+6. a buffer that ends above ``2^48`` (6). The source covers the page
+   (compress) or ``length`` bytes (decompress); the destination covers
+   ``length`` bytes (compress) or the page (decompress).
+
+For compression the CRC fields are ignored. Compressed data can start at any
+byte address.
+
+Completion record
+-----------------
+
+Records are 16 bytes, little endian, at ``CQ base + 16 * index``.
+
+=============  ============  ======================================================
+Bits           Field         Meaning
+=============  ============  ======================================================
+``[15:0]``     tag           descriptor tag
+``[27:16]``    SQ index      ring index of the descriptor
+``[31:28]``    status        see below
+``[35:32]``    detail        cause, AXI response or check that failed
+``[47:36]``    reserved      0
+``[62:48]``    size          output size in bytes
+``[63]``       phase         1 on the first pass through the ring, then alternating
+``[95:64]``    page CRC      CRC-32 of the page, or pattern bits 31:0
+``[127:96]``   stream CRC    CRC-32 of the compressed bytes, or pattern bits 63:32
+=============  ============  ======================================================
+
+The phase bit of a record is the ring's phase when it is written; software
+owns a slot while its phase bit differs from the phase it expects.
+
+============================  ====  ======================================  ==========================
+Status                        Code  Detail                                  Size and CRC fields
+============================  ====  ======================================  ==========================
+``SUCCESS`` (compress)        0     0                                       compressed size,
+                                                                            page CRC, stream CRC
+``SUCCESS`` (decompress)      0     0                                       page size, both CRCs
+                                                                            as computed
+``PATTERN``                   1     0                                       0, the 64-bit word
+``INCOMPRESSIBLE``            2     0                                       0, page CRC, 0
+``DESC_ERR``                  3     failed check, 1 to 6                    0, 0, 0
+``ABORTED``                   4     0                                       0, 0, 0
+``TIMEOUT``                   5     0                                       0, 0, 0
+``RD_ERR``                    6     AXI response, 2 or 3                    0, 0, 0
+``WR_ERR``                    7     AXI response, 2 or 3                    0, 0, 0
+``ECC_ERR``                   8     0                                       0, 0, 0
+``DECODE_ERR``                9     cause, 1 to 6                           0, 0, 0
+``STREAM_CRC_ERR``            10    0                                       page size, both CRCs as
+                                                                            computed
+``CRC_ERR``                   11    0                                       page size, both CRCs as
+                                                                            computed
+``VERIFY_ERR``                12    status of the verify decompression      as for ``SUCCESS``
+                                                                            (compress)
+============================  ====  ======================================  ==========================
+
+Decode error causes: 1 zero offset, 2 offset before page start, 3 output
+overrun, 4 input overrun, 5 truncated sequence, 6 end of block. The
+decompression rules in ``architecture.rst`` fix which cause a stream gives.
+
+A job reports the first error detected for it. Errors detected for one job in
+the same cycle are ranked by code, lowest first. Without an error, a
+compression job reports ``PATTERN`` before ``INCOMPRESSIBLE`` before
+``SUCCESS``. A job's result for an error that stops a lane (``ABORTED``,
+``TIMEOUT``, ``RD_ERR``, ``WR_ERR``, ``ECC_ERR``, ``DECODE_ERR``) is reported
+only after every AXI transaction the job issued has completed. Output already
+written to the destination by a job that fails is undefined, but nothing is
+written outside the destination: the ``length`` bytes for compression, the
+page for decompression.
+
+A compression job with the verify flag that ends in ``SUCCESS`` is read back
+by a decompression lane once all its write responses have returned, and ends
+as ``VERIFY_ERR`` if that decompression does not succeed with both CRCs
+matching. Verify requests are served before new decompression jobs.
+
+Order of completions
+--------------------
+
+Jobs complete in any order, across queues and within one queue. Within one
+queue, descriptors are accepted and dispatched in ring order. When two jobs
+finish in the same cycle, the order of their records is free. Every accepted
+descriptor yields exactly one record; a descriptor discarded after an abort or
+a read error yields none.
+
+AXI usage
+---------
+
+=====================  ============================================================
+Item                   Value
+=====================  ============================================================
+Read IDs               0 descriptor fetch, 1 to 4 compression lanes 0 to 3,
+                       5 to 8 decompression lanes 0 to 3
+Write IDs              0 completion records, 1 to 4 compression lanes,
+                       5 to 8 decompression lanes
+Bursts                 INCR, ``AxSIZE`` 5 (32 bytes), ``AxLEN`` 0 to 7, never
+                       crossing a 256-byte boundary, beat-aligned addresses
+AxCACHE, AxPROT        ``0011``, ``010``; ``AxLOCK`` 0, ``AxQOS`` 0
+Outstanding reads      32 in all, at most 8 per ID
+Outstanding writes     32 in all, at most 8 per ID
+``RREADY``, ``BREADY``  held high outside reset
+=====================  ============================================================
+
+A read covers the beats from the one holding the first byte to the one
+holding the last byte of a buffer; no beat past it is read. Writes of
+compressed output use ``WSTRB`` for the unaligned head and tail, so no byte
+outside the output is written. Page writes are whole aligned bursts. W beats
+follow AW order. A job whose lane stops it sends the remaining beats of its
+bursts already started with ``WSTRB`` all zero. Read data may arrive
+interleaved across IDs; responses for one ID return in order.
+
+An error response on a data read ends the job with ``RD_ERR`` and the
+response; the job's remaining read data is dropped. An error response on a
+data write ends the job with ``WR_ERR``. A job is complete only after every
+B response for it, and its record is written after that.

@@ -1,0 +1,428 @@
+module tmc_top
+  import tmc_pkg::*;
+(
+  input  logic                  i_clk,
+  input  logic                  i_rst_n,
+
+  // apb4 subordinate
+  input  logic                  i_psel,
+  input  logic                  i_penable,
+  input  logic                  i_pwrite,
+  input  logic [APB_ADDR_W-1:0] i_paddr,
+  input  logic [31:0]           i_pwdata,
+  input  logic [3:0]            i_pstrb,
+  input  logic [2:0]            i_pprot,
+  output logic [31:0]           o_prdata,
+  output logic                  o_pready,
+  output logic                  o_pslverr,
+
+  // axi4 manager, read
+  output logic                  o_axi_arvalid,
+  input  logic                  i_axi_arready,
+  output logic [AXI_ID_W-1:0]   o_axi_arid,
+  output logic [ADDR_W-1:0]     o_axi_araddr,
+  output logic [7:0]            o_axi_arlen,
+  output logic [2:0]            o_axi_arsize,
+  output logic [1:0]            o_axi_arburst,
+  output logic                  o_axi_arlock,
+  output logic [3:0]            o_axi_arcache,
+  output logic [2:0]            o_axi_arprot,
+  output logic [3:0]            o_axi_arqos,
+  input  logic                  i_axi_rvalid,
+  output logic                  o_axi_rready,
+  input  logic [AXI_ID_W-1:0]   i_axi_rid,
+  input  logic [DATA_W-1:0]     i_axi_rdata,
+  input  logic [1:0]            i_axi_rresp,
+  input  logic                  i_axi_rlast,
+
+  // axi4 manager, write
+  output logic                  o_axi_awvalid,
+  input  logic                  i_axi_awready,
+  output logic [AXI_ID_W-1:0]   o_axi_awid,
+  output logic [ADDR_W-1:0]     o_axi_awaddr,
+  output logic [7:0]            o_axi_awlen,
+  output logic [2:0]            o_axi_awsize,
+  output logic [1:0]            o_axi_awburst,
+  output logic                  o_axi_awlock,
+  output logic [3:0]            o_axi_awcache,
+  output logic [2:0]            o_axi_awprot,
+  output logic [3:0]            o_axi_awqos,
+  output logic                  o_axi_wvalid,
+  input  logic                  i_axi_wready,
+  output logic [DATA_W-1:0]     o_axi_wdata,
+  output logic [STRB_W-1:0]     o_axi_wstrb,
+  output logic                  o_axi_wlast,
+  input  logic                  i_axi_bvalid,
+  output logic                  o_axi_bready,
+  input  logic [AXI_ID_W-1:0]   i_axi_bid,
+  input  logic [1:0]            i_axi_bresp,
+
+  // interrupts
+  output logic [NUM_QUEUES-1:0] o_irq,
+  output logic                  o_irq_err
+);
+
+  // read requesters
+  logic [NUM_REQ-1:0]  rd_req_valid;
+  rd_req_t             rd_req [NUM_REQ];
+  logic [NUM_REQ-1:0]  rd_req_ready;
+  logic [NUM_REQ-1:0]  rd_beat_valid;
+  rd_beat_t            rd_beat;
+  logic [NUM_REQ-1:0]  rd_idle;
+
+  // write requesters
+  logic [NUM_REQ-1:0]  wr_aw_valid;
+  wr_req_t             wr_aw [NUM_REQ];
+  logic [NUM_REQ-1:0]  wr_aw_ready;
+  logic [NUM_REQ-1:0]  wr_w_valid;
+  wr_beat_t            wr_w [NUM_REQ];
+  logic [NUM_REQ-1:0]  wr_w_ready;
+  logic [NUM_REQ-1:0]  wr_b_valid;
+  job_id_t             wr_b_job;
+  axi_resp_e           wr_b_resp;
+  logic [NUM_JOBS-1:0] job_wr_busy;
+  logic [NUM_REQ-1:0]  wr_idle;
+  logic                axi_idle;
+
+  // configuration and ras status
+  logic                  cfg_enable;
+  logic [31:0]           cfg_wdog_limit;
+  logic [NUM_LANES-1:0]  cfg_lane_oos;
+  logic [7:0]            cfg_weight [NUM_QUEUES];
+  logic                  ras_err_clear;
+  logic                  ras_cnt_ecc_clear;
+  logic                  ras_cnt_parity_clear;
+  logic                  ras_log_ovf_clear;
+  logic                  ras_log_pop;
+  logic [NUM_LANES-1:0]  lane_busy;
+  logic [NUM_LANES-1:0]  lane_quiesced;
+  logic                  ras_err_pending;
+  logic [31:0]           ras_cnt_ecc;
+  logic [31:0]           ras_cnt_parity;
+  logic [4:0]            ras_log_count;
+  logic                  ras_log_overflow;
+  logic [31:0]           ras_log_data;
+  logic                  sched_idle;
+
+  // prefetch slots
+  logic [NUM_QUEUES-1:0] pf_valid;
+  desc_class_e           pf_class [NUM_QUEUES];
+  logic                  pf_pop_valid;
+  queue_id_t             pf_pop_queue;
+  desc_t                 pf_desc;
+  logic [11:0]           pf_sq_index;
+
+  // queue state
+  logic [NUM_QUEUES-1:0] q_aborting;
+  logic [NUM_QUEUES-1:0] q_jobs_busy;
+
+  // completions
+  logic                  cpl_valid;
+  cpl_req_t              cpl;
+  logic                  cpl_ready;
+  logic                  cpl_release_valid;
+  job_id_t               cpl_release_job;
+
+  // ras events from the control side
+  logic                  evt_desc_err_valid;
+  queue_id_t             evt_desc_err_queue;
+  axi_resp_e             evt_desc_err_resp;
+  logic                  evt_cpl_err_valid;
+  queue_id_t             evt_cpl_err_queue;
+  job_id_t               evt_cpl_err_job;
+  axi_resp_e             evt_cpl_err_resp;
+
+  // lanes
+  logic [NUM_CLANES-1:0] cjob_valid;
+  cjob_t                 cjob;
+  logic [NUM_CLANES-1:0] cjob_ready;
+  logic [NUM_CLANES-1:0] clane_idle;
+  logic [NUM_CLANES-1:0] cdone_valid;
+  lane_done_t            cdone [NUM_CLANES];
+  logic [NUM_CLANES-1:0] cerr_valid;
+  job_err_t              cerr [NUM_CLANES];
+  logic [NUM_CLANES-1:0] cecc_corr;
+  logic [NUM_CLANES-1:0] cparity;
+
+  logic [NUM_DLANES-1:0] djob_valid;
+  djob_t                 djob;
+  logic [NUM_DLANES-1:0] djob_ready;
+  logic [NUM_DLANES-1:0] dlane_idle;
+  logic [NUM_DLANES-1:0] ddone_valid;
+  lane_done_t            ddone [NUM_DLANES];
+  logic [NUM_DLANES-1:0] derr_valid;
+  job_err_t              derr [NUM_DLANES];
+  logic [NUM_DLANES-1:0] decc_corr;
+
+  logic                  stop_valid;
+  job_id_t               stop_job;
+
+  assign axi_idle = (&rd_idle) & (&wr_idle);
+
+  tmc_ctl u_ctl (
+    .i_clk                  (i_clk),
+    .i_rst_n                (i_rst_n),
+    .i_psel                 (i_psel),
+    .i_penable              (i_penable),
+    .i_pwrite               (i_pwrite),
+    .i_paddr                (i_paddr),
+    .i_pwdata               (i_pwdata),
+    .i_pstrb                (i_pstrb),
+    .i_pprot                (i_pprot),
+    .o_prdata               (o_prdata),
+    .o_pready               (o_pready),
+    .o_pslverr              (o_pslverr),
+    .o_irq                  (o_irq),
+    .i_irq_err              (o_irq_err),
+    .o_cfg_enable           (cfg_enable),
+    .o_cfg_wdog_limit       (cfg_wdog_limit),
+    .o_cfg_lane_oos         (cfg_lane_oos),
+    .o_cfg_weight           (cfg_weight),
+    .o_ras_err_clear        (ras_err_clear),
+    .o_ras_cnt_ecc_clear    (ras_cnt_ecc_clear),
+    .o_ras_cnt_parity_clear (ras_cnt_parity_clear),
+    .o_ras_log_ovf_clear    (ras_log_ovf_clear),
+    .o_ras_log_pop          (ras_log_pop),
+    .i_lane_busy            (lane_busy),
+    .i_lane_quiesced        (lane_quiesced),
+    .i_ras_err_pending      (ras_err_pending),
+    .i_ras_cnt_ecc          (ras_cnt_ecc),
+    .i_ras_cnt_parity       (ras_cnt_parity),
+    .i_ras_log_count        (ras_log_count),
+    .i_ras_log_overflow     (ras_log_overflow),
+    .i_ras_log_data         (ras_log_data),
+    .i_sched_idle           (sched_idle),
+    .i_axi_idle             (axi_idle),
+    .o_pf_valid             (pf_valid),
+    .o_pf_class             (pf_class),
+    .i_pf_pop_valid         (pf_pop_valid),
+    .i_pf_pop_queue         (pf_pop_queue),
+    .o_pf_desc              (pf_desc),
+    .o_pf_sq_index          (pf_sq_index),
+    .o_q_aborting           (q_aborting),
+    .i_q_jobs_busy          (q_jobs_busy),
+    .i_cpl_valid            (cpl_valid),
+    .i_cpl                  (cpl),
+    .o_cpl_ready            (cpl_ready),
+    .o_cpl_release_valid    (cpl_release_valid),
+    .o_cpl_release_job      (cpl_release_job),
+    .o_evt_desc_err_valid   (evt_desc_err_valid),
+    .o_evt_desc_err_queue   (evt_desc_err_queue),
+    .o_evt_desc_err_resp    (evt_desc_err_resp),
+    .o_evt_cpl_err_valid    (evt_cpl_err_valid),
+    .o_evt_cpl_err_queue    (evt_cpl_err_queue),
+    .o_evt_cpl_err_job      (evt_cpl_err_job),
+    .o_evt_cpl_err_resp     (evt_cpl_err_resp),
+    .o_rd_req_valid         (rd_req_valid[REQ_CTL]),
+    .o_rd_req               (rd_req[REQ_CTL]),
+    .i_rd_req_ready         (rd_req_ready[REQ_CTL]),
+    .i_rd_beat_valid        (rd_beat_valid[REQ_CTL]),
+    .i_rd_beat              (rd_beat),
+    .o_wr_aw_valid          (wr_aw_valid[REQ_CTL]),
+    .o_wr_aw                (wr_aw[REQ_CTL]),
+    .i_wr_aw_ready          (wr_aw_ready[REQ_CTL]),
+    .o_wr_w_valid           (wr_w_valid[REQ_CTL]),
+    .o_wr_w                 (wr_w[REQ_CTL]),
+    .i_wr_w_ready           (wr_w_ready[REQ_CTL]),
+    .i_wr_b_valid           (wr_b_valid[REQ_CTL]),
+    .i_wr_b_job             (wr_b_job),
+    .i_wr_b_resp            (wr_b_resp)
+  );
+
+  tmc_sched u_sched (
+    .i_clk                  (i_clk),
+    .i_rst_n                (i_rst_n),
+    .i_cfg_enable           (cfg_enable),
+    .i_cfg_wdog_limit       (cfg_wdog_limit),
+    .i_cfg_lane_oos         (cfg_lane_oos),
+    .i_cfg_weight           (cfg_weight),
+    .i_ras_err_clear        (ras_err_clear),
+    .i_ras_cnt_ecc_clear    (ras_cnt_ecc_clear),
+    .i_ras_cnt_parity_clear (ras_cnt_parity_clear),
+    .i_ras_log_ovf_clear    (ras_log_ovf_clear),
+    .i_ras_log_pop          (ras_log_pop),
+    .o_lane_busy            (lane_busy),
+    .o_lane_quiesced        (lane_quiesced),
+    .o_ras_err_pending      (ras_err_pending),
+    .o_ras_cnt_ecc          (ras_cnt_ecc),
+    .o_ras_cnt_parity       (ras_cnt_parity),
+    .o_ras_log_count        (ras_log_count),
+    .o_ras_log_overflow     (ras_log_overflow),
+    .o_ras_log_data         (ras_log_data),
+    .o_sched_idle           (sched_idle),
+    .o_irq_err              (o_irq_err),
+    .i_pf_valid             (pf_valid),
+    .i_pf_class             (pf_class),
+    .o_pf_pop_valid         (pf_pop_valid),
+    .o_pf_pop_queue         (pf_pop_queue),
+    .i_pf_desc              (pf_desc),
+    .i_pf_sq_index          (pf_sq_index),
+    .i_q_aborting           (q_aborting),
+    .o_q_jobs_busy          (q_jobs_busy),
+    .o_cpl_valid            (cpl_valid),
+    .o_cpl                  (cpl),
+    .i_cpl_ready            (cpl_ready),
+    .i_cpl_release_valid    (cpl_release_valid),
+    .i_cpl_release_job      (cpl_release_job),
+    .i_evt_desc_err_valid   (evt_desc_err_valid),
+    .i_evt_desc_err_queue   (evt_desc_err_queue),
+    .i_evt_desc_err_resp    (evt_desc_err_resp),
+    .i_evt_cpl_err_valid    (evt_cpl_err_valid),
+    .i_evt_cpl_err_queue    (evt_cpl_err_queue),
+    .i_evt_cpl_err_job      (evt_cpl_err_job),
+    .i_evt_cpl_err_resp     (evt_cpl_err_resp),
+    .o_cjob_valid           (cjob_valid),
+    .o_cjob                 (cjob),
+    .i_cjob_ready           (cjob_ready),
+    .i_clane_idle           (clane_idle),
+    .i_cdone_valid          (cdone_valid),
+    .i_cdone                (cdone),
+    .i_cerr_valid           (cerr_valid),
+    .i_cerr                 (cerr),
+    .i_cecc_corr            (cecc_corr),
+    .i_cparity              (cparity),
+    .o_djob_valid           (djob_valid),
+    .o_djob                 (djob),
+    .i_djob_ready           (djob_ready),
+    .i_dlane_idle           (dlane_idle),
+    .i_ddone_valid          (ddone_valid),
+    .i_ddone                (ddone),
+    .i_derr_valid           (derr_valid),
+    .i_derr                 (derr),
+    .i_decc_corr            (decc_corr),
+    .o_stop_valid           (stop_valid),
+    .o_stop_job             (stop_job),
+    .i_wr_b_valid           (wr_b_valid),
+    .i_wr_b_job             (wr_b_job),
+    .i_wr_b_resp            (wr_b_resp),
+    .i_job_wr_busy          (job_wr_busy)
+  );
+
+  for (genvar lane = 0; lane < NUM_CLANES; lane++) begin : g_clane
+    tmc_clane #(
+      .LANE (lane)
+    ) u_clane (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job_valid     (cjob_valid[lane]),
+      .i_job           (cjob),
+      .o_job_ready     (cjob_ready[lane]),
+      .o_idle          (clane_idle[lane]),
+      .i_stop_valid    (stop_valid),
+      .i_stop_job      (stop_job),
+      .o_err_valid     (cerr_valid[lane]),
+      .o_err           (cerr[lane]),
+      .o_done_valid    (cdone_valid[lane]),
+      .o_done          (cdone[lane]),
+      .o_rd_req_valid  (rd_req_valid[REQ_CLANE0+lane]),
+      .o_rd_req        (rd_req[REQ_CLANE0+lane]),
+      .i_rd_req_ready  (rd_req_ready[REQ_CLANE0+lane]),
+      .i_rd_beat_valid (rd_beat_valid[REQ_CLANE0+lane]),
+      .i_rd_beat       (rd_beat),
+      .o_wr_aw_valid   (wr_aw_valid[REQ_CLANE0+lane]),
+      .o_wr_aw         (wr_aw[REQ_CLANE0+lane]),
+      .i_wr_aw_ready   (wr_aw_ready[REQ_CLANE0+lane]),
+      .o_wr_w_valid    (wr_w_valid[REQ_CLANE0+lane]),
+      .o_wr_w          (wr_w[REQ_CLANE0+lane]),
+      .i_wr_w_ready    (wr_w_ready[REQ_CLANE0+lane]),
+      .o_ecc_corr      (cecc_corr[lane]),
+      .o_parity_err    (cparity[lane])
+    );
+  end
+
+  for (genvar lane = 0; lane < NUM_DLANES; lane++) begin : g_dlane
+    tmc_dlane #(
+      .LANE (lane)
+    ) u_dlane (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_job_valid     (djob_valid[lane]),
+      .i_job           (djob),
+      .o_job_ready     (djob_ready[lane]),
+      .o_idle          (dlane_idle[lane]),
+      .i_stop_valid    (stop_valid),
+      .i_stop_job      (stop_job),
+      .o_err_valid     (derr_valid[lane]),
+      .o_err           (derr[lane]),
+      .o_done_valid    (ddone_valid[lane]),
+      .o_done          (ddone[lane]),
+      .o_rd_req_valid  (rd_req_valid[REQ_DLANE0+lane]),
+      .o_rd_req        (rd_req[REQ_DLANE0+lane]),
+      .i_rd_req_ready  (rd_req_ready[REQ_DLANE0+lane]),
+      .i_rd_beat_valid (rd_beat_valid[REQ_DLANE0+lane]),
+      .i_rd_beat       (rd_beat),
+      .o_wr_aw_valid   (wr_aw_valid[REQ_DLANE0+lane]),
+      .o_wr_aw         (wr_aw[REQ_DLANE0+lane]),
+      .i_wr_aw_ready   (wr_aw_ready[REQ_DLANE0+lane]),
+      .o_wr_w_valid    (wr_w_valid[REQ_DLANE0+lane]),
+      .o_wr_w          (wr_w[REQ_DLANE0+lane]),
+      .i_wr_w_ready    (wr_w_ready[REQ_DLANE0+lane]),
+      .o_ecc_corr      (decc_corr[lane])
+    );
+  end
+
+  tmc_axi_rd u_axi_rd (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_req_valid    (rd_req_valid),
+    .i_req          (rd_req),
+    .o_req_ready    (rd_req_ready),
+    .o_beat_valid   (rd_beat_valid),
+    .o_beat         (rd_beat),
+    .o_idle         (rd_idle),
+    .o_axi_arvalid  (o_axi_arvalid),
+    .i_axi_arready  (i_axi_arready),
+    .o_axi_arid     (o_axi_arid),
+    .o_axi_araddr   (o_axi_araddr),
+    .o_axi_arlen    (o_axi_arlen),
+    .o_axi_arsize   (o_axi_arsize),
+    .o_axi_arburst  (o_axi_arburst),
+    .o_axi_arlock   (o_axi_arlock),
+    .o_axi_arcache  (o_axi_arcache),
+    .o_axi_arprot   (o_axi_arprot),
+    .o_axi_arqos    (o_axi_arqos),
+    .i_axi_rvalid   (i_axi_rvalid),
+    .o_axi_rready   (o_axi_rready),
+    .i_axi_rid      (i_axi_rid),
+    .i_axi_rdata    (i_axi_rdata),
+    .i_axi_rresp    (i_axi_rresp),
+    .i_axi_rlast    (i_axi_rlast)
+  );
+
+  tmc_axi_wr u_axi_wr (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_aw_valid     (wr_aw_valid),
+    .i_aw           (wr_aw),
+    .o_aw_ready     (wr_aw_ready),
+    .i_w_valid      (wr_w_valid),
+    .i_w            (wr_w),
+    .o_w_ready      (wr_w_ready),
+    .o_b_valid      (wr_b_valid),
+    .o_b_job        (wr_b_job),
+    .o_b_resp       (wr_b_resp),
+    .o_job_wr_busy  (job_wr_busy),
+    .o_idle         (wr_idle),
+    .o_axi_awvalid  (o_axi_awvalid),
+    .i_axi_awready  (i_axi_awready),
+    .o_axi_awid     (o_axi_awid),
+    .o_axi_awaddr   (o_axi_awaddr),
+    .o_axi_awlen    (o_axi_awlen),
+    .o_axi_awsize   (o_axi_awsize),
+    .o_axi_awburst  (o_axi_awburst),
+    .o_axi_awlock   (o_axi_awlock),
+    .o_axi_awcache  (o_axi_awcache),
+    .o_axi_awprot   (o_axi_awprot),
+    .o_axi_awqos    (o_axi_awqos),
+    .o_axi_wvalid   (o_axi_wvalid),
+    .i_axi_wready   (i_axi_wready),
+    .o_axi_wdata    (o_axi_wdata),
+    .o_axi_wstrb    (o_axi_wstrb),
+    .o_axi_wlast    (o_axi_wlast),
+    .i_axi_bvalid   (i_axi_bvalid),
+    .o_axi_bready   (o_axi_bready),
+    .i_axi_bid      (i_axi_bid),
+    .i_axi_bresp    (i_axi_bresp)
+  );
+
+endmodule
