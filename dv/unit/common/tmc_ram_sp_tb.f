@@ -1,0 +1,2 @@
+rtl/common/tmc_ram_sp.sv
+dv/unit/common/tmc_ram_sp_tb.sv
