@@ -1,0 +1,38 @@
+# Tellurite-MCE build targets; tool bindings come from tools/tools.mk
+
+TOP      := tmc_top
+RTL_F    := rtl/tmc_top.f
+BUILD    := build
+JOBS     ?= $(shell nproc)
+ONLY     ?=
+
+include tools/tools.mk
+
+.PHONY: all ci lint elab test model mutants clean
+
+all: lint test elab
+
+ci:
+	bash dv/ci.sh
+
+lint:
+	@mkdir -p $(BUILD)/lint
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -Mdir $(BUILD)/lint/obj
+	slang --top $(TOP) -f $(RTL_F) --quiet
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(SYNTH_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
+	@tail -3 $(BUILD)/elab/elab.log
+
+model:
+	$(MAKE) -C dv/model BUILD=$(CURDIR)/$(BUILD)/model
+
+test: model
+	python3 dv/regress.py --sim $(SIM_RUN) --build $(BUILD)/test --jobs $(JOBS) --only '$(ONLY)'
+
+mutants: model
+	python3 dv/mutants.py run --sim $(SIM_RUN) --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,81 @@
+#!/usr/bin/env python3
+"""Run the tests listed in dv/tests.txt and print one line per test and a total."""
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+
+def load(manifest):
+    tests = []
+    with open(manifest) as handle:
+        for number, line in enumerate(handle, 1):
+            words = line.split('#', 1)[0].split()
+            if not words:
+                continue
+            if len(words) < 5 or words[4] not in ('gate', 'known'):
+                sys.exit(f'{manifest}:{number}: expected NAME FILELIST TOP SEED gate|known [EXTRA...]')
+            tests.append(dict(name=words[0], filelist=words[1], top=words[2], seed=words[3],
+                              kind=words[4], extra=words[5:]))
+    return tests
+
+
+def run(test, build, sim, timeout):
+    log = os.path.join(build, test['name'] + '.log')
+    extra = [os.path.expandvars(word) for word in test['extra']]
+    start = time.time()
+    try:
+        code = subprocess.run([sim, test['filelist'], test['top'], test['seed'], log] + extra,
+                              cwd=ROOT, timeout=timeout).returncode
+        text = open(log, errors='replace').read() if os.path.exists(log) else ''
+    except subprocess.TimeoutExpired:
+        code, text = 'timeout', ''
+    passed = code == 0 and re.search(r'^TEST PASSED\b', text, re.M) is not None \
+        and re.search(r'^TEST FAILED\b', text, re.M) is None
+    figures = re.findall(r'^FIGURE .*$', text, re.M)
+    return test, passed, code, time.time() - start, log, figures
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--manifest', default=os.path.join(ROOT, 'dv', 'tests.txt'))
+    parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'test'))
+    parser.add_argument('--sim', required=True)
+    parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
+    parser.add_argument('--timeout', type=int, default=900)
+    parser.add_argument('--only', default='')
+    args = parser.parse_args()
+    os.makedirs(args.build, exist_ok=True)
+    tests = [t for t in load(args.manifest) if re.search(args.only, t['name'])]
+    if not tests:
+        sys.exit('no test selected')
+    counts = dict(passed=0, failed=0, known=0)
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        futures = [pool.submit(run, t, args.build, args.sim, args.timeout) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            test, passed, code, seconds, log, figures = future.result()
+            if passed:
+                verdict = 'PASS'
+                counts['passed'] += 1
+            elif test['kind'] == 'known':
+                verdict = 'FAIL (known issue)'
+                counts['known'] += 1
+            else:
+                verdict = 'FAIL'
+                counts['failed'] += 1
+            print(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  {os.path.relpath(log, ROOT)}')
+            for figure in figures:
+                print(f'    {figure}')
+    if counts['known']:
+        print(f'{counts["known"]} test(s) failed that the known-issues list names; they do not fail the run')
+    print(f'{counts["passed"]} passed, {counts["failed"] + counts["known"]} failed')
+    return 1 if counts['failed'] else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
