@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # run one simulation: sim.sh FILELIST TOP SEED LOG [EXTRA...]
-# extra words are plusargs (+name=value) or C sources for DPI-C
+# extra words: plusargs (+name=value), C sources, DPI-C libraries (*.so),
+# and random-init:N for a random two-state start of every tmc_top instance
 set -u
 filelist=$1
 top=$2
@@ -10,5 +11,14 @@ shift 4
 build=$(dirname "$log")
 mkdir -p "$build"
 cd "$(dirname "$0")/.." || exit 2
+args=()
+if [ "${SIM_LINT_ONLY:-0}" = 1 ]; then args+=(--lint-only); fi
+for word in "$@"; do
+  case "$word" in
+    *.so) args+=(-sv_lib "${word%.so}") ;;
+    random-init:*) args+=("--two-state=random:${word#random-init:}" --two-state-module tmc_top) ;;
+    *) args+=("$word") ;;
+  esac
+done
 poppy sim --timescale 1ns/1ps -f "$filelist" --top "$top" --seed "$seed" \
-  --cache "$build/cache" "$@" >"$log" 2>&1
+  --cache "$build/cache" "${args[@]}" >"$log" 2>&1
