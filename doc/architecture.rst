@@ -79,7 +79,8 @@ Notation. ``P[i]`` is byte ``i`` of the page, ``N`` is the page size (4,096 or
 ``P[p] | P[p+1] << 8 | P[p+2] << 16 | P[p+3] << 24``. The granule ``G`` is 1 in
 byte mode and 4 in word mode.
 
-Hash. ``h(p) = W(p)[11:0] ^ W(p)[23:12] ^ {4'b0, W(p)[31:24]}``. Bits
+Hash. ``h(p) = W(p)[11:0] ^ W(p)[23:12] ^ {W(p)[31:24], 4'b0}``, so
+every hash bit is the XOR of at most three bits of the word. Bits
 ``h[1:0]`` select one of four banks and ``h[11:2]`` the entry within the
 bank, so the table holds 4,096 entries. Each entry holds a position (14 bits),
 the word found there (32 bits), one parity bit over both, and a valid bit. The

@@ -234,7 +234,10 @@ package tmc_pkg;
   // completion handed from the job table to the completion writer
   typedef struct packed {
     job_id_t           job;
+    // verilator lint_off SYMRSVDWORD
+    // the name is only a c++ keyword in the generated model, not in systemverilog
     queue_id_t         queue;
+    // verilator lint_on SYMRSVDWORD
     logic [15:0]       tag;
     logic [11:0]       sq_index;
     status_e           status;
@@ -270,6 +273,8 @@ package tmc_pkg;
   endfunction
 
   // descriptor checks, first failing rule wins
+  // verilator lint_off UNUSEDSIGNAL
+  // the tag and the crc fields take no part in the checks
   function automatic desc_err_e desc_check(input desc_t d);
     logic [48:0] src_end;
     logic [48:0] dst_end;
@@ -299,6 +304,7 @@ package tmc_pkg;
     end
     return DERR_NONE;
   endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic desc_class_e desc_class(input desc_t d);
     if (desc_check(d) != DERR_NONE) begin
@@ -312,7 +318,7 @@ package tmc_pkg;
 
   // one-level xor fold of a little-endian 32-bit word
   function automatic logic [HASH_W-1:0] hash_fold(input logic [31:0] word);
-    return word[11:0] ^ word[23:12] ^ {4'b0000, word[31:24]};
+    return word[11:0] ^ word[23:12] ^ {word[31:24], 4'b0000};
   endfunction
 
 endpackage
