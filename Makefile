@@ -8,7 +8,7 @@ ONLY     ?=
 
 include tools/tools.mk
 
-.PHONY: all ci lint elab test model mutants clean
+.PHONY: all ci lint elab test refmodel refmodel-test refmodel-smoke mutants clean
 
 all: lint test elab
 
@@ -25,13 +25,21 @@ elab:
 	$(SYNTH_LINT) --top $(TOP) -f $(RTL_F) > $(BUILD)/elab/elab.log 2>&1 || (cat $(BUILD)/elab/elab.log; exit 1)
 	@tail -3 $(BUILD)/elab/elab.log
 
-model:
-	$(MAKE) -C dv/model BUILD=$(CURDIR)/$(BUILD)/model
+refmodel:
+	$(MAKE) -C dv/model lib BUILD=$(CURDIR)/$(BUILD)/model
 
-test: model
+refmodel-test:
+	$(MAKE) -C dv/model test BUILD=$(CURDIR)/$(BUILD)/model
+
+refmodel-smoke: refmodel
+	$(MAKE) -C dv/model smoke-verilator BUILD=$(CURDIR)/$(BUILD)/model
+	$(SIM_RUN) dv/model/dpi_smoke.f dpi_smoke_tb 1 $(BUILD)/model/smoke_sim.log $(CURDIR)/$(BUILD)/model/libtmc_model.so
+	@grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/model/smoke_sim.log
+
+test: refmodel
 	python3 dv/regress.py --sim $(SIM_RUN) --build $(BUILD)/test --jobs $(JOBS) --only '$(ONLY)'
 
-mutants: model
+mutants: refmodel
 	python3 dv/mutants.py run --sim $(SIM_RUN) --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:

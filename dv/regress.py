@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Run the tests listed in dv/tests.txt and print one line per test and a total."""
+"""Run the tests listed in dv/tests.txt and print one line per test and a total.
+
+A simulation test passes when it exits 0 and prints TEST PASSED and no TEST FAILED.
+A test whose FILELIST is "make" runs the make target named as TOP and passes when
+it exits 0 and prints "N passed, 0 failed" with N above 0.
+"""
 import argparse
 import concurrent.futures
 import os
@@ -29,13 +34,23 @@ def run(test, build, sim, timeout):
     log = os.path.join(build, test['name'] + '.log')
     extra = [os.path.expandvars(word) for word in test['extra']]
     start = time.time()
+    if test['filelist'] == 'make':
+        command = ['make', '--no-print-directory', test['top']] + extra
+        pattern = r'^[1-9][0-9]* passed, 0 failed$'
+    else:
+        command = [sim, test['filelist'], test['top'], test['seed'], log] + extra
+        pattern = r'^TEST PASSED\b'
     try:
-        code = subprocess.run([sim, test['filelist'], test['top'], test['seed'], log] + extra,
-                              cwd=ROOT, timeout=timeout).returncode
+        if test['filelist'] == 'make':
+            with open(log, 'w') as handle:
+                code = subprocess.run(command, cwd=ROOT, timeout=timeout, stdout=handle,
+                                      stderr=subprocess.STDOUT).returncode
+        else:
+            code = subprocess.run(command, cwd=ROOT, timeout=timeout).returncode
         text = open(log, errors='replace').read() if os.path.exists(log) else ''
     except subprocess.TimeoutExpired:
         code, text = 'timeout', ''
-    passed = code == 0 and re.search(r'^TEST PASSED\b', text, re.M) is not None \
+    passed = code == 0 and re.search(pattern, text, re.M) is not None \
         and re.search(r'^TEST FAILED\b', text, re.M) is None
     figures = re.findall(r'^FIGURE .*$', text, re.M)
     return test, passed, code, time.time() - start, log, figures

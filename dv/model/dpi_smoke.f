@@ -1,0 +1,3 @@
+rtl/tmc_pkg.sv
+dv/model/tmc_model_pkg.sv
+dv/model/dpi_smoke_tb.sv

@@ -1,0 +1,256 @@
+module dpi_smoke_tb;
+
+  import tmc_pkg::*;
+  import tmc_model_pkg::*;
+
+  int passed;
+  int failed;
+
+  model_buffer_t page;
+  model_buffer_t back;
+  model_buffer_t stream;
+  model_buffer_t lz_stream;
+  model_buffer_t corrupted;
+  model_buffer_t data;
+  model_desc_t raw;
+  model_record_t record;
+  byte unsigned digits[9];
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  function automatic void pack_desc(input desc_t desc, output model_desc_t bytes);
+    for (int i = 0; i < 32; i++) begin
+      bytes[i] = desc[8*i+:8];
+    end
+  endfunction
+
+  function automatic cpl_t unpack_cpl(input model_record_t bytes);
+    cpl_t cpl;
+    for (int i = 0; i < 16; i++) begin
+      cpl[8*i+:8] = bytes[i];
+    end
+    return cpl;
+  endfunction
+
+  function automatic bit same_bytes(input model_buffer_t a, input model_buffer_t b,
+                                    input int length);
+    for (int i = 0; i < length; i++) begin
+      if (a[i] != b[i]) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // near-valid descriptors so every rule is reached
+  function automatic desc_t random_desc();
+    desc_t desc;
+    int unsigned pick;
+    logic [47:0] edges[4];
+    edges[0] = 48'h0;
+    edges[1] = 48'hFFFF_FFFF_F000;
+    edges[2] = 48'hFFFF_FFFF_C000;
+    edges[3] = 48'hFFFF_FFFF_FF00;
+    desc = '0;
+    desc.opcode = ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'($urandom_range(1, 2));
+    desc.word_mode = 1'($urandom);
+    desc.page_16k = 1'($urandom);
+    desc.verify = ($urandom_range(0, 3) == 0);
+    desc.stream_crc_en = ($urandom_range(0, 3) == 0);
+    desc.tag = 16'($urandom);
+    desc.page_crc = $urandom;
+    desc.stream_crc = $urandom;
+    pick = $urandom_range(0, 7);
+    case (pick)
+      0: desc.length = 16'd0;
+      1: desc.length = 16'd4128;
+      2: desc.length = 16'd4129;
+      3: desc.length = 16'd16464;
+      4: desc.length = 16'd16465;
+      default: desc.length = 16'($urandom_range(1, 20000));
+    endcase
+    desc.src_addr = ($urandom_range(0, 2) == 0) ? edges[$urandom_range(0, 3)]
+                                                 : {$urandom, 16'h0} | 48'($urandom_range(0, 3) << 12);
+    desc.dst_addr = ($urandom_range(0, 2) == 0) ? edges[$urandom_range(0, 3)]
+                                                 : {$urandom, 16'h0} | 48'($urandom_range(0, 3) << 12);
+    if ($urandom_range(0, 5) == 0) begin
+      desc.src_addr[4:0] = 5'($urandom);
+    end
+    if ($urandom_range(0, 5) == 0) begin
+      desc.dst_addr[11:0] = 12'($urandom);
+    end
+    if ($urandom_range(0, 7) == 0) begin
+      case ($urandom_range(0, 4))
+        0: desc.rsvd_op = 4'($urandom_range(1, 15));
+        1: desc.rsvd_flags = 4'($urandom_range(1, 15));
+        2: desc.rsvd_len = 16'($urandom_range(1, 65535));
+        3: desc.rsvd_src = 16'($urandom_range(1, 65535));
+        default: desc.rsvd_dst = 16'($urandom_range(1, 65535));
+      endcase
+    end
+    return desc;
+  endfunction
+
+  initial begin
+    int kind;
+    int status;
+    int size;
+    int page_crc;
+    int stream_crc;
+    int pattern_low;
+    int pattern_high;
+    int cause;
+    int lz_size;
+    int result;
+    int data_length;
+    int corrupted_length;
+    int reference_crc;
+    int mismatches;
+    desc_t desc;
+    cpl_t cpl;
+
+    // zlib check value
+    foreach (digits[i]) digits[i] = 8'h31 + 8'(i);
+    check(tmc_dpi_crc32(digits, 9) == 32'hCBF4_3926, "crc32 of 123456789");
+
+    // corpus page through the model and the lz4 library
+    for (int index = 0; index < 24; index++) begin
+      kind = tmc_dpi_corpus_page(7, index, 4096, page);
+      check(kind >= 0, "corpus page kind");
+      reference_crc = tmc_dpi_crc32(page, 4096);
+      for (int mode = 0; mode < 2; mode++) begin
+        status = tmc_dpi_compress(page, 4096, mode, 4096, stream, size, page_crc, stream_crc,
+                                  pattern_low, pattern_high);
+        check(status >= 0 && status <= 2, "compress status");
+        check(page_crc == reference_crc, "compress page crc against zlib");
+        check(stream_crc == tmc_dpi_crc32(stream, size), "compress stream crc against zlib");
+        result = tmc_dpi_lz4_decompress(stream, size, back, 4096);
+        check(result == 4096 && same_bytes(back, page, 4096), "lz4 decodes the model stream");
+        status = tmc_dpi_decompress(stream, size, 4096, back, cause, page_crc, stream_crc);
+        check(status == 0 && cause == 0 && same_bytes(back, page, 4096),
+              "model decodes its own stream");
+      end
+      lz_size = tmc_dpi_lz4_compress(page, 4096, lz_stream);
+      check(lz_size > 0, "lz4 compress");
+      status = tmc_dpi_decompress(lz_stream, lz_size, 4096, back, cause, page_crc, stream_crc);
+      check(status == 0 && same_bytes(back, page, 4096), "model decodes the lz4 stream");
+      check(page_crc == reference_crc, "decompress page crc against zlib");
+      check(stream_crc == tmc_dpi_crc32(lz_stream, lz_size), "decompress stream crc against zlib");
+    end
+
+    // zero page is a pattern
+    for (int i = 0; i < 4096; i++) page[i] = 0;
+    status = tmc_dpi_compress(page, 4096, 0, 4096, stream, size, page_crc, stream_crc,
+                              pattern_low, pattern_high);
+    check(status == 1 && pattern_low == 0 && pattern_high == 0, "zero page pattern");
+
+    // truncated stream gives a decode error, on a page that is not a pattern
+    for (int index = 0; index < 64; index++) begin
+      kind = tmc_dpi_corpus_page(7, index, 4096, page);
+      if (kind >= 3) break;
+    end
+    check(kind >= 3, "found a heap page");
+    status = tmc_dpi_compress(page, 4096, 0, 4128, stream, size, page_crc, stream_crc,
+                              pattern_low, pattern_high);
+    status = tmc_dpi_decompress(stream, size - 1, 4096, back, cause, page_crc, stream_crc);
+    check(status == 9 && cause != 0, "truncated stream decode error");
+
+    // forced parity miss still decodes, and is counted
+    tmc_dpi_miss_clear();
+    for (int position = 0; position < 4096; position += 4) begin
+      void'(tmc_dpi_miss_add(position));
+      if (position >= 1000) break;
+    end
+    status = tmc_dpi_compress(page, 4096, 0, 4128, stream, size, page_crc, stream_crc,
+                              pattern_low, pattern_high);
+    check(tmc_dpi_parity_events() > 0, "parity events counted");
+    result = tmc_dpi_lz4_decompress(stream, size, back, 4096);
+    check(result == 4096 && same_bytes(back, page, 4096), "stream with parity misses decodes");
+    tmc_dpi_miss_clear();
+
+    // descriptor rules against the package reading
+    mismatches = 0;
+    for (int trial = 0; trial < 4000; trial++) begin
+      desc = random_desc();
+      pack_desc(desc, raw);
+      if (tmc_dpi_desc_check(raw) != int'(desc_check(desc))) begin
+        mismatches++;
+        if (mismatches < 5) begin
+          $display("desc_check differs: %h model %0d package %0d", desc, tmc_dpi_desc_check(raw),
+                   desc_check(desc));
+        end
+      end
+    end
+    check(mismatches == 0, "descriptor checks agree with the package");
+
+    // compression job
+    desc = '0;
+    desc.opcode = OP_COMPRESS;
+    desc.tag = 16'hBEEF;
+    desc.length = 16'd4096;
+    desc.src_addr = 48'h1234_5000;
+    desc.dst_addr = 48'h2000_0003;
+    desc.verify = 1'b1;
+    pack_desc(desc, raw);
+    status = tmc_dpi_predict(raw, page, 5, 1, record, data, data_length);
+    cpl = unpack_cpl(record);
+    check(status == 0 && cpl.status == ST_SUCCESS && cpl.tag == 16'hBEEF && cpl.sq_index == 12'd5
+          && cpl.phase == 1'b1, "compress prediction record");
+    check(cpl.page_crc == tmc_dpi_crc32(page, 4096), "compress prediction page crc");
+    check(data_length == int'(cpl.out_size) && cpl.stream_crc == tmc_dpi_crc32(data, data_length),
+          "compress prediction stream crc");
+    result = tmc_dpi_lz4_decompress(data, data_length, back, 4096);
+    check(result == 4096 && same_bytes(back, page, 4096), "compress prediction data decodes");
+
+    // decompression job, good and with a wrong page crc
+    for (int i = 0; i < data_length; i++) stream[i] = data[i];
+    size = data_length;
+    desc = '0;
+    desc.opcode = OP_DECOMPRESS;
+    desc.length = 16'(size);
+    desc.src_addr = 48'h3000_0001;
+    desc.dst_addr = 48'h4000_0000;
+    desc.page_crc = tmc_dpi_crc32(page, 4096);
+    desc.stream_crc = tmc_dpi_crc32(stream, size);
+    desc.stream_crc_en = 1'b1;
+    pack_desc(desc, raw);
+    status = tmc_dpi_predict(raw, stream, 6, 0, record, data, data_length);
+    cpl = unpack_cpl(record);
+    check(status == 0 && cpl.status == ST_SUCCESS && cpl.out_size == 15'd4096 &&
+          data_length == 4096 && same_bytes(data, page, 4096), "decompress prediction");
+    desc.page_crc = ~desc.page_crc;
+    pack_desc(desc, raw);
+    status = tmc_dpi_predict(raw, stream, 6, 0, record, data, data_length);
+    cpl = unpack_cpl(record);
+    check(status == 11 && cpl.status == ST_CRC_ERR && data_length == 0, "page crc mismatch");
+    desc.opcode = 4'd7;
+    pack_desc(desc, raw);
+    status = tmc_dpi_predict(raw, stream, 6, 0, record, data, data_length);
+    cpl = unpack_cpl(record);
+    check(status == 3 && cpl.detail == 4'd1, "bad opcode descriptor");
+
+    // corruption engine
+    lz_size = tmc_dpi_lz4_compress(page, 4096, lz_stream);
+    for (int seed = 0; seed < 16; seed++) begin
+      kind = tmc_dpi_corrupt(seed, stream, size, lz_stream, lz_size, MODEL_BOUND_4K, corrupted,
+                             corrupted_length);
+      check(kind >= 0 && corrupted_length > 0 && corrupted_length <= MODEL_BOUND_4K &&
+            (corrupted_length != size || !same_bytes(corrupted, stream, size)),
+            "corruption changes the stream");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "dpi smoke test failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1233 @@
+#include <lz4.h>
+#include <lz4hc.h>
+#include <stdarg.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "corpus.h"
+#include "detect.h"
+#include "tmc_model.h"
+
+static unsigned long passed;
+static unsigned long failed;
+
+static void check(int condition, const char *format, ...) {
+  if (condition) {
+    passed++;
+    return;
+  }
+  failed++;
+  if (failed <= 40) {
+    va_list args;
+    va_start(args, format);
+    fputs("FAIL: ", stdout);
+    vprintf(format, args);
+    fputc('\n', stdout);
+    va_end(args);
+  }
+}
+
+static uint64_t rng_state = 0x243F6A8885A308D3ull;
+
+static uint64_t next_random(void) {
+  uint64_t z = (rng_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static size_t random_below(size_t bound) {
+  return bound ? (size_t)(next_random() % bound) : 0;
+}
+
+static uint8_t *copy_exact(const uint8_t *bytes, size_t length) {
+  uint8_t *copy = malloc(length ? length : 1);
+  if (!copy) {
+    abort();
+  }
+  memcpy(copy, bytes, length);
+  return copy;
+}
+
+static uint32_t read_le32(const uint8_t *bytes) {
+  return (uint32_t)bytes[0] | (uint32_t)bytes[1] << 8 | (uint32_t)bytes[2] << 16 |
+         (uint32_t)bytes[3] << 24;
+}
+
+/* random pages of varied entropy */
+static void random_page(uint8_t *page, size_t page_size) {
+  size_t i = 0;
+  switch (random_below(4)) {
+    case 0:
+      for (i = 0; i < page_size; i++) {
+        page[i] = (uint8_t)next_random();
+      }
+      break;
+    case 1: {
+      unsigned alphabet = 2 + (unsigned)random_below(15);
+      for (i = 0; i < page_size; i++) {
+        page[i] = (uint8_t)('a' + random_below(alphabet));
+      }
+      break;
+    }
+    case 2:
+      while (i < page_size) {
+        uint8_t value = (uint8_t)random_below(4);
+        size_t run = 1 + random_below(40);
+        for (size_t r = 0; r < run && i < page_size; r++) {
+          page[i++] = value;
+        }
+      }
+      break;
+    default: {
+      uint8_t chunk[64];
+      size_t chunk_size = 4 + random_below(60);
+      for (size_t c = 0; c < chunk_size; c++) {
+        chunk[c] = (uint8_t)next_random();
+      }
+      for (i = 0; i < page_size; i++) {
+        page[i] = chunk[i % chunk_size];
+        if (random_below(50) == 0) {
+          page[i] ^= (uint8_t)(1 + random_below(255));
+        }
+      }
+      break;
+    }
+  }
+}
+
+/* independent reading of a stream */
+
+struct stream_stats {
+  int ok;
+  const char *error;
+  size_t produced;
+  unsigned sequences;
+  unsigned literal_edge[4];   /* 14, 15, 270, 271 */
+  unsigned match_edge[4];     /* 18, 19, 273, 274 */
+  unsigned unaligned;         /* word mode: offsets, starts or lengths not a multiple of 4 */
+};
+
+static size_t read_length(const uint8_t *stream, size_t length, size_t *ip, size_t nibble,
+                          int *ok) {
+  size_t value = nibble;
+  if (nibble != 15) {
+    return value;
+  }
+  for (;;) {
+    if (*ip >= length) {
+      *ok = 0;
+      return value;
+    }
+    uint8_t byte = stream[(*ip)++];
+    value += byte;
+    if (byte != 255) {
+      return value;
+    }
+  }
+}
+
+static void note_edges(unsigned *edges, size_t value, const size_t *points) {
+  for (int i = 0; i < 4; i++) {
+    if (value == points[i]) {
+      edges[i]++;
+    }
+  }
+}
+
+static void read_stream(const uint8_t *stream, size_t length, size_t page_size,
+                        struct stream_stats *stats) {
+  static const size_t literal_points[4] = {14, 15, 270, 271};
+  static const size_t match_points[4] = {18, 19, 273, 274};
+  size_t ip = 0;
+  size_t op = 0;
+  int ok = 1;
+
+  memset(stats, 0, sizeof(*stats));
+  while (ip < length) {
+    uint8_t token = stream[ip++];
+    size_t literals = read_length(stream, length, &ip, token >> 4, &ok);
+    if (!ok || ip + literals > length) {
+      stats->error = "literal run past the input";
+      return;
+    }
+    note_edges(stats->literal_edge, literals, literal_points);
+    ip += literals;
+    op += literals;
+    stats->sequences++;
+    if (ip == length) {
+      break;
+    }
+    if (ip + 2 > length) {
+      stats->error = "cut offset";
+      return;
+    }
+    size_t offset = stream[ip] | (size_t)stream[ip + 1] << 8;
+    ip += 2;
+    size_t match = read_length(stream, length, &ip, token & 15u, &ok) + 4;
+    if (!ok) {
+      stats->error = "cut match length";
+      return;
+    }
+    note_edges(stats->match_edge, match, match_points);
+    if (offset == 0 || offset > op) {
+      stats->error = "bad offset";
+      return;
+    }
+    if (op + 12 > page_size || op + match + 5 > page_size) {
+      stats->error = "match breaks the end-of-block rules";
+      return;
+    }
+    if (offset % 4 || op % 4 || match % 4) {
+      stats->unaligned++;
+    }
+    op += match;
+  }
+  if (op != page_size) {
+    stats->error = "wrong output size";
+    return;
+  }
+  stats->produced = op;
+  stats->ok = 1;
+}
+
+static int all_words_equal(const uint8_t *page, size_t page_size) {
+  for (size_t i = 8; i < page_size; i++) {
+    if (page[i] != page[i % 8]) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* (a) and (b): round trips through the lz4 library and zlib */
+
+static unsigned literal_edges[4];
+static unsigned match_edges[4];
+
+static void check_page(const uint8_t *page, size_t page_size, const char *what, unsigned index) {
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t back[TMC_PAGE_16K];
+  static uint8_t lz[LZ4_COMPRESSBOUND(TMC_PAGE_16K)];
+  uint32_t page_crc = (uint32_t)crc32(0, page, (uInt)page_size);
+
+  for (int mode = 0; mode < 2; mode++) {
+    struct tmc_compress_result result;
+    struct stream_stats stats;
+    int failed_call = tmc_compress(page, page_size, mode, page_size, NULL, stream,
+                                   sizeof(stream), &result);
+    check(!failed_call, "%s %u: compress call", what, index);
+    if (failed_call) {
+      continue;
+    }
+    check(result.page_crc == page_crc, "%s %u mode %d: page crc", what, index, mode);
+    check(result.stream_crc == (uint32_t)crc32(0, stream, (uInt)result.stream_size),
+          "%s %u mode %d: stream crc", what, index, mode);
+    check(result.stream_size <= TMC_BOUND(page_size), "%s %u mode %d: bound", what, index,
+          mode);
+    check((result.status == TMC_ST_PATTERN) == all_words_equal(page, page_size),
+          "%s %u mode %d: pattern class", what, index, mode);
+    check(result.status != TMC_ST_INCOMPRESSIBLE || result.stream_size > page_size,
+          "%s %u mode %d: incompressible only above the limit", what, index, mode);
+
+    uint8_t *exact = copy_exact(stream, result.stream_size);
+    int decoded = LZ4_decompress_safe((const char *)exact, (char *)back,
+                                      (int)result.stream_size, (int)page_size);
+    check(decoded == (int)page_size && !memcmp(back, page, page_size),
+          "%s %u mode %d: lz4 library decodes the model stream", what, index, mode);
+
+    struct tmc_decode_result decode;
+    tmc_decode(exact, result.stream_size, page_size, back, &decode);
+    check(decode.cause == TMC_CAUSE_NONE && !memcmp(back, page, page_size) &&
+              decode.consumed == result.stream_size,
+          "%s %u mode %d: model decodes its own stream", what, index, mode);
+    free(exact);
+
+    read_stream(stream, result.stream_size, page_size, &stats);
+    check(stats.ok, "%s %u mode %d: stream reading: %s", what, index, mode,
+          stats.error ? stats.error : "");
+    check(!mode || !stats.unaligned, "%s %u: word mode sequence not in whole words", what,
+          index);
+    check(stats.sequences == result.sequences, "%s %u mode %d: sequence count", what, index,
+          mode);
+    for (int e = 0; e < 4; e++) {
+      literal_edges[e] += stats.literal_edge[e];
+      match_edges[e] += stats.match_edge[e];
+    }
+  }
+
+  /* library streams through the model decoder */
+  for (int level = 0; level < 2; level++) {
+    int size = level ? LZ4_compress_HC((const char *)page, (char *)lz, (int)page_size,
+                                       (int)sizeof(lz), 9)
+                     : LZ4_compress_default((const char *)page, (char *)lz, (int)page_size,
+                                            (int)sizeof(lz));
+    check(size > 0, "%s %u: lz4 compress", what, index);
+    if (size <= 0) {
+      continue;
+    }
+    uint8_t *exact = copy_exact(lz, (size_t)size);
+    struct tmc_decompress_result result;
+    tmc_decompress(exact, (size_t)size, page_size, 1, (uint32_t)crc32(0, lz, (uInt)size),
+                   page_crc, back, &result);
+    check(result.status == TMC_ST_SUCCESS && !memcmp(back, page, page_size),
+          "%s %u level %d: model decodes the lz4 stream", what, index, level);
+    free(exact);
+  }
+}
+
+static void test_round_trips(void) {
+  static uint8_t page[TMC_PAGE_16K];
+  static const size_t sizes[2] = {TMC_PAGE_4K, TMC_PAGE_16K};
+  static const unsigned corpus_pages[2] = {1200, 300};
+  static const unsigned random_pages[2] = {600, 150};
+
+  for (int s = 0; s < 2; s++) {
+    for (unsigned i = 0; i < corpus_pages[s]; i++) {
+      corpus_page(11 + (uint32_t)s, i, page, sizes[s]);
+      check_page(page, sizes[s], "corpus", i);
+    }
+    for (unsigned i = 0; i < random_pages[s]; i++) {
+      random_page(page, sizes[s]);
+      check_page(page, sizes[s], "random", i);
+    }
+  }
+}
+
+/* hand-worked compressor cases */
+
+/* expected stream from hand-derived sequences of {literals, offset, match} */
+static size_t expected_stream(const uint8_t *page, size_t page_size, const size_t (*sequence)[3],
+                              size_t count, uint8_t *out) {
+  size_t size = 0;
+  size_t anchor = 0;
+
+  for (size_t s = 0; s <= count; s++) {
+    size_t literals = s < count ? sequence[s][0] : page_size - anchor;
+    size_t match = s < count ? sequence[s][2] : 0;
+    size_t literal_nibble = literals < 15 ? literals : 15;
+    size_t match_nibble = match ? (match - 4 < 15 ? match - 4 : 15) : 0;
+    out[size++] = (uint8_t)(literal_nibble << 4 | match_nibble);
+    for (size_t rest = literals - 15; literal_nibble == 15; rest -= 255) {
+      out[size++] = (uint8_t)(rest < 255 ? rest : 255);
+      if (rest < 255) {
+        break;
+      }
+    }
+    memcpy(out + size, page + anchor, literals);
+    size += literals;
+    anchor += literals + match;
+    if (!match) {
+      break;
+    }
+    out[size++] = (uint8_t)sequence[s][1];
+    out[size++] = (uint8_t)(sequence[s][1] >> 8);
+    for (size_t rest = match - 19; match_nibble == 15; rest -= 255) {
+      out[size++] = (uint8_t)(rest < 255 ? rest : 255);
+      if (rest < 255) {
+        break;
+      }
+    }
+  }
+  return size;
+}
+
+static void expect_compress(const uint8_t *page, int word_mode, const struct tmc_miss_list *miss,
+                            const size_t (*sequence)[3], size_t count, unsigned parity_events,
+                            const char *what) {
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t expected[TMC_BOUND_MAX];
+  struct tmc_compress_result result;
+  size_t size = expected_stream(page, TMC_PAGE_4K, sequence, count, expected);
+
+  tmc_compress(page, TMC_PAGE_4K, word_mode, TMC_PAGE_4K, miss, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS && result.stream_size == size &&
+            !memcmp(stream, expected, size) && result.sequences == count + 1,
+        "%s: stream of %zu bytes, expected %zu", what, result.stream_size, size);
+  check(result.parity_events == parity_events, "%s: %u parity events, expected %u", what,
+        result.parity_events, parity_events);
+}
+
+/* Word-mode pages of distinct words 4i + (i & 3) below 4096. Such a word hashes
+   to itself, so no two words share an entry, and every group holds banks 0 to
+   3 in order, so nothing is skipped. */
+static void word_page(uint8_t *page, const size_t *copies, size_t copy_count) {
+  for (size_t i = 0; i < TMC_PAGE_4K / 4; i++) {
+    size_t word = 4 * i + (i & 3);
+    page[4 * i] = (uint8_t)word;
+    page[4 * i + 1] = (uint8_t)(word >> 8);
+    page[4 * i + 2] = 0;
+    page[4 * i + 3] = 0;
+  }
+  for (size_t c = 0; c < copy_count; c++) {
+    memcpy(page + 4 * copies[3 * c], page + 4 * copies[3 * c + 1], 4 * copies[3 * c + 2]);
+  }
+}
+
+static void test_rule_examples(void) {
+  static uint8_t page[TMC_PAGE_4K];
+
+  /* words 0-7 again at 100 and 200, word 0 again at 300: each copy hits the
+     previous one, because positions inside a match are inserted too */
+  static const size_t copies[] = {100, 0, 8, 200, 0, 8, 300, 0, 1};
+  static const size_t inserted[][3] = {{400, 400, 32}, {368, 400, 32}, {368, 400, 4}};
+  word_page(page, copies, 3);
+  check(tmc_hash(0x0FFF) == 0xFFF && tmc_hash(0x0405) == 0x405, "word page hashes");
+  expect_compress(page, 1, NULL, inserted, 3, 0, "word mode, inserts inside matches");
+
+  /* parity errors on words 100-104: word 105 hits and extends back 16 bytes */
+  uint32_t first_words[5] = {400, 404, 408, 412, 416};
+  struct tmc_miss_list miss = {first_words, 5};
+  static const size_t limited[][3] = {{404, 400, 28}, {368, 400, 32}, {368, 400, 4}};
+  expect_compress(page, 1, &miss, limited, 3, 5, "word mode, backward limit");
+
+  /* words 0-7 at 100 and again at 108, errors on 108-110: the second match
+     extends back only to the anchor and carries no literal */
+  static const size_t adjacent_copies[] = {100, 0, 8, 108, 0, 8};
+  static const size_t anchored[][3] = {{400, 400, 32}, {0, 32, 32}};
+  uint32_t adjacent_words[3] = {432, 436, 440};
+  struct tmc_miss_list adjacent_miss = {adjacent_words, 3};
+  word_page(page, adjacent_copies, 2);
+  expect_compress(page, 1, &adjacent_miss, anchored, 2, 3, "word mode, backward to the anchor");
+
+  /* byte mode: zeros, x at 1000-1005, x again at 4084 or 4085 */
+  static const uint8_t x[6] = {0x11, 0x22, 0x33, 0x44, 0x55, 0x66};
+  for (int late = 0; late < 2; late++) {
+    memset(page, 0, sizeof(page));
+    memcpy(page + 1000, x, sizeof(x));
+    memcpy(page + 4084 + late, x, sizeof(x));
+
+    /* 1000 keeps its entry, 996 keeps entry 0, 1006 claims bank 0, 4085 claims */
+    uint32_t x_hash = tmc_hash(read_le32(page + 1000));
+    int ready = (tmc_hash(read_le32(page + 1004)) & 3) != 0 &&
+                (tmc_hash(read_le32(page + 1005)) & 3) != 0 &&
+                (tmc_hash(read_le32(page + 4085)) & 3) != (tmc_hash(read_le32(page + 4084)) & 3);
+    for (size_t q = 997; q <= 1005; q++) {
+      uint32_t h = tmc_hash(read_le32(page + q));
+      ready &= h != 0 && (q == 1000 || h != x_hash);
+    }
+    check(ready, "byte example preconditions");
+
+    /* 4084 is the last group and may hit, 4085 is past N - 12 and may not */
+    static const size_t on_time[][3] = {{4, 4, 996}, {6, 10, 4}, {0, 4, 3074}, {0, 3084, 7}};
+    static const size_t too_late[][3] = {{4, 4, 996}, {6, 10, 4}, {0, 4, 3075}};
+    if (late) {
+      expect_compress(page, 0, NULL, too_late, 3, 0, "byte mode, no hit past N - 12");
+    } else {
+      expect_compress(page, 0, NULL, on_time, 4, 0, "byte mode, hit in the last group");
+    }
+  }
+}
+
+static void test_worked_examples(void) {
+  static uint8_t page[TMC_PAGE_4K];
+  static uint8_t stream[TMC_BOUND_MAX];
+  struct tmc_compress_result result;
+  uint8_t expected[64];
+  size_t n = 0;
+
+  /* 01 02 03 04 then zeros, byte mode: position 8 hits 4 and runs to N - 5 */
+  memset(page, 0, sizeof(page));
+  page[0] = 1;
+  page[1] = 2;
+  page[2] = 3;
+  page[3] = 4;
+  expected[n++] = 0x8F;
+  memcpy(expected + n, page, 8);
+  n += 8;
+  expected[n++] = 0x04;
+  expected[n++] = 0x00;
+  for (int i = 0; i < 15; i++) {
+    expected[n++] = 0xFF;
+  }
+  expected[n++] = 0xEF;
+  expected[n++] = 0x50;
+  memset(expected + n, 0, 5);
+  n += 5;
+  tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS && result.stream_size == n && !memcmp(stream, expected, n),
+        "worked example, byte mode");
+  check(result.parity_events == 0, "worked example, no parity events");
+
+  /* a parity miss at 8: 12 hits 8, and backward extension restores the same match */
+  uint32_t miss_at[1] = {8};
+  struct tmc_miss_list miss = {miss_at, 1};
+  tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, &miss, stream, sizeof(stream), &result);
+  check(result.stream_size == n && !memcmp(stream, expected, n) && result.parity_events == 1,
+        "worked example, parity miss at 8");
+
+  /* the entry read by position 4 is not valid, so a forced error there is no event */
+  miss_at[0] = 4;
+  tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, &miss, stream, sizeof(stream), &result);
+  check(result.stream_size == n && !memcmp(stream, expected, n) && result.parity_events == 0,
+        "worked example, parity miss on an empty entry");
+
+  /* word mode: 8 and 12 lose bank 0 to 4, so 16 hits 4 and the match runs to N - 8 */
+  n = 0;
+  expected[n++] = 0xFF;
+  expected[n++] = 0x01;
+  memcpy(expected + n, page, 16);
+  n += 16;
+  expected[n++] = 0x0C;
+  expected[n++] = 0x00;
+  for (int i = 0; i < 15; i++) {
+    expected[n++] = 0xFF;
+  }
+  expected[n++] = 0xE4;
+  expected[n++] = 0x80;
+  memset(expected + n, 0, 8);
+  n += 8;
+  tmc_compress(page, TMC_PAGE_4K, 1, TMC_PAGE_4K, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS && result.stream_size == n && !memcmp(stream, expected, n),
+        "worked example, word mode");
+  check(result.skipped == 2 + 3 * 255 && result.hits == 255,
+        "worked example, word mode conflicts %u and hits %u", result.skipped, result.hits);
+
+  /* output limit: equal is success, one byte less is incompressible */
+  tmc_compress(page, TMC_PAGE_4K, 1, n, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS, "limit equal to the size");
+  tmc_compress(page, TMC_PAGE_4K, 1, n - 1, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_INCOMPRESSIBLE && result.stream_size == n,
+        "limit one below the size");
+
+  /* pattern pages */
+  memset(page, 0, sizeof(page));
+  tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_PATTERN && result.pattern == 0, "zero page");
+  for (size_t i = 0; i < sizeof(page); i++) {
+    page[i] = (uint8_t)(0x11 * (i % 8 + 1));
+  }
+  tmc_compress(page, TMC_PAGE_4K, 0, 16, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_PATTERN && result.pattern == 0x8877665544332211ull,
+        "same-filled page ahead of the limit");
+  page[4095] ^= 1;
+  tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS, "last byte breaks the pattern");
+
+  /* a page without any match is one literal run of N */
+  for (size_t i = 0; i < sizeof(page); i++) {
+    page[i] = (uint8_t)next_random();
+  }
+  tmc_compress(page, TMC_PAGE_4K, 0, TMC_BOUND(TMC_PAGE_4K), NULL, stream, sizeof(stream),
+               &result);
+  check(result.sequences == 1 && result.stream_size == 1 + 17 + 4096 && stream[0] == 0xF0 &&
+            stream[16] == 0xFF && stream[17] == 0x01,
+        "all-literal page layout");
+
+  /* repeats of 273 and 274 bytes: the match carries the extension 254 or 255 0 */
+  static const size_t repeats[2] = {273, 274};
+  int found = 0;
+  for (int e = 0; e < 2; e++) {
+    found = 0;
+    for (int attempt = 0; attempt < 32 && !found; attempt++) {
+      struct stream_stats stats;
+      for (size_t i = 0; i < sizeof(page); i++) {
+        page[i] = (uint8_t)next_random();
+      }
+      memcpy(page + 1000, page + 300, repeats[e]);
+      tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, NULL, stream, sizeof(stream), &result);
+      read_stream(stream, result.stream_size, TMC_PAGE_4K, &stats);
+      found = stats.ok && stats.match_edge[2 + e] == 1;
+    }
+    check(found, "page with a %zu-byte match", repeats[e]);
+    check_page(page, TMC_PAGE_4K, "repeat", (unsigned)e);
+  }
+
+  /* a first match after 14, 15, 270 and 271 literals */
+  static const size_t literal_runs[4] = {14, 15, 270, 271};
+  for (int e = 0; e < 4; e++) {
+    found = 0;
+    for (int attempt = 0; attempt < 32 && !found; attempt++) {
+      struct stream_stats stats;
+      for (size_t i = 0; i < sizeof(page); i++) {
+        page[i] = (uint8_t)next_random();
+      }
+      memmove(page + literal_runs[e], page, 64);
+      tmc_compress(page, TMC_PAGE_4K, 0, TMC_PAGE_4K, NULL, stream, sizeof(stream), &result);
+      read_stream(stream, result.stream_size, TMC_PAGE_4K, &stats);
+      found = stats.ok && stats.literal_edge[e] >= 1;
+    }
+    check(found, "page with a first literal run of %zu", literal_runs[e]);
+    check_page(page, TMC_PAGE_4K, "literal run", (unsigned)e);
+  }
+
+  /* fold values worked by hand */
+  check(tmc_hash(0x04030201u) == 0x271 && tmc_hash(0x00040302u) == 0x342 &&
+            tmc_hash(0xFFFFFFFFu) == 0xFF0 && tmc_hash(0xAB000000u) == 0xAB0,
+        "hash fold");
+}
+
+/* (c) hand-built streams for the decoder */
+
+struct builder {
+  uint8_t bytes[TMC_BOUND_MAX + 64];
+  size_t size;
+  uint8_t page[TMC_PAGE_16K];
+  size_t produced;
+};
+
+static void put_extension(struct builder *b, size_t remainder) {
+  while (remainder >= 255) {
+    b->bytes[b->size++] = 255;
+    remainder -= 255;
+  }
+  b->bytes[b->size++] = (uint8_t)remainder;
+}
+
+/* literals of a given value; match_length 0 ends the block */
+static void build(struct builder *b, size_t literals, uint8_t value, size_t offset,
+                  size_t match_length) {
+  unsigned literal_nibble = literals < 15 ? (unsigned)literals : 15u;
+  unsigned match_nibble = 0;
+  if (match_length) {
+    match_nibble = match_length - 4 < 15 ? (unsigned)(match_length - 4) : 15u;
+  }
+  b->bytes[b->size++] = (uint8_t)(literal_nibble << 4 | match_nibble);
+  if (literal_nibble == 15) {
+    put_extension(b, literals - 15);
+  }
+  for (size_t i = 0; i < literals; i++) {
+    uint8_t byte = (uint8_t)(value + i * 7);
+    b->bytes[b->size++] = byte;
+    if (b->produced < sizeof(b->page)) {
+      b->page[b->produced] = byte;
+    }
+    b->produced++;
+  }
+  if (!match_length) {
+    return;
+  }
+  b->bytes[b->size++] = (uint8_t)offset;
+  b->bytes[b->size++] = (uint8_t)(offset >> 8);
+  if (match_nibble == 15) {
+    put_extension(b, match_length - 19);
+  }
+  for (size_t i = 0; i < match_length; i++) {
+    if (b->produced < sizeof(b->page) && offset && offset <= b->produced) {
+      b->page[b->produced] = b->page[b->produced - offset];
+    }
+    b->produced++;
+  }
+}
+
+/* decode a built stream with the model and the library and compare */
+static void expect_decode(const struct builder *b, size_t length, size_t page_size,
+                          int cause, const char *what) {
+  static uint8_t out[TMC_PAGE_16K];
+  static uint8_t library_out[TMC_PAGE_16K];
+  struct tmc_decode_result result;
+  uint8_t *exact = copy_exact(b->bytes, length);
+
+  tmc_decode(exact, length, page_size, out, &result);
+  check(result.cause == cause, "%s: cause %d, expected %d", what, result.cause, cause);
+  check(result.consumed <= length && result.produced <= page_size, "%s: bounds", what);
+  int library = LZ4_decompress_safe((const char *)exact, (char *)library_out, (int)length,
+                                    (int)page_size);
+  if (cause == TMC_CAUSE_NONE) {
+    check(!memcmp(out, b->page, page_size), "%s: page", what);
+    check(library == (int)page_size && !memcmp(library_out, b->page, page_size),
+          "%s: lz4 library result %d", what, library);
+  } else {
+    check(library != (int)page_size || cause == TMC_CAUSE_ZERO_OFFSET,
+          "%s: lz4 library accepts a stream the rules reject", what);
+  }
+  free(exact);
+}
+
+/* final literal run up to the page end, or 5 bytes past a stream already too long */
+static void finish(struct builder *b, size_t page_size) {
+  build(b, b->produced < page_size ? page_size - b->produced : 5, 0x40, 0, 0);
+}
+
+static void test_decode_rules(void) {
+  static struct builder b;
+  const size_t n = TMC_PAGE_4K;
+
+  /* literal length edges, as the final run and ahead of a match */
+  static const size_t literal_runs[] = {14, 15, 270, 271};
+  for (int i = 0; i < 4; i++) {
+    memset(&b, 0, sizeof(b));
+    build(&b, literal_runs[i], 1, 4, 4);
+    finish(&b, n);
+    check(b.bytes[0] >> 4 == (literal_runs[i] < 15 ? literal_runs[i] : 15),
+          "literal nibble for %zu", literal_runs[i]);
+    expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "literal length edge");
+  }
+  memset(&b, 0, sizeof(b));
+  build(&b, 270, 1, 4, 4);
+  check(b.bytes[1] == 0xFF && b.bytes[2] == 0x00, "270 extends as 255 0");
+  memset(&b, 0, sizeof(b));
+  build(&b, 271, 1, 4, 4);
+  check(b.bytes[1] == 0xFF && b.bytes[2] == 0x01, "271 extends as 255 1");
+
+  /* match length edges */
+  static const size_t match_runs[] = {18, 19, 273, 274};
+  for (int i = 0; i < 4; i++) {
+    memset(&b, 0, sizeof(b));
+    build(&b, 8, 1, 8, match_runs[i]);
+    finish(&b, n);
+    expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "match length edge");
+  }
+  memset(&b, 0, sizeof(b));
+  build(&b, 8, 1, 8, 273);
+  check(b.bytes[0] == 0x8F && b.bytes[11] == 0xFE, "273 extends as 254");
+  memset(&b, 0, sizeof(b));
+  build(&b, 8, 1, 8, 274);
+  check(b.bytes[11] == 0xFF && b.bytes[12] == 0x00, "274 extends as 255 0");
+
+  /* short overlapping copies that cross 16-byte lines */
+  for (size_t offset = 1; offset <= 16; offset++) {
+    for (size_t start = 16; start <= 33; start++) {
+      static const size_t lengths[] = {4, 15, 16, 17, 33, 64};
+      for (int l = 0; l < 6; l++) {
+        memset(&b, 0, sizeof(b));
+        build(&b, start, 3, offset, lengths[l]);
+        finish(&b, n);
+        expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "overlapping copy");
+      }
+    }
+  }
+
+  /* offset 0, one past the output, exactly the output */
+  memset(&b, 0, sizeof(b));
+  build(&b, 4, 1, 0, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_ZERO_OFFSET, "zero offset");
+  memset(&b, 0, sizeof(b));
+  build(&b, 0, 1, 0, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_ZERO_OFFSET, "zero offset at the page start");
+  memset(&b, 0, sizeof(b));
+  build(&b, 0, 1, 1, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "offset 1 at the page start");
+  memset(&b, 0, sizeof(b));
+  build(&b, 4, 1, 5, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "offset one past the output");
+  memset(&b, 0, sizeof(b));
+  build(&b, 4, 1, 4, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "offset equal to the output");
+  memset(&b, 0, sizeof(b));
+  build(&b, 8, 1, 0xFFFF, 30);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "largest offset");
+
+  /* literal runs against the page end */
+  memset(&b, 0, sizeof(b));
+  build(&b, n, 1, 0, 0);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "one literal run of exactly N");
+  memset(&b, 0, sizeof(b));
+  build(&b, n + 1, 1, 0, 0);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OUT_OVERRUN, "literal run one past N");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 1, 1, 0, 0);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "input ends one byte short of N");
+
+  /* match end against N - 5 and match start against N - 12 */
+  memset(&b, 0, sizeof(b));
+  build(&b, 16, 1, 16, n - 5 - 16);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "match ends at N - 5");
+  memset(&b, 0, sizeof(b));
+  build(&b, 16, 1, 16, n - 4 - 16);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OUT_OVERRUN, "match ends one past N - 5");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 12, 1, 16, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "match starts at N - 12");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 11, 1, 16, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "match starts at N - 11");
+
+  /* input overrun and truncation */
+  memset(&b, 0, sizeof(b));
+  build(&b, 40, 1, 0, 0);
+  expect_decode(&b, b.size - 1, n, TMC_CAUSE_IN_OVERRUN, "literal run one past the input");
+  memset(&b, 0, sizeof(b));
+  build(&b, 300, 1, 0, 0);
+  expect_decode(&b, 2, n, TMC_CAUSE_TRUNCATED, "input ends inside the literal extension");
+  expect_decode(&b, 1, n, TMC_CAUSE_TRUNCATED, "input ends after a token that extends");
+  expect_decode(&b, 3, n, TMC_CAUSE_IN_OVERRUN, "input ends after the literal extension");
+  memset(&b, 0, sizeof(b));
+  build(&b, 8, 1, 8, 300);
+  finish(&b, n);
+  expect_decode(&b, 10, n, TMC_CAUSE_TRUNCATED, "input ends inside the offset");
+  expect_decode(&b, 9, n, TMC_CAUSE_END_OF_BLOCK, "input ends after the literals");
+  expect_decode(&b, 11, n, TMC_CAUSE_TRUNCATED, "input ends ahead of the match extension");
+  expect_decode(&b, 12, n, TMC_CAUSE_TRUNCATED, "input ends inside the match extension");
+  expect_decode(&b, 13, n, TMC_CAUSE_END_OF_BLOCK, "input ends after a match");
+
+  /* rule order: zero offset before the extension, truncation before the offset check */
+  memset(&b, 0, sizeof(b));
+  build(&b, 0, 1, 0, 100);
+  expect_decode(&b, 3, n, TMC_CAUSE_ZERO_OFFSET, "zero offset ahead of a cut extension");
+  memset(&b, 0, sizeof(b));
+  build(&b, 0, 1, 9, 100);
+  expect_decode(&b, 3, n, TMC_CAUSE_TRUNCATED, "cut extension ahead of the offset check");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 11, 1, n, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "offset check ahead of the end rule");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 11, 1, 8, 300);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "end rule ahead of the overrun");
+  memset(&b, 0, sizeof(b));
+  build(&b, n, 1, 8, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "match after a full page");
+
+  /* 16 KB boundaries */
+  memset(&b, 0, sizeof(b));
+  build(&b, 16, 1, 16, TMC_PAGE_16K - 5 - 16);
+  finish(&b, TMC_PAGE_16K);
+  expect_decode(&b, b.size, TMC_PAGE_16K, TMC_CAUSE_NONE, "16 KB match ends at N - 5");
+  memset(&b, 0, sizeof(b));
+  build(&b, TMC_PAGE_16K + 1, 1, 0, 0);
+  expect_decode(&b, b.size, TMC_PAGE_16K, TMC_CAUSE_OUT_OVERRUN, "16 KB literal run past N");
+
+  /* stream and page crc checks, in that order */
+  static uint8_t page_out[TMC_PAGE_4K];
+  struct tmc_decompress_result result;
+  memset(&b, 0, sizeof(b));
+  build(&b, 16, 1, 16, 100);
+  finish(&b, n);
+  uint32_t stream_crc = (uint32_t)crc32(0, b.bytes, (uInt)b.size);
+  uint32_t page_crc = (uint32_t)crc32(0, b.page, (uInt)n);
+  tmc_decompress(b.bytes, b.size, n, 1, stream_crc, page_crc, page_out, &result);
+  check(result.status == TMC_ST_SUCCESS && result.page_crc == page_crc &&
+            result.stream_crc == stream_crc,
+        "crc checks pass");
+  tmc_decompress(b.bytes, b.size, n, 1, ~stream_crc, ~page_crc, page_out, &result);
+  check(result.status == TMC_ST_STREAM_CRC_ERR, "stream crc checked first");
+  tmc_decompress(b.bytes, b.size, n, 0, ~stream_crc, ~page_crc, page_out, &result);
+  check(result.status == TMC_ST_CRC_ERR, "stream crc ignored when not supplied");
+  tmc_decompress(b.bytes, b.size, n, 1, stream_crc, ~page_crc, page_out, &result);
+  check(result.status == TMC_ST_CRC_ERR, "page crc mismatch");
+  tmc_decompress(b.bytes, b.size - 1, n, 1, stream_crc, page_crc, page_out, &result);
+  check(result.status == TMC_ST_DECODE_ERR && result.cause == TMC_CAUSE_IN_OVERRUN,
+        "decode error ahead of the crc checks");
+
+  /* the model's own crc against zlib on odd lengths */
+  uint8_t bytes[97];
+  for (size_t i = 0; i < sizeof(bytes); i++) {
+    bytes[i] = (uint8_t)next_random();
+  }
+  for (size_t length = 0; length <= sizeof(bytes); length++) {
+    check(tmc_crc32(0, bytes, length) == (uint32_t)crc32(0, bytes, (uInt)length),
+          "crc of %zu bytes", length);
+  }
+}
+
+/* descriptors and records */
+
+static struct tmc_desc good_desc(int opcode) {
+  struct tmc_desc desc;
+  memset(&desc, 0, sizeof(desc));
+  desc.opcode = (unsigned)opcode;
+  desc.tag = 0x1234;
+  desc.length = 2000;
+  desc.source = 0x100000;
+  desc.destination = 0x200000;
+  return desc;
+}
+
+static void expect_check(const struct tmc_desc *desc, int expected, const char *what) {
+  uint8_t raw[TMC_DESC_BYTES];
+  struct tmc_desc back;
+
+  tmc_desc_pack(desc, raw);
+  tmc_desc_unpack(raw, &back);
+  int result = tmc_desc_check(&back);
+  check(result == expected, "%s: detail %d, expected %d", what, result, expected);
+}
+
+static void test_descriptors(void) {
+  struct tmc_desc desc;
+  const uint64_t top = (uint64_t)1 << 48;
+
+  for (int op = 1; op <= 2; op++) {
+    desc = good_desc(op);
+    expect_check(&desc, TMC_DERR_NONE, "good descriptor");
+  }
+  for (unsigned op = 0; op < 16; op++) {
+    if (op == 1 || op == 2) {
+      continue;
+    }
+    desc = good_desc((int)op);
+    desc.reserved_flags = 1;
+    expect_check(&desc, TMC_DERR_OPCODE, "opcode");
+  }
+
+  /* reserved fields, each on its own */
+  desc = good_desc(1);
+  desc.reserved_op = 8;
+  expect_check(&desc, TMC_DERR_RESERVED, "reserved bits 7:4");
+  desc = good_desc(1);
+  desc.reserved_flags = 1;
+  expect_check(&desc, TMC_DERR_RESERVED, "reserved bits 15:12");
+  desc = good_desc(2);
+  desc.reserved_length = 0x8000;
+  expect_check(&desc, TMC_DERR_RESERVED, "reserved bits 63:48");
+  desc = good_desc(2);
+  desc.reserved_source = 1;
+  expect_check(&desc, TMC_DERR_RESERVED, "reserved bits 127:112");
+  desc = good_desc(1);
+  desc.reserved_destination = 1;
+  desc.stream_crc_valid = 1;
+  expect_check(&desc, TMC_DERR_RESERVED, "reserved bits 191:176 ahead of flags");
+
+  /* flag combinations */
+  desc = good_desc(1);
+  desc.stream_crc_valid = 1;
+  expect_check(&desc, TMC_DERR_FLAGS, "compress with stream crc");
+  desc = good_desc(2);
+  desc.word_mode = 1;
+  expect_check(&desc, TMC_DERR_FLAGS, "decompress in word mode");
+  desc = good_desc(2);
+  desc.verify = 1;
+  desc.source = 3;
+  expect_check(&desc, TMC_DERR_FLAGS, "decompress with verify ahead of alignment");
+  desc = good_desc(1);
+  desc.word_mode = 1;
+  desc.verify = 1;
+  desc.page_16k = 1;
+  desc.source = 0x4000;
+  expect_check(&desc, TMC_DERR_NONE, "compress 16 KB word mode verify");
+  desc = good_desc(2);
+  desc.stream_crc_valid = 1;
+  desc.source = 7;
+  expect_check(&desc, TMC_DERR_NONE, "decompress from an odd address");
+
+  /* page alignment */
+  desc = good_desc(1);
+  desc.source = 0x1800;
+  expect_check(&desc, TMC_DERR_ALIGN, "4 KB source off by 2 KB");
+  desc = good_desc(1);
+  desc.page_16k = 1;
+  desc.source = 0x3000;
+  expect_check(&desc, TMC_DERR_ALIGN, "16 KB source on a 4 KB boundary");
+  desc = good_desc(1);
+  desc.destination = 0x201;
+  expect_check(&desc, TMC_DERR_NONE, "compress output at any byte");
+  desc = good_desc(2);
+  desc.destination = 0x201000 + 1;
+  expect_check(&desc, TMC_DERR_ALIGN, "decompress page off by one");
+  desc = good_desc(2);
+  desc.page_16k = 1;
+  desc.destination = 0x206000;
+  desc.length = 0;
+  expect_check(&desc, TMC_DERR_ALIGN, "alignment ahead of length");
+
+  /* length bounds */
+  desc = good_desc(1);
+  desc.length = 0;
+  expect_check(&desc, TMC_DERR_LENGTH, "length 0");
+  desc.length = 4128;
+  expect_check(&desc, TMC_DERR_NONE, "length 4128 on 4 KB");
+  desc.length = 4129;
+  expect_check(&desc, TMC_DERR_LENGTH, "length 4129 on 4 KB");
+  desc.page_16k = 1;
+  desc.length = 16464;
+  expect_check(&desc, TMC_DERR_NONE, "length 16464 on 16 KB");
+  desc.length = 16465;
+  expect_check(&desc, TMC_DERR_LENGTH, "length 16465 on 16 KB");
+  desc = good_desc(2);
+  desc.length = 1;
+  expect_check(&desc, TMC_DERR_NONE, "decompress length 1");
+
+  /* buffer ends against 2^48 */
+  desc = good_desc(1);
+  desc.source = top - 4096;
+  expect_check(&desc, TMC_DERR_NONE, "source page ends at 2^48");
+  desc.destination = top - 2000;
+  expect_check(&desc, TMC_DERR_NONE, "output ends at 2^48");
+  desc.destination = top - 1999;
+  expect_check(&desc, TMC_DERR_ADDRESS, "output ends one past 2^48");
+  desc = good_desc(2);
+  desc.source = top - 1999;
+  expect_check(&desc, TMC_DERR_ADDRESS, "compressed data ends one past 2^48");
+  desc = good_desc(2);
+  desc.page_16k = 1;
+  desc.destination = top - 16384;
+  expect_check(&desc, TMC_DERR_NONE, "16 KB page ends at 2^48");
+  desc = good_desc(1);
+  desc.page_16k = 1;
+  desc.source = top - 16384;
+  desc.destination = top - 1;
+  desc.length = 1;
+  expect_check(&desc, TMC_DERR_NONE, "one-byte output at the top");
+
+  /* descriptor layout worked by hand */
+  uint8_t raw[TMC_DESC_BYTES] = {0x12, 0x0B, 0x34, 0x12, 0x10, 0x10, 0, 0,
+                                 0x01, 0x02, 0x03, 0x04, 0x05, 0x06, 0, 0,
+                                 0x00, 0x40, 0, 0, 0, 0, 0, 0,
+                                 0xAA, 0xBB, 0xCC, 0xDD, 0x11, 0x22, 0x33, 0x44};
+  tmc_desc_unpack(raw, &desc);
+  check(desc.opcode == 2 && desc.reserved_op == 1 && desc.word_mode == 1 && desc.page_16k == 1 &&
+            desc.verify == 0 && desc.stream_crc_valid == 1 && desc.tag == 0x1234 &&
+            desc.length == 0x1010 && desc.source == 0x060504030201ull &&
+            desc.destination == 0x4000 && desc.page_crc == 0xDDCCBBAA &&
+            desc.stream_crc == 0x44332211,
+        "descriptor fields");
+
+  /* record layout worked by hand */
+  struct tmc_cpl cpl = {0xBEEF, 0xABC, 9, 5, 0x1234, 1, 0x01020304, 0xA0B0C0D0};
+  uint8_t record[TMC_CPL_BYTES];
+  uint8_t expected[TMC_CPL_BYTES] = {0xEF, 0xBE, 0xBC, 0x9A, 0x05, 0x00, 0x34, 0x92,
+                                     0x04, 0x03, 0x02, 0x01, 0xD0, 0xC0, 0xB0, 0xA0};
+  tmc_cpl_pack(&cpl, record);
+  check(!memcmp(record, expected, sizeof(record)), "record layout");
+  struct tmc_cpl back;
+  tmc_cpl_unpack(record, &back);
+  check(back.tag == cpl.tag && back.sq_index == cpl.sq_index && back.status == cpl.status &&
+            back.detail == cpl.detail && back.size == cpl.size && back.phase == cpl.phase &&
+            back.page_crc == cpl.page_crc && back.stream_crc == cpl.stream_crc,
+        "record round trip");
+}
+
+static void test_predictions(void) {
+  static uint8_t page[TMC_PAGE_16K];
+  static uint8_t data[TMC_BOUND_MAX];
+  static uint8_t stream[TMC_BOUND_MAX];
+  uint8_t raw[TMC_DESC_BYTES];
+  struct tmc_job_result job;
+  struct tmc_desc desc;
+  int kind;
+  unsigned index = 0;
+
+  do {
+    kind = corpus_page(5, index++, page, TMC_PAGE_4K);
+  } while (kind != CORPUS_STRUCTURE);
+  uint32_t page_crc = (uint32_t)crc32(0, page, TMC_PAGE_4K);
+
+  /* compress success, then its size as the limit and one below */
+  desc = good_desc(1);
+  desc.length = 4096;
+  desc.verify = 1;
+  tmc_desc_pack(&desc, raw);
+  check(!tmc_predict(raw, page, TMC_PAGE_4K, NULL, 77, 1, data, sizeof(data), &job),
+        "predict compress");
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.detail == 0 && job.cpl.tag == 0x1234 &&
+            job.cpl.sq_index == 77 && job.cpl.phase == 1 && job.cpl.size == job.data_length &&
+            job.cpl.page_crc == page_crc &&
+            job.cpl.stream_crc == (uint32_t)crc32(0, data, (uInt)job.data_length) &&
+            job.read_length == 4096 && job.write_limit == 4096,
+        "compress success record");
+  size_t size = job.data_length;
+  memcpy(stream, data, size);
+
+  desc.length = (uint16_t)size;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, page, TMC_PAGE_4K, NULL, 0, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.size == size, "output exactly on the limit");
+  desc.length = (uint16_t)(size - 1);
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, page, TMC_PAGE_4K, NULL, 0, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_INCOMPRESSIBLE && job.cpl.size == 0 &&
+            job.cpl.page_crc == page_crc && job.cpl.stream_crc == 0 && job.data_length == 0,
+        "output one byte over the limit");
+
+  /* short source is refused */
+  check(tmc_predict(raw, page, 100, NULL, 0, 0, data, sizeof(data), &job) == -1,
+        "short source refused");
+
+  /* pattern record */
+  uint8_t pattern_page[TMC_PAGE_4K];
+  for (size_t i = 0; i < sizeof(pattern_page); i++) {
+    pattern_page[i] = (uint8_t)(0xF0 + i % 8);
+  }
+  desc = good_desc(1);
+  desc.length = 1;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, pattern_page, sizeof(pattern_page), NULL, 0, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_PATTERN && job.cpl.size == 0 &&
+            job.cpl.page_crc == 0xF3F2F1F0u && job.cpl.stream_crc == 0xF7F6F5F4u &&
+            job.data_length == 0,
+        "pattern record");
+
+  /* decompress outcomes */
+  desc = good_desc(2);
+  desc.length = (uint16_t)size;
+  desc.page_crc = page_crc;
+  desc.stream_crc = (uint32_t)crc32(0, stream, (uInt)size);
+  desc.stream_crc_valid = 1;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, stream, size, NULL, 3, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.size == 4096 &&
+            job.cpl.page_crc == page_crc && job.cpl.stream_crc == desc.stream_crc &&
+            job.data_length == 4096 && !memcmp(data, page, 4096) && job.read_length == size,
+        "decompress success record");
+
+  desc.stream_crc ^= 0x80;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, stream, size, NULL, 3, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_STREAM_CRC_ERR && job.cpl.size == 4096 &&
+            job.cpl.page_crc == page_crc && job.cpl.stream_crc == (uint32_t)crc32(0, stream, (uInt)size),
+        "stream crc error record");
+
+  desc.stream_crc_valid = 0;
+  desc.page_crc ^= 1;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, stream, size, NULL, 3, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_CRC_ERR && job.cpl.size == 4096 && job.cpl.page_crc == page_crc,
+        "page crc error record");
+
+  desc.length = (uint16_t)(size - 3);
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, stream, size, NULL, 3, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_DECODE_ERR && job.cpl.detail != 0 && job.cpl.size == 0 &&
+            job.cpl.page_crc == 0 && job.cpl.stream_crc == 0 && job.data_length == 0,
+        "decode error record");
+
+  desc.verify = 1;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, stream, size, NULL, 3, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_DESC_ERR && job.cpl.detail == TMC_DERR_FLAGS &&
+            job.cpl.size == 0 && job.cpl.page_crc == 0 && job.read_length == 0,
+        "descriptor error record");
+}
+
+/* (d) corrupt and random streams under the sanitizers */
+
+static unsigned library_lenient;
+
+static void fuzz_one(const uint8_t *stream, size_t length, size_t page_size, const char *what,
+                     unsigned trial) {
+  static uint8_t out[TMC_PAGE_16K];
+  static uint8_t library_out[TMC_PAGE_16K];
+  struct tmc_decode_result result;
+  uint8_t *exact = copy_exact(stream, length);
+
+  check(!tmc_decode(exact, length, page_size, out, &result), "%s %u: decode call", what, trial);
+  check(result.consumed <= length && result.produced <= page_size, "%s %u: bounds", what, trial);
+  int library = LZ4_decompress_safe((const char *)exact, (char *)library_out, (int)length,
+                                    (int)page_size);
+  if (result.cause == TMC_CAUSE_NONE) {
+    check(library == (int)page_size && !memcmp(out, library_out, page_size),
+          "%s %u: model accepts, lz4 library gives %d", what, trial, library);
+  } else if (library == (int)page_size) {
+    library_lenient++;
+    check(result.cause == TMC_CAUSE_ZERO_OFFSET, "%s %u: lz4 library accepts, model cause %d",
+          what, trial, result.cause);
+  }
+  free(exact);
+}
+
+static void test_fuzz(void) {
+  static uint8_t page[TMC_PAGE_16K];
+  static uint8_t other_page[TMC_PAGE_16K];
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t other[TMC_BOUND_MAX];
+  static uint8_t corrupted[TMC_BOUND_MAX];
+  struct tmc_compress_result result;
+  struct tmc_compress_result other_result;
+  unsigned kinds[TMC_CORRUPT_KINDS] = {0};
+
+  for (unsigned trial = 0; trial < 24000; trial++) {
+    size_t page_size = trial % 8 == 7 ? TMC_PAGE_16K : TMC_PAGE_4K;
+    corpus_page(21, trial / 4, page, page_size);
+    corpus_page(22, trial, other_page, page_size);
+    tmc_compress(page, page_size, trial & 1, page_size, NULL, stream, sizeof(stream), &result);
+    tmc_compress(other_page, page_size, (trial >> 1) & 1, page_size, NULL, other, sizeof(other),
+                 &other_result);
+
+    size_t length = 0;
+    int kind = tmc_corrupt(trial, stream, result.stream_size, other, other_result.stream_size,
+                           corrupted, TMC_BOUND(page_size), &length);
+    check(kind >= 0 && length <= TMC_BOUND(page_size) &&
+              (length != result.stream_size || memcmp(corrupted, stream, length)),
+          "corruption %u changes the stream", trial);
+    if (kind < 0) {
+      continue;
+    }
+    kinds[kind]++;
+    fuzz_one(corrupted, length, page_size, "corrupt", trial);
+
+    /* byte overwrite, and plain noise */
+    memcpy(corrupted, stream, result.stream_size);
+    corrupted[random_below(result.stream_size)] = (uint8_t)next_random();
+    fuzz_one(corrupted, result.stream_size, page_size, "overwrite", trial);
+    length = 1 + random_below(trial % 3 ? 64 : TMC_BOUND(page_size));
+    for (size_t i = 0; i < length; i++) {
+      corrupted[i] = (uint8_t)next_random();
+      if (random_below(4) == 0) {
+        corrupted[i] = random_below(2) ? 0xFF : 0x0F;
+      }
+    }
+    fuzz_one(corrupted, length, page_size, "noise", trial);
+  }
+  for (int k = 0; k < TMC_CORRUPT_KINDS; k++) {
+    check(kinds[k] > 1000, "corruption kind %s drawn %u times", tmc_corruption_name(k),
+          kinds[k]);
+  }
+  printf("fuzz: corruptions flip-one %u flip-many %u truncate %u splice %u, "
+         "lz4 library lenient on %u streams (zero offset)\n",
+         kinds[0], kinds[1], kinds[2], kinds[3], library_lenient);
+}
+
+/* (e) ratio against the lz4 library */
+
+static void test_ratio(void) {
+  static uint8_t page[TMC_PAGE_4K];
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t lz[LZ4_COMPRESSBOUND(TMC_PAGE_4K)];
+  size_t model_total[2] = {0, 0};
+  size_t library_total = 0;
+  unsigned pattern_pages = 0;
+
+  for (uint32_t i = 0; i < 512; i++) {
+    corpus_page(1, i, page, sizeof(page));
+    struct tmc_compress_result result[2];
+    for (int mode = 0; mode < 2; mode++) {
+      tmc_compress(page, sizeof(page), mode, sizeof(page), NULL, stream, sizeof(stream),
+                   &result[mode]);
+    }
+    if (result[0].status == TMC_ST_PATTERN) {
+      pattern_pages++;
+      continue;
+    }
+    int size = LZ4_compress_default((const char *)page, (char *)lz, (int)sizeof(page),
+                                    (int)sizeof(lz));
+    check(size > 0, "lz4 compress for the ratio");
+    library_total += size > 0 && (size_t)size <= sizeof(page) ? (size_t)size : sizeof(page);
+    for (int mode = 0; mode < 2; mode++) {
+      model_total[mode] += result[mode].status == TMC_ST_SUCCESS ? result[mode].stream_size
+                                                                 : sizeof(page);
+    }
+  }
+  check(library_total > 0, "ratio total");
+  if (!library_total) {
+    return;
+  }
+  for (int mode = 0; mode < 2; mode++) {
+    printf("ratio: %s mode %zu bytes, lz4 default %zu bytes, %+.2f%% (%u pattern pages left out)\n",
+           mode ? "word" : "byte", model_total[mode], library_total,
+           100.0 * ((double)model_total[mode] / (double)library_total - 1.0), pattern_pages);
+  }
+}
+
+int main(void) {
+  test_worked_examples();
+  test_rule_examples();
+  test_decode_rules();
+  test_descriptors();
+  test_predictions();
+  test_round_trips();
+  for (int e = 0; e < 4; e++) {
+    static const int literal_points[4] = {14, 15, 270, 271};
+    static const int match_points[4] = {18, 19, 273, 274};
+    check(literal_edges[e] > 0, "model output has a literal run of %d", literal_points[e]);
+    check(match_edges[e] > 0, "model output has a match of %d", match_points[e]);
+  }
+  test_fuzz();
+  test_ratio();
+  printf("%lu passed, %lu failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
