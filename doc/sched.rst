@@ -1,0 +1,318 @@
+Scheduler
+=========
+
+The scheduler (``tmc_sched``) takes accepted descriptors from the prefetch
+slots, gives each one a job slot and a lane, follows the job until its final
+result is known and hands exactly one completion per descriptor to the
+completion writer. It also holds the RAS state: the job watchdogs, the error
+log, the corrected-error counters, ``ERR_STATUS`` and the lane service state.
+Its ports are those of ``u_sched`` in ``tmc_top.sv``, and its exchange with
+``tmc_ctl`` follows the prefetch, queue and completion rules of
+``interface.rst``.
+
+=================  ======================  ==================================================
+Module             File                    State
+=================  ======================  ==================================================
+``tmc_dispatch``   ``tmc_dispatch.sv``     round-robin pointer and turn count, issue stage,
+                                           16 KB reservation
+``tmc_job_table``  ``tmc_job_table.sv``    32 job slots, completion output register
+``tmc_ras``        ``tmc_ras.sv``          watchdog deadlines, event capture stage, 16-entry
+                                           log, counters, error bit, verify round-robin
+``tmc_sched_pkg``  ``tmc_sched_pkg.sv``    slot and issue types shared by the three
+=================  ======================  ==================================================
+
+Dispatch
+--------
+
+Dispatch is a two-stage pipeline. In the pick cycle the dispatcher chooses a
+queue, pops its head slot and allocates the lowest free job slot. In the next
+cycle the descriptor arrives from the prefetch RAM and the issue stage offers
+the job to the chosen lane. A new pick is made only when the issue stage is
+empty or hands its job over in that cycle, so one job is dispatched per cycle
+when lanes accept at once. The lane held by the issue stage is treated as
+unavailable by the next pick, because its ready and idle outputs do not yet
+show the job it is taking.
+
+A queue can be picked when its head slot is valid and either the queue is
+aborting or ``CTRL.ENABLE`` is set and the job can start now:
+
+=====================  ===================================================================
+Head class             Can start when
+=====================  ===================================================================
+``CLASS_ERR``          always, and it completes as ``DESC_ERR`` with no lane
+``CLASS_COMP_4K``      a compression lane in service has ``o_job_ready`` and is not reserved
+``CLASS_COMP_16K``     a compression lane in service is idle, and it is not reserved for
+                       another queue
+``CLASS_DECOMP``       a decompression lane in service is idle
+=====================  ===================================================================
+
+Every pick needs a free job slot, including those that complete at once. The
+head of an aborting queue is popped whatever its class and completes as
+``ABORTED`` with no lane. ``DESC_ERR`` carries the first failing check of
+``tmc_pkg::desc_check``, evaluated on the descriptor in the issue cycle.
+
+Weighted round-robin. The pointer names the queue that owns the current turn.
+The first eligible queue at or after the pointer is picked. The pointer stays
+on that queue until it has been picked ``WEIGHT`` times in a row (0 counts as
+1) and then moves past it. A queue that becomes ineligible in the middle of its
+turn loses the rest of it, and the next eligible queue starts a new turn.
+Under load, with every head eligible, queue ``q`` therefore receives
+``WEIGHT[q]`` of every ``sum(WEIGHT)`` dispatches. Aborted and malformed heads
+count against the turn like any other pop.
+
+Lane choice. A 4 KB job goes to the lowest idle compression lane that can take
+it, otherwise to the lowest lane with a free page slot. A 16 KB job goes to its
+reserved lane when that lane is idle, otherwise to the lowest idle lane it may
+use. A decompression job or a verify goes to the lowest idle decompression
+lane. A lane whose ``LANE_CTRL`` bit is set gets no new job from the next
+pick on. A job picked in the cycle of the write is still delivered.
+
+Verify first. When a verify request is waiting and a decompression lane is
+free, the verify takes the cycle and no descriptor is popped, so no new
+decompression job can overtake it. Verify requests are served while
+``CTRL.ENABLE`` is low, because they belong to jobs already running.
+
+16 KB reservation. When no reservation is held and the head of some queue is a
+16 KB compression job that cannot start, the dispatcher reserves one
+compression lane for the first such queue at or after the round-robin pointer.
+It prefers a lane in service that holds a single job, then the lowest lane in
+service. The reserved lane takes no new 4 KB job, and no 16 KB job of another
+queue. The reservation is released in the cycle its queue's head is popped,
+for any reason (dispatch or abort flush), and in the cycle its lane is taken
+out of service. A new reservation can be made from the next cycle. A 4 KB job
+picked in the cycle the reservation is made may still land on that lane. With
+four lanes of two page slots each, a 16 KB head therefore waits at most for
+the two jobs already on its reserved lane.
+
+Job slots
+---------
+
+Each of the 32 slots holds the queue, tag, SQ index, lane, kind, verify flag,
+page size and destination of its job, the first fault and its detail, the
+verify status and the lane result (status, output size and the 64-bit result
+word). The control part of a slot is reset and the payload is written before
+it is read.
+
+============  ==========================================================  =========================
+State         Meaning                                                     Leaves on
+============  ==========================================================  =========================
+FREE          not in use                                                  pick
+ISSUE         popped, waiting for the issue stage                         lane handshake, or at
+                                                                          once with no lane
+RUN           on its lane                                                 lane done
+WR_WAIT       off the lane, write responses outstanding                   ``i_job_wr_busy`` low
+VQUEUE        waiting for a verify lane                                   verify pick, or a fault
+VISSUE        verify picked, waiting for the handshake                    lane handshake
+VRUN          on the verify lane                                          lane done
+DONE          result final, waiting to be offered                         loaded into the output
+CPL           offered to the completion writer                            ``o_cpl_release``
+============  ==========================================================  =========================
+
+A compression job with the verify flag moves from WR_WAIT to VQUEUE only
+when its lane reported ``SUCCESS`` and no fault has been recorded. Every other
+job goes to DONE. ``o_q_jobs_busy[q]`` is set while any slot of queue ``q``
+is not FREE. ``o_sched_idle`` is set when every slot is FREE and the issue
+stage is empty.
+
+Faults
+------
+
+A job reports the first fault detected for it. Faults detected in the same
+cycle are ranked by status code, lowest first. The sources are:
+
+============================================  ================  ================  ===========
+Source                                        Status            States            Stops job
+============================================  ================  ================  ===========
+lane error report (``i_cerr``, ``i_derr``)    reported          RUN               no
+lane done with an error status                reported          RUN               no
+error B on the lane requesters 1 to 8         ``WR_ERR``, resp  RUN, WR_WAIT      if on lane
+watchdog expiry                               ``TIMEOUT``       RUN to VRUN       if on lane
+queue aborting                                ``ABORTED``       RUN, VQUEUE,      if on lane
+                                                                VISSUE, VRUN
+============================================  ================  ================  ===========
+
+A lane reports its own errors and drains the job itself. For the three
+sources raised here, a job that is on a lane (RUN, VISSUE or VRUN) gets one
+stop request. Requests are sent on ``o_stop_valid`` one per cycle, lowest
+slot first, and only while the job is in RUN or VRUN. The job still completes
+only after its lane reports done and ``i_job_wr_busy`` is low. A job in
+WR_WAIT or later keeps its result when its queue aborts, and an error B that
+arrives while the job is in WR_WAIT changes a result that has no fault yet to
+``WR_ERR`` without touching the lane, which may be running another job.
+
+During VRUN, error reports and the done status of the verify lane are the
+verify status, not job faults. An abort or a watchdog expiry during verify is
+a job fault, so the job ends as ``ABORTED`` or ``TIMEOUT``.
+
+Completion record
+-----------------
+
+The job table offers one completion at a time from a register that holds
+still until ``i_cpl_ready``. Slots in DONE are loaded round-robin. The final
+status is the first fault, else ``VERIFY_ERR`` if the verify status is not
+``SUCCESS``, else the lane status. The other fields follow the completion
+table of ``interface.rst``:
+
+============================  ================  =============================  ==================
+Status                        Detail            Size                           Result
+============================  ================  =============================  ==================
+``SUCCESS``                   0                 lane size (compress),          lane result
+                                                page size (decompress)
+``PATTERN``                   0                 0                              lane result
+``INCOMPRESSIBLE``            0                 0                              page CRC only
+``DESC_ERR``, ``RD_ERR``,     fault detail      0                              0
+``WR_ERR``, ``DECODE_ERR``
+``ABORTED``, ``TIMEOUT``,     0                 0                              0
+``ECC_ERR``
+``STREAM_CRC_ERR``,           0                 page size                      lane result
+``CRC_ERR``
+``VERIFY_ERR``                verify status     lane size                      lane result
+============================  ================  =============================  ==================
+
+The lane result word holds the page CRC (or pattern bits 31:0) in bits 31:0
+and the stream CRC (or pattern bits 63:32) in bits 63:32. The slot is freed
+in the cycle after ``o_cpl_release_valid`` names it.
+
+Verify
+------
+
+The RAS controller picks one waiting slot round-robin and offers it to the
+dispatcher with a verify job built from the slot. Its source is the job's
+destination and its length the compressed size. Both CRCs come from the lane
+result, ``stream_crc_en`` and ``verify`` are set, and the destination is 0,
+because a verify lane writes nothing.
+
+Watchdog
+--------
+
+The watchdog of a job starts in the cycle the job is handed to its first lane.
+Its deadline is the cycle count plus ``WDOG_LIMIT`` as read in that cycle, so
+a later write to ``WDOG_LIMIT`` applies to jobs dispatched after it, and a
+limit of 0 leaves the job without a watchdog. The watchdog runs in RUN,
+WR_WAIT, VQUEUE, VISSUE and VRUN. It expires in the cycle exactly
+``WDOG_LIMIT`` cycles after the handshake and records ``TIMEOUT``. The stop
+request follows in the next cycle. A job on no lane, or in DONE, has no
+watchdog.
+
+Error log and counters
+----------------------
+
+Events pass through one capture register before the log, so they reach the
+log, ``LOG_STATUS`` and ``ERR_STATUS`` one cycle after they are detected. The
+event of a job error is taken in the cycle its completion is accepted
+(``o_cpl_valid`` and ``i_cpl_ready``), with the job's lane, or 15 for a job
+that had none. A ``VERIFY_ERR`` entry names the compression lane.
+
+Events captured in the same cycle are written in this order, each taking the
+next free entry:
+
+#. completion write error
+#. descriptor read error
+#. job error (at most one a cycle)
+#. hash table parity errors, compression lanes 0 to 3
+#. corrected SECDED errors, lanes 0 to 7
+
+``LOG_POP`` is applied before the events of the same cycle, so the entry it
+frees can take one of them. An event that finds the log full sets the
+overflow bit. A set and an ``ovf_clear`` in the same cycle leave it set.
+``ERR_STATUS[0]`` is set by every captured event of kinds 3 to 5, whether it
+was logged or dropped. A set and a clear in the same cycle leave it set. The
+clear is taken in the cycle of the write, so a clear one cycle after an event
+meets that event in the capture stage and the bit stays set.
+
+The two counters count the raw events of the cycle (up to eight corrected
+errors and four parity errors) with no capture delay and saturate at
+``2^32 - 1``. A clear in the cycle of an event leaves the counter at 0. The
+counter width is a parameter (``CNT_W``) so that the testbench can reach
+saturation.
+
+Lane service
+------------
+
+``LANE_STATUS[7:0]`` is the inverse of the lanes' idle outputs. A lane with
+its ``LANE_CTRL`` bit set finishes the jobs it holds and gets no new ones.
+``LANE_STATUS[15:8]`` shows it once it is also idle. Clearing the bit returns
+it to service at the next pick.
+
+Same-cycle outcomes
+-------------------
+
+==========================================================  ===================================
+Case                                                        Outcome
+==========================================================  ===================================
+two faults for one job                                      lower status code wins
+lane done and a stop request for the same job               done is taken, and the lane ignores
+                                                            the stop
+release of a slot and a pick                                the released slot can be picked
+                                                            from the next cycle
+pop of the reserved queue and a lane taken out of service   reservation released once
+verify request and a decompression head, lane free           verify is issued
+WR_WAIT ending and an error B for the job                   ``WR_ERR`` is recorded and the job
+                                                            does not go to verify
+abort and the verify pick of a VQUEUE job                   verify is issued, then stopped, and
+                                                            the job ends ``ABORTED``
+``LOG_POP`` and new events                                  pop first
+counter clear and event                                     counter 0
+==========================================================  ===================================
+
+Verification
+------------
+
+``dv/unit/sched/tmc_sched_tb.sv`` drives ``tmc_sched`` with a stand-in for
+``tmc_ctl`` (prefetch queues, completion acceptance with random backpressure,
+releases in random order and abort completion) and behavioural lanes (two
+page slots per compression lane, one job per decompression lane, programmable
+duration, error reports, write responses and write-busy tails). Expected
+records are written by hand from the completion table for every descriptor,
+and the scoreboard checks that each tag completes exactly once, after its
+lane's done and after its writes. The seed is set with ``+seed=N`` (7 when
+absent). The testbench runs in the simulator and in Verilator with the same
+source, with ``CNT_W`` set to 4.
+
+===========================  =================================================================
+Test                         Checks
+===========================  =================================================================
+``desc_err``                 detail 1 to 6 for one descriptor each, first rule wins, no lane
+                             access, a good descriptor ending exactly at ``2^48`` runs
+``record_fields``            size and result fields for ``PATTERN``, ``INCOMPRESSIBLE``,
+                             decompression ``SUCCESS``, ``CRC_ERR`` and ``DECODE_ERR``
+``first_error``              earlier lane fault beats a later error B, same-cycle tie gives
+                             ``WR_ERR`` over ``DECODE_ERR``, error B after the lane keeps
+                             ``CRC_ERR`` or turns ``SUCCESS`` into ``WR_ERR``
+``timeout_tie``              watchdog expiry and ``RD_ERR`` in one cycle give ``TIMEOUT``
+``random_once``              300 random jobs over six queues, random durations and release
+                             order, exactly one correct record each, no stop
+``random_faults``            400 random jobs with read errors, write errors, timeouts, verify
+                             failures and random queue aborts
+``wrr``                      weights 1, 2, 5 and 0 under load, shares within five pops of
+                             20 full turns
+``abort_three_lanes``        three jobs on lanes end ``ABORTED`` after their lanes are done,
+                             each stopped once, a job past its lane keeps its result, two
+                             prefetched jobs end ``ABORTED`` while disabled, another queue runs
+``reservation``              16 KB head against a 4 KB stream starts within 120 cycles, the
+                             held lane takes no 4 KB job, release on abort and on out of
+                             service, reservation made again afterwards, quiesce
+``watchdog``                 stop 100 to 102 cycles after dispatch with a limit of 100, no
+                             expiry inside the limit or with a limit of 0
+``verify``                   success, failure detail, no verify after ``WR_ERR``, verify after
+                             the writes, verify ahead of a waiting decompression job, abort
+                             during verify, decompression lanes out of service
+``dr3``                      error B on a job's last write while the next job runs on the
+                             same lane gives ``WR_ERR`` and sends no stop
+``log``                      same-cycle order of all five kinds, entry layout, pop on empty,
+                             overflow and its clear, error bit set, clear and dropped events
+``counters``                 saturation, clear, clear against an event
+``reset_traffic``            reset in mid-traffic clears every job, output and RAS state,
+                             dispatch right after it
+===========================  =================================================================
+
+Results. The testbench passes with seeds 1 to 24 in the simulator and with
+seeds 1 to 4 in Verilator 5.052, with every concurrent assertion enabled.
+Verilator's line coverage, which counts every statement block and every
+branch of an ``if`` or ``case``, reaches 111 of 111 points in the scheduler
+RTL over seeds 1 to 4. Four ``default`` items that only an unknown value or
+an encoding outside its enum can reach are excluded. One-line faults put into the RTL by hand
+(reservation release on abort and on out of service, tie order, log order,
+weights, saturation, write wait, overflow, error bit, stop once, lane
+selection and others) were each caught by a failing check or assertion in
+the simulator.

@@ -1,0 +1,1599 @@
+module tmc_sched_tb;
+
+  import tmc_pkg::*;
+
+  localparam int unsigned CNT_W = 4;
+  localparam int unsigned STOP_DRAIN = 3;
+  localparam logic [31:0] CNT_SAT = (1 << CNT_W) - 1;
+
+  // what a lane stand-in does with one job, and what the record must hold
+  typedef struct {
+    int          queue;
+    int          sq_index;
+    desc_t       desc;
+    int          dur;
+    status_e     st;
+    logic [3:0]  det;
+    int          size;
+    logic [63:0] res;
+    int          err_at;
+    status_e     err_st;
+    logic [3:0]  err_det;
+    int          b_at;
+    axi_resp_e   b_resp;
+    int          wr_tail;
+    int          v_dur;
+    status_e     v_st;
+    status_e     x_st;
+    logic [3:0]  x_det;
+    int          x_size;
+    logic [63:0] x_res;
+    bit          may_abort;
+  } plan_t;
+
+  typedef struct {
+    int job;
+    int tag;
+    int t_acc;
+    int t_done;
+    bit verify;
+    bit stopped;
+  } lane_job_t;
+
+  typedef struct {
+    int        cycle;
+    int        req;
+    int        job;
+    axi_resp_e resp;
+  } b_event_t;
+
+  typedef struct {
+    int due;
+    int job;
+  } release_t;
+
+  logic                         clk;
+  logic                         rst_n;
+  int                           cycle;
+  int                           errors;
+  int                           checks;
+
+  // dut ports
+  logic                         cfg_enable;
+  logic        [          31:0] cfg_wdog_limit;
+  logic        [ NUM_LANES-1:0] cfg_lane_oos;
+  logic        [           7:0] cfg_weight           [NUM_QUEUES];
+  logic                         ras_err_clear;
+  logic                         ras_cnt_ecc_clear;
+  logic                         ras_cnt_parity_clear;
+  logic                         ras_log_ovf_clear;
+  logic                         ras_log_pop;
+  logic        [ NUM_LANES-1:0] lane_busy;
+  logic        [ NUM_LANES-1:0] lane_quiesced;
+  logic                         ras_err_pending;
+  logic        [          31:0] ras_cnt_ecc;
+  logic        [          31:0] ras_cnt_parity;
+  logic        [           4:0] ras_log_count;
+  logic                         ras_log_overflow;
+  logic        [          31:0] ras_log_data;
+  logic                         sched_idle;
+  logic                         irq_err;
+  logic        [NUM_QUEUES-1:0] pf_valid;
+  desc_class_e                  pf_class             [NUM_QUEUES];
+  logic                         pf_pop_valid;
+  queue_id_t                    pf_pop_queue;
+  desc_t                        pf_desc;
+  logic        [          11:0] pf_sq_index;
+  logic        [NUM_QUEUES-1:0] q_aborting;
+  logic        [NUM_QUEUES-1:0] q_jobs_busy;
+  logic                         cpl_valid;
+  cpl_req_t                     cpl;
+  logic                         cpl_ready;
+  logic                         cpl_release_valid;
+  job_id_t                      cpl_release_job;
+  logic                         evt_desc_err_valid;
+  queue_id_t                    evt_desc_err_queue;
+  axi_resp_e                    evt_desc_err_resp;
+  logic                         evt_cpl_err_valid;
+  queue_id_t                    evt_cpl_err_queue;
+  job_id_t                      evt_cpl_err_job;
+  axi_resp_e                    evt_cpl_err_resp;
+  logic        [NUM_CLANES-1:0] cjob_valid;
+  cjob_t                        cjob;
+  logic        [NUM_CLANES-1:0] cjob_ready;
+  logic        [NUM_CLANES-1:0] clane_idle;
+  logic        [NUM_CLANES-1:0] cdone_valid;
+  lane_done_t                   cdone                [NUM_CLANES];
+  logic        [NUM_CLANES-1:0] cerr_valid;
+  job_err_t                     cerr                 [NUM_CLANES];
+  logic        [NUM_CLANES-1:0] cecc_corr;
+  logic        [NUM_CLANES-1:0] cparity;
+  logic        [NUM_DLANES-1:0] djob_valid;
+  djob_t                        djob;
+  logic        [NUM_DLANES-1:0] djob_ready;
+  logic        [NUM_DLANES-1:0] dlane_idle;
+  logic        [NUM_DLANES-1:0] ddone_valid;
+  lane_done_t                   ddone                [NUM_DLANES];
+  logic        [NUM_DLANES-1:0] derr_valid;
+  job_err_t                     derr                 [NUM_DLANES];
+  logic        [NUM_DLANES-1:0] decc_corr;
+  logic                         stop_valid;
+  job_id_t                      stop_job;
+  logic        [   NUM_REQ-1:0] wr_b_valid;
+  job_id_t                      wr_b_job;
+  axi_resp_e                    wr_b_resp;
+  logic        [  NUM_JOBS-1:0] job_wr_busy;
+
+  tmc_sched #(
+      .CNT_W(CNT_W)
+  ) u_dut (
+      .i_clk                 (clk),
+      .i_rst_n               (rst_n),
+      .i_cfg_enable          (cfg_enable),
+      .i_cfg_wdog_limit      (cfg_wdog_limit),
+      .i_cfg_lane_oos        (cfg_lane_oos),
+      .i_cfg_weight          (cfg_weight),
+      .i_ras_err_clear       (ras_err_clear),
+      .i_ras_cnt_ecc_clear   (ras_cnt_ecc_clear),
+      .i_ras_cnt_parity_clear(ras_cnt_parity_clear),
+      .i_ras_log_ovf_clear   (ras_log_ovf_clear),
+      .i_ras_log_pop         (ras_log_pop),
+      .o_lane_busy           (lane_busy),
+      .o_lane_quiesced       (lane_quiesced),
+      .o_ras_err_pending     (ras_err_pending),
+      .o_ras_cnt_ecc         (ras_cnt_ecc),
+      .o_ras_cnt_parity      (ras_cnt_parity),
+      .o_ras_log_count       (ras_log_count),
+      .o_ras_log_overflow    (ras_log_overflow),
+      .o_ras_log_data        (ras_log_data),
+      .o_sched_idle          (sched_idle),
+      .o_irq_err             (irq_err),
+      .i_pf_valid            (pf_valid),
+      .i_pf_class            (pf_class),
+      .o_pf_pop_valid        (pf_pop_valid),
+      .o_pf_pop_queue        (pf_pop_queue),
+      .i_pf_desc             (pf_desc),
+      .i_pf_sq_index         (pf_sq_index),
+      .i_q_aborting          (q_aborting),
+      .o_q_jobs_busy         (q_jobs_busy),
+      .o_cpl_valid           (cpl_valid),
+      .o_cpl                 (cpl),
+      .i_cpl_ready           (cpl_ready),
+      .i_cpl_release_valid   (cpl_release_valid),
+      .i_cpl_release_job     (cpl_release_job),
+      .i_evt_desc_err_valid  (evt_desc_err_valid),
+      .i_evt_desc_err_queue  (evt_desc_err_queue),
+      .i_evt_desc_err_resp   (evt_desc_err_resp),
+      .i_evt_cpl_err_valid   (evt_cpl_err_valid),
+      .i_evt_cpl_err_queue   (evt_cpl_err_queue),
+      .i_evt_cpl_err_job     (evt_cpl_err_job),
+      .i_evt_cpl_err_resp    (evt_cpl_err_resp),
+      .o_cjob_valid          (cjob_valid),
+      .o_cjob                (cjob),
+      .i_cjob_ready          (cjob_ready),
+      .i_clane_idle          (clane_idle),
+      .i_cdone_valid         (cdone_valid),
+      .i_cdone               (cdone),
+      .i_cerr_valid          (cerr_valid),
+      .i_cerr                (cerr),
+      .i_cecc_corr           (cecc_corr),
+      .i_cparity             (cparity),
+      .o_djob_valid          (djob_valid),
+      .o_djob                (djob),
+      .i_djob_ready          (djob_ready),
+      .i_dlane_idle          (dlane_idle),
+      .i_ddone_valid         (ddone_valid),
+      .i_ddone               (ddone),
+      .i_derr_valid          (derr_valid),
+      .i_derr                (derr),
+      .i_decc_corr           (decc_corr),
+      .o_stop_valid          (stop_valid),
+      .o_stop_job            (stop_job),
+      .i_wr_b_valid          (wr_b_valid),
+      .i_wr_b_job            (wr_b_job),
+      .i_wr_b_resp           (wr_b_resp),
+      .i_job_wr_busy         (job_wr_busy)
+  );
+
+  // stand-in state
+  plan_t                      plan             [int];
+  desc_t                      pf_q             [NUM_QUEUES] [$];
+  int                         pf_idx_q         [NUM_QUEUES] [$];
+  int                         sq_next          [NUM_QUEUES];
+  desc_t                      cur_desc;
+  int                         cur_idx;
+  lane_job_t                  lanes            [ NUM_LANES] [$];
+  int                         slot_tag         [  NUM_JOBS];
+  bit                         slot_on_lane     [  NUM_JOBS];
+  int                         busy_until       [  NUM_JOBS];
+  b_event_t                   b_events         [         $];
+  release_t                   releases         [         $];
+  bit                         abort_req        [NUM_QUEUES];
+  bit                         ready_hold       [NUM_CLANES];
+
+  // observations
+  int                         cpl_count        [int];
+  int                         cpl_edge         [int];
+  cpl_req_t                   cpl_rec          [int];
+  int                         accept_edge      [int];
+  int                         accept_lane      [int];
+  int                         lane_done_edge   [int];
+  int                         verify_edge      [int];
+  int                         stop_edge        [int];
+  int                         stop_count       [int];
+  int                         pop_count        [NUM_QUEUES];
+  int                         lane_accepts     [ NUM_LANES];
+  int                         djob_order       [         $];
+  int                         stops_total;
+  int                         pushed;
+  int                         cpl_ready_mode;
+  int                         release_min;
+  int                         release_max;
+
+  // one-cycle pulses requested by the tests
+  bit                         req_cpl_err;
+  bit                         req_desc_err;
+  bit        [NUM_CLANES-1:0] req_cparity;
+  bit        [ NUM_LANES-1:0] req_ecc;
+  bit                         req_err_clear;
+  bit                         req_ecc_clear;
+  bit                         req_parity_clear;
+  bit                         req_ovf_clear;
+  bit                         req_log_pop;
+  bit                         req_cpl_ready;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic check(input bit cond, input string msg);
+    checks++;
+    if (!cond) begin
+      errors++;
+      $display("tmc_sched_tb: ERROR at cycle %0d: %s", cycle, msg);
+    end
+  endtask
+
+  function automatic int lane_of_job(input int job, output int index);
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int i = 0; i < lanes[l].size(); i++) begin
+        if (lanes[l][i].job == job) begin
+          index = i;
+          return l;
+        end
+      end
+    end
+    index = -1;
+    return -1;
+  endfunction
+
+  function automatic int page_size(input desc_t d);
+    return d.page_16k ? 16384 : 4096;
+  endfunction
+
+  // model of ctl and lanes, sampled at the edge and driven just after it
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      model_edge();
+      cycle <= cycle + 1;
+    end
+    #1;
+    drive();
+  end
+
+  task automatic model_edge();
+    int l;
+    int idx;
+    int tag;
+    lane_job_t lj;
+
+    // lane job handshakes, against the descriptor presented now
+    for (int c = 0; c < NUM_CLANES; c++) begin
+      if (cjob_valid[c] && cjob_ready[c]) begin
+        tag = int'(cur_desc.tag);
+        check(
+            cjob.src_addr == cur_desc.src_addr && cjob.dst_addr == cur_desc.dst_addr &&
+              cjob.limit == cur_desc.length && cjob.page_16k == cur_desc.page_16k &&
+              cjob.word_mode == cur_desc.word_mode,
+            "cjob fields differ from the descriptor");
+        check(cur_desc.opcode == OP_COMPRESS, "cjob for a non-compression descriptor");
+        check(!cfg_lane_oos[c], $sformatf("cjob to out-of-service lane %0d", c));
+        check(lanes[c].size() < 2, "cjob to a full compression lane");
+        if (cur_desc.page_16k) begin
+          check(lanes[c].size() == 0, "16 KB job to a non-idle lane");
+        end
+        lj.job = int'(cjob.job);
+        lj.tag = tag;
+        lj.t_acc = cycle;
+        lj.t_done = cycle + plan[tag].dur;
+        lj.verify = 1'b0;
+        lj.stopped = 1'b0;
+        lanes[c].push_back(lj);
+        slot_tag[lj.job] = tag;
+        slot_on_lane[lj.job] = 1'b1;
+        accept_edge[tag] = cycle;
+        accept_lane[tag] = c;
+        lane_accepts[c]++;
+        if (plan[tag].b_at >= 0) begin
+          b_events.push_back('{cycle + plan[tag].b_at, REQ_CLANE0 + c, lj.job, plan[tag].b_resp});
+        end
+      end
+    end
+    for (int d = 0; d < NUM_DLANES; d++) begin
+      if (djob_valid[d] && djob_ready[d]) begin
+        l = NUM_CLANES + d;
+        check(!cfg_lane_oos[l], $sformatf("djob to out-of-service lane %0d", l));
+        check(lanes[l].size() == 0, "djob to a busy decompression lane");
+        lj.job = int'(djob.job);
+        lj.verify = djob.verify;
+        lj.t_acc = cycle;
+        lj.stopped = 1'b0;
+        if (djob.verify) begin
+          tag = slot_tag[lj.job];
+          check(djob.src_addr == plan[tag].desc.dst_addr, "verify source is not the output");
+          check(int'(djob.src_len) == plan[tag].size, "verify length is not the output size");
+          check(djob.page_crc == plan[tag].res[31:0] && djob.stream_crc == plan[tag].res[63:32],
+                "verify CRCs differ from the compression result");
+          check(djob.stream_crc_en && djob.page_16k == plan[tag].desc.page_16k, "verify flags");
+          lj.t_done = cycle + plan[tag].v_dur;
+          verify_edge[tag] = cycle;
+        end else begin
+          tag = int'(cur_desc.tag);
+          check(cur_desc.opcode == OP_DECOMPRESS, "djob for a non-decompression descriptor");
+          check(
+              djob.src_addr == cur_desc.src_addr && djob.dst_addr == cur_desc.dst_addr &&
+                djob.src_len == cur_desc.length && djob.page_crc == cur_desc.page_crc &&
+                djob.stream_crc == cur_desc.stream_crc,
+              "djob fields differ from the descriptor");
+          lj.t_done = cycle + plan[tag].dur;
+          slot_tag[lj.job] = tag;
+          accept_edge[tag] = cycle;
+          accept_lane[tag] = l;
+          lane_accepts[l]++;
+          if (plan[tag].b_at >= 0) begin
+            b_events.push_back('{cycle + plan[tag].b_at, REQ_DLANE0 + d, lj.job, plan[tag].b_resp});
+          end
+        end
+        lj.tag = tag;
+        djob_order.push_back(tag);
+        lanes[l].push_back(lj);
+        slot_on_lane[lj.job] = 1'b1;
+      end
+    end
+
+    // pop of a prefetch slot
+    if (pf_pop_valid) begin
+      check(pf_q[pf_pop_queue].size() != 0, "pop of an empty prefetch queue");
+      if (pf_q[pf_pop_queue].size() != 0) begin
+        cur_desc = pf_q[pf_pop_queue].pop_front();
+        cur_idx  = pf_idx_q[pf_pop_queue].pop_front();
+        pop_count[pf_pop_queue]++;
+      end
+    end
+
+    // stops
+    if (stop_valid) begin
+      stops_total++;
+      l = lane_of_job(int'(stop_job), idx);
+      if (l >= 0) begin
+        stop_edge[lanes[l][idx].tag] = cycle;
+        if (stop_count.exists(lanes[l][idx].tag)) begin
+          stop_count[lanes[l][idx].tag]++;
+        end else begin
+          stop_count[lanes[l][idx].tag] = 1;
+        end
+        lanes[l][idx].stopped = 1'b1;
+        if (lanes[l][idx].t_done > cycle + STOP_DRAIN) begin
+          lanes[l][idx].t_done = cycle + STOP_DRAIN;
+        end
+      end
+    end
+
+    // completions
+    if (cpl_valid && cpl_ready) begin
+      tag = int'(cpl.tag);
+      if (cpl_count.exists(tag)) begin
+        cpl_count[tag]++;
+      end else begin
+        cpl_count[tag] = 1;
+      end
+      check(cpl_count[tag] == 1, $sformatf("tag %0d completed %0d times", tag, cpl_count[tag]));
+      check(plan.exists(tag), $sformatf("completion for unknown tag %0d", tag));
+      if (plan.exists(tag)) begin
+        check(int'(cpl.queue) == plan[tag].queue && int'(cpl.sq_index) == plan[tag].sq_index,
+              $sformatf("tag %0d queue or ring index", tag));
+        if (plan[tag].may_abort && cpl.status == ST_ABORTED) begin
+          check(cpl.detail == '0 && cpl.out_size == '0 && cpl.result == '0, $sformatf(
+                "tag %0d aborted with fields set", tag));
+        end else begin
+          check(cpl.status == plan[tag].x_st, $sformatf(
+                "tag %0d status %0d, expected %0d", tag, cpl.status, plan[tag].x_st));
+          check(cpl.detail == plan[tag].x_det, $sformatf(
+                "tag %0d detail %0d, expected %0d", tag, cpl.detail, plan[tag].x_det));
+          check(int'(cpl.out_size) == plan[tag].x_size, $sformatf(
+                "tag %0d size %0d, expected %0d", tag, cpl.out_size, plan[tag].x_size));
+          check(cpl.result == plan[tag].x_res, $sformatf("tag %0d result", tag));
+        end
+        if (lane_done_edge.exists(tag)) begin
+          check(cycle > lane_done_edge[tag], $sformatf(
+                "tag %0d completed before its lane was done", tag));
+          check(cycle > busy_until[int'(cpl.job)], $sformatf(
+                "tag %0d completed with writes busy", tag));
+        end
+      end
+      cpl_edge[tag] = cycle;
+      cpl_rec[tag]  = cpl;
+      releases.push_back('{cycle + $urandom_range(release_max, release_min), int'(cpl.job)});
+    end
+
+    // abort ends when the queue holds nothing
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q_aborting[q] && pf_q[q].size() == 0 && !q_jobs_busy[q]) begin
+        abort_req[q] = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic drive();
+    int pick;
+    int done_index;
+    lane_job_t lj;
+    plan_t p;
+
+    cpl_release_valid = 1'b0;
+    cpl_release_job = '0;
+    pick = -1;
+    for (int i = 0; i < releases.size(); i++) begin
+      if (releases[i].due <= cycle && (pick < 0 || $urandom_range(1, 0) == 1)) begin
+        pick = i;
+      end
+    end
+    if (pick >= 0 && rst_n) begin
+      cpl_release_valid = 1'b1;
+      cpl_release_job   = job_id_t'(releases[pick].job);
+      releases.delete(pick);
+    end
+
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      pf_valid[q]   = (pf_q[q].size() != 0);
+      pf_class[q]   = (pf_q[q].size() != 0) ? desc_class(pf_q[q][0]) : CLASS_ERR;
+      q_aborting[q] = abort_req[q];
+    end
+    pf_desc = cur_desc;
+    pf_sq_index = 12'(cur_idx);
+
+    // lanes: one done a cycle, earliest due first
+    cdone_valid = '0;
+    cerr_valid = '0;
+    ddone_valid = '0;
+    derr_valid = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      done_index = -1;
+      for (int i = 0; i < lanes[l].size(); i++) begin
+        lj = lanes[l][i];
+        p  = plan[lj.tag];
+        if (!lj.verify && p.err_at >= 0 && cycle == lj.t_acc + p.err_at && !lj.stopped) begin
+          if (l < NUM_CLANES) begin
+            cerr_valid[l] = 1'b1;
+            cerr[l] = '{job: job_id_t'(lj.job), status: p.err_st, detail: p.err_det};
+          end else begin
+            derr_valid[l-NUM_CLANES] = 1'b1;
+            derr[l-NUM_CLANES] = '{job: job_id_t'(lj.job), status: p.err_st, detail: p.err_det};
+          end
+        end
+        if (lj.t_done <= cycle && (done_index < 0 || lj.t_done < lanes[l][done_index].t_done)) begin
+          done_index = i;
+        end
+      end
+      if (done_index >= 0 && rst_n) begin
+        lane_done_t dv;
+        lj = lanes[l][done_index];
+        p = plan[lj.tag];
+        dv.job = job_id_t'(lj.job);
+        if (lj.verify) begin
+          dv.status   = lj.stopped ? ST_ABORTED : p.v_st;
+          dv.detail   = '0;
+          dv.out_size = SIZE_W'(page_size(p.desc));
+          dv.result   = p.res;
+        end else begin
+          dv.status = (p.err_at >= 0 && p.err_at <= lj.t_done - lj.t_acc) ? p.err_st :
+                      lj.stopped ? ST_ABORTED : p.st;
+          dv.detail = (p.err_at >= 0 && p.err_at <= lj.t_done - lj.t_acc) ? p.err_det :
+                      lj.stopped ? 4'd0 : p.det;
+          dv.out_size = SIZE_W'(p.size);
+          dv.result = p.res;
+          lane_done_edge[lj.tag] = cycle + 1;
+          busy_until[lj.job] = cycle + p.wr_tail;
+        end
+        if (l < NUM_CLANES) begin
+          cdone_valid[l] = 1'b1;
+          cdone[l] = dv;
+        end else begin
+          ddone_valid[l-NUM_CLANES] = 1'b1;
+          ddone[l-NUM_CLANES] = dv;
+        end
+        slot_on_lane[lj.job] = 1'b0;
+        lanes[l].delete(done_index);
+      end
+    end
+    for (int c = 0; c < NUM_CLANES; c++) begin
+      cjob_ready[c] = (lanes[c].size() < 2) && !ready_hold[c];
+      clane_idle[c] = (lanes[c].size() == 0);
+    end
+    for (int d = 0; d < NUM_DLANES; d++) begin
+      djob_ready[d] = (lanes[NUM_CLANES+d].size() == 0);
+      dlane_idle[d] = (lanes[NUM_CLANES+d].size() == 0);
+    end
+
+    // write side: a job stays busy until its last response has been delivered
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      job_wr_busy[j] = slot_on_lane[j] || (cycle < busy_until[j]);
+    end
+    foreach (b_events[i]) begin
+      job_wr_busy[b_events[i].job] = 1'b1;
+    end
+    wr_b_valid = '0;
+    wr_b_job   = '0;
+    wr_b_resp  = RESP_OKAY;
+    for (int i = 0; i < b_events.size(); i++) begin
+      if (b_events[i].cycle <= cycle) begin
+        wr_b_valid[b_events[i].req] = 1'b1;
+        wr_b_job = job_id_t'(b_events[i].job);
+        wr_b_resp = b_events[i].resp;
+        b_events.delete(i);
+        break;
+      end
+    end
+
+    unique case (cpl_ready_mode)
+      0: cpl_ready = ($urandom_range(99, 0) < 60);
+      1: cpl_ready = 1'b1;
+      default: cpl_ready = req_cpl_ready;
+    endcase
+    req_cpl_ready = 1'b0;
+
+    // event pulses
+    evt_cpl_err_valid = req_cpl_err;
+    evt_desc_err_valid = req_desc_err;
+    cparity = req_cparity;
+    cecc_corr = req_ecc[NUM_CLANES-1:0];
+    decc_corr = req_ecc[NUM_LANES-1:NUM_CLANES];
+    ras_err_clear = req_err_clear;
+    ras_cnt_ecc_clear = req_ecc_clear;
+    ras_cnt_parity_clear = req_parity_clear;
+    ras_log_ovf_clear = req_ovf_clear;
+    ras_log_pop = req_log_pop;
+    req_cpl_err = 1'b0;
+    req_desc_err = 1'b0;
+    req_cparity = '0;
+    req_ecc = '0;
+    req_err_clear = 1'b0;
+    req_ecc_clear = 1'b0;
+    req_parity_clear = 1'b0;
+    req_ovf_clear = 1'b0;
+    req_log_pop = 1'b0;
+  endtask
+
+  // test helpers
+  task automatic step(input int n = 1);
+    repeat (n) @(posedge clk);
+    #2;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    cfg_enable = 1'b1;
+    cfg_wdog_limit = '0;
+    cfg_lane_oos = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      cfg_weight[q] = 8'd1;
+      pf_q[q].delete();
+      pf_idx_q[q].delete();
+      sq_next[q]   = 0;
+      abort_req[q] = 1'b0;
+      pop_count[q] = 0;
+    end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lanes[l].delete();
+      lane_accepts[l] = 0;
+    end
+    for (int c = 0; c < NUM_CLANES; c++) begin
+      ready_hold[c] = 1'b0;
+    end
+    for (int j = 0; j < NUM_JOBS; j++) begin
+      slot_on_lane[j] = 1'b0;
+      busy_until[j] = 0;
+      slot_tag[j] = -1;
+    end
+    plan.delete();
+    cpl_count.delete();
+    cpl_edge.delete();
+    cpl_rec.delete();
+    accept_edge.delete();
+    accept_lane.delete();
+    lane_done_edge.delete();
+    verify_edge.delete();
+    stop_edge.delete();
+    stop_count.delete();
+    b_events.delete();
+    releases.delete();
+    djob_order.delete();
+    stops_total = 0;
+    pushed = 0;
+    cpl_ready_mode = 0;
+    release_min = 1;
+    release_max = 12;
+    cur_desc = '0;
+    cur_idx = 0;
+    evt_desc_err_queue = '0;
+    evt_desc_err_resp = RESP_OKAY;
+    evt_cpl_err_queue = '0;
+    evt_cpl_err_job = '0;
+    evt_cpl_err_resp = RESP_OKAY;
+    for (int c = 0; c < NUM_CLANES; c++) begin
+      cdone[c] = '0;
+      cerr[c]  = '0;
+    end
+    for (int d = 0; d < NUM_DLANES; d++) begin
+      ddone[d] = '0;
+      derr[d]  = '0;
+    end
+    req_cpl_err = 1'b0;
+    req_desc_err = 1'b0;
+    req_cparity = '0;
+    req_ecc = '0;
+    req_err_clear = 1'b0;
+    req_ecc_clear = 1'b0;
+    req_parity_clear = 1'b0;
+    req_ovf_clear = 1'b0;
+    req_log_pop = 1'b0;
+    req_cpl_ready = 1'b0;
+    step(4);
+    rst_n = 1'b1;
+    step(1);
+  endtask
+
+  function automatic desc_t make_desc(input int tag, input logic [3:0] opcode, input bit p16,
+                                      input bit verify);
+    desc_t d;
+    d = '0;
+    d.opcode = opcode;
+    d.tag = 16'(tag);
+    d.page_16k = p16;
+    d.verify = verify;
+    d.src_addr = 48'h10_0000_0000 + 48'(tag) * 48'h4000;
+    d.dst_addr = 48'h20_0000_0000 + 48'(tag) * 48'h4000;
+    if (opcode == OP_COMPRESS) begin
+      d.length = 16'd4096;
+    end else begin
+      d.length = 16'd2000 + 16'(tag % 100);
+      d.stream_crc_en = 1'b1;
+      d.page_crc = 32'hC0DE_0000 + 32'(tag);
+      d.stream_crc = 32'h5EED_0000 + 32'(tag);
+    end
+    return d;
+  endfunction
+
+  // a job that succeeds after dur cycles; the record follows the completion table
+  function automatic plan_t make_plan(input int queue, input desc_t d, input int dur);
+    plan_t p;
+    p.queue = queue;
+    p.sq_index = 0;
+    p.desc = d;
+    p.dur = dur;
+    p.st = ST_SUCCESS;
+    p.det = '0;
+    p.size = (d.opcode == OP_COMPRESS) ? 1000 + int'(d.tag) % 2000 : page_size(d);
+    p.res = {16'hA5A5, d.tag, 16'h5A5A, d.tag};
+    p.err_at = -1;
+    p.err_st = ST_SUCCESS;
+    p.err_det = '0;
+    p.b_at = -1;
+    p.b_resp = RESP_OKAY;
+    p.wr_tail = 2;
+    p.v_dur = 10;
+    p.v_st = ST_SUCCESS;
+    p.x_st = ST_SUCCESS;
+    p.x_det = '0;
+    p.x_size = p.size;
+    p.x_res = p.res;
+    p.may_abort = 1'b0;
+    return p;
+  endfunction
+
+  task automatic push(input int queue, input plan_t p);
+    p.sq_index = sq_next[queue];
+    plan[int'(p.desc.tag)] = p;
+    pf_q[queue].push_back(p.desc);
+    pf_idx_q[queue].push_back(sq_next[queue]);
+    sq_next[queue] = (sq_next[queue] + 1) % 4096;
+    pushed++;
+  endtask
+
+  task automatic expect_fault(inout plan_t p, input status_e st, input logic [3:0] det);
+    p.x_st   = st;
+    p.x_det  = det;
+    p.x_size = 0;
+    p.x_res  = '0;
+  endtask
+
+  // wait until every pushed descriptor has completed and every slot is back
+  task automatic drain(input int limit, input string name);
+    int waited;
+    waited = 0;
+    while ((cpl_count.num() < pushed || !sched_idle || releases.size() != 0) && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    check(cpl_count.num() == pushed, $sformatf(
+          "%s: %0d of %0d descriptors completed", name, cpl_count.num(), pushed));
+    check(sched_idle && q_jobs_busy == '0, $sformatf("%s: scheduler not idle at the end", name));
+  endtask
+
+  // tests
+  task automatic test_desc_err();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+
+    d = make_desc(1, 4'd3, 0, 0);
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd1);
+    push(2, p);
+
+    d = make_desc(2, OP_COMPRESS, 0, 0);
+    d.rsvd_dst[0] = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd2);
+    push(2, p);
+
+    d = make_desc(3, OP_DECOMPRESS, 0, 0);
+    d.verify = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd3);
+    push(2, p);
+
+    d = make_desc(4, OP_COMPRESS, 1, 0);
+    d.src_addr[12] = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd4);
+    push(2, p);
+
+    d = make_desc(5, OP_DECOMPRESS, 0, 0);
+    d.length = 16'd4129;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd5);
+    push(2, p);
+
+    d = make_desc(6, OP_COMPRESS, 0, 0);
+    d.dst_addr = 48'hFFFF_FFFF_F800;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd6);
+    push(2, p);
+
+    // two faults, the first rule wins
+    d = make_desc(7, OP_COMPRESS, 0, 0);
+    d.rsvd_flags[1] = 1'b1;
+    d.length = 16'd0;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd2);
+    push(2, p);
+
+    // a good one behind them
+    d = make_desc(8, OP_COMPRESS, 0, 0);
+    d.dst_addr = 48'hFFFF_FFFF_F000;
+    d.length = 16'd4096;
+    push(2, make_plan(2, d, 10));
+
+    drain(400, "desc_err");
+    for (int l = 0; l < NUM_LANES; l++) begin
+      check(lane_accepts[l] == ((l == 0) ? 1 : 0), "a malformed descriptor reached a lane");
+    end
+  endtask
+
+  task automatic test_record_fields();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+
+    d = make_desc(10, OP_COMPRESS, 0, 0);
+    p = make_plan(0, d, 15);
+    p.st = ST_PATTERN;
+    p.size = 0;
+    p.res = 64'h0123_4567_89AB_CDEF;
+    p.x_st = ST_PATTERN;
+    p.x_size = 0;
+    p.x_res = 64'h0123_4567_89AB_CDEF;
+    push(0, p);
+
+    d = make_desc(11, OP_COMPRESS, 1, 0);
+    p = make_plan(0, d, 25);
+    p.st = ST_INCOMPRESSIBLE;
+    p.size = 4096;
+    p.res = 64'h1111_2222_3333_4444;
+    p.x_st = ST_INCOMPRESSIBLE;
+    p.x_size = 0;
+    p.x_res = 64'h0000_0000_3333_4444;
+    push(0, p);
+
+    d = make_desc(12, OP_DECOMPRESS, 1, 0);
+    p = make_plan(1, d, 30);
+    p.x_size = 16384;
+    push(1, p);
+
+    d = make_desc(13, OP_DECOMPRESS, 0, 0);
+    p = make_plan(1, d, 30);
+    p.st = ST_CRC_ERR;
+    p.res = 64'hDEAD_BEEF_0BAD_F00D;
+    p.x_st = ST_CRC_ERR;
+    p.x_size = 4096;
+    p.x_res = 64'hDEAD_BEEF_0BAD_F00D;
+    push(1, p);
+
+    d = make_desc(14, OP_DECOMPRESS, 0, 0);
+    p = make_plan(1, d, 30);
+    p.err_at = 6;
+    p.err_st = ST_DECODE_ERR;
+    p.err_det = 4'd2;
+    expect_fault(p, ST_DECODE_ERR, 4'd2);
+    push(1, p);
+
+    drain(400, "record_fields");
+  endtask
+
+  task automatic test_first_error();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+
+    // lane read error first, write error later
+    d = make_desc(20, OP_COMPRESS, 0, 0);
+    p = make_plan(0, d, 30);
+    p.err_at = 5;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd2;
+    p.b_at = 10;
+    p.b_resp = RESP_DECERR;
+    expect_fault(p, ST_RD_ERR, 4'd2);
+    push(0, p);
+
+    // decode error and write error in one cycle, the lower code wins
+    d = make_desc(21, OP_DECOMPRESS, 0, 0);
+    p = make_plan(1, d, 30);
+    p.err_at = 8;
+    p.err_st = ST_DECODE_ERR;
+    p.err_det = 4'd3;
+    p.b_at = 8;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_WR_ERR, 4'd2);
+    push(1, p);
+
+    // crc error from the lane, then a write error after it left the lane
+    d = make_desc(22, OP_DECOMPRESS, 0, 0);
+    p = make_plan(2, d, 12);
+    p.st = ST_CRC_ERR;
+    p.wr_tail = 20;
+    p.b_at = 20;
+    p.b_resp = RESP_SLVERR;
+    p.x_st = ST_CRC_ERR;
+    p.x_size = 4096;
+    push(2, p);
+
+    // success on the lane, write error after it: the write error stands
+    d = make_desc(23, OP_COMPRESS, 0, 0);
+    p = make_plan(3, d, 12);
+    p.wr_tail = 20;
+    p.b_at = 22;
+    p.b_resp = RESP_DECERR;
+    expect_fault(p, ST_WR_ERR, 4'd3);
+    push(3, p);
+
+    drain(600, "first_error");
+  endtask
+
+  task automatic test_timeout_tie();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+    cfg_wdog_limit = 32'd40;
+
+    // read error in the cycle the watchdog expires: timeout has the lower code
+    d = make_desc(30, OP_COMPRESS, 0, 0);
+    p = make_plan(0, d, 400);
+    p.err_at = 40;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd2;
+    expect_fault(p, ST_TIMEOUT, 4'd0);
+    push(0, p);
+    drain(600, "timeout_tie");
+  endtask
+
+  task automatic test_random_once(input int count);
+    desc_t d;
+    plan_t p;
+    int tag;
+    int queue;
+    int kind;
+    reset_dut();
+    release_max = 40;
+    tag = 100;
+    for (int i = 0; i < count; i++) begin
+      queue = $urandom_range(5, 0);
+      kind  = $urandom_range(9, 0);
+      if (kind < 5) begin
+        d = make_desc(tag, OP_COMPRESS, 0, 0);
+      end else if (kind < 6) begin
+        d = make_desc(tag, OP_COMPRESS, 1, 0);
+      end else if (kind < 7) begin
+        d = make_desc(tag, OP_COMPRESS, 0, 1);
+      end else begin
+        d = make_desc(tag, OP_DECOMPRESS, ($urandom_range(3, 0) == 0), 0);
+      end
+      p = make_plan(queue, d, $urandom_range(120, 4));
+      p.wr_tail = $urandom_range(30, 0);
+      p.v_dur = $urandom_range(40, 3);
+      push(queue, p);
+      tag++;
+      if ($urandom_range(3, 0) == 0) begin
+        step($urandom_range(20, 1));
+      end
+    end
+    drain(40000, "random_once");
+    check(stops_total == 0, "stop sent without a fault");
+  endtask
+
+  // random faults and aborts; an aborted queue's jobs may end ABORTED or keep their own result
+  task automatic test_random_faults(input int count);
+    desc_t d;
+    plan_t p;
+    int tag;
+    int queue;
+    int kind;
+    reset_dut();
+    release_max = 30;
+    cfg_wdog_limit = 32'd600;
+    tag = 5000;
+    for (int i = 0; i < count; i++) begin
+      queue = $urandom_range(7, 0);
+      kind  = $urandom_range(9, 0);
+      if (kind < 5) begin
+        d = make_desc(tag, OP_COMPRESS, ($urandom_range(4, 0) == 0), 0);
+      end else if (kind < 7) begin
+        d = make_desc(tag, OP_COMPRESS, 0, 1);
+      end else begin
+        d = make_desc(tag, OP_DECOMPRESS, 0, 0);
+      end
+      p = make_plan(queue, d, $urandom_range(100, 6));
+      p.wr_tail = $urandom_range(25, 20);
+      p.v_dur = $urandom_range(30, 3);
+      p.may_abort = 1'b1;
+      unique case ($urandom_range(
+          7, 0
+      ))
+        0: begin
+          p.err_at  = $urandom_range(p.dur - 1, 1);
+          p.err_st  = ST_RD_ERR;
+          p.err_det = 4'd3;
+          expect_fault(p, ST_RD_ERR, 4'd3);
+        end
+        1: begin
+          p.b_at   = p.dur + 2;
+          p.b_resp = RESP_SLVERR;
+          expect_fault(p, ST_WR_ERR, 4'd2);
+        end
+        2: begin
+          p.dur = 2000;
+          expect_fault(p, ST_TIMEOUT, 4'd0);
+        end
+        3: begin
+          if (d.verify) begin
+            p.v_st  = ST_DECODE_ERR;
+            p.x_st  = ST_VERIFY_ERR;
+            p.x_det = 4'(ST_DECODE_ERR);
+          end
+        end
+        default: ;
+      endcase
+      push(queue, p);
+      tag++;
+      if ($urandom_range(2, 0) == 0) begin
+        step($urandom_range(15, 1));
+      end
+      if ($urandom_range(60, 0) == 0) begin
+        abort_req[$urandom_range(7, 0)] = 1'b1;
+      end
+    end
+    drain(60000, "random_faults");
+    begin
+      int by_status[16];
+      foreach (cpl_rec[t]) begin
+        by_status[cpl_rec[t].status]++;
+      end
+      for (int st = 0; st < 16; st++) begin
+        if (by_status[st] != 0) begin
+          $display("tmc_sched_tb: random_faults status %0d: %0d jobs", st, by_status[st]);
+        end
+      end
+      check(by_status[ST_ABORTED] > 0 && by_status[ST_TIMEOUT] > 0 && by_status[ST_VERIFY_ERR] > 0,
+            "random faults missed a kind of outcome");
+    end
+  endtask
+
+  task automatic test_wrr();
+    desc_t d;
+    int weights[4];
+    int tag;
+    int total;
+    int expected;
+    reset_dut();
+    release_min = 0;
+    release_max = 2;
+    cpl_ready_mode = 1;
+    weights = '{1, 2, 5, 0};
+    for (int q = 0; q < 4; q++) begin
+      cfg_weight[q] = 8'(weights[q]);
+    end
+    tag = 1000;
+    for (int i = 0; i < 160; i++) begin
+      for (int q = 0; q < 4; q++) begin
+        d = make_desc(tag, OP_COMPRESS, 0, 0);
+        push(q, make_plan(q, d, 16));
+        tag++;
+      end
+    end
+
+    // 20 full turns of 1 + 2 + 5 + 1 pops, all heads valid throughout
+    total = 0;
+    while (total < 180 && cycle < 5000) begin
+      step(1);
+      total = pop_count[0] + pop_count[1] + pop_count[2] + pop_count[3];
+    end
+    for (int q = 0; q < 4; q++) begin
+      expected = 20 * ((weights[q] == 0) ? 1 : weights[q]);
+      check(pop_count[q] >= expected - 5 && pop_count[q] <= expected + 5, $sformatf(
+            "queue %0d got %0d of 180 pops, expected %0d", q, pop_count[q], expected));
+    end
+    drain(20000, "wrr");
+  endtask
+
+  task automatic test_abort_three_lanes();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+    release_max = 4;
+
+    // three long jobs of queue 5 on lanes 0 to 2, a short one that leaves lane 3
+    for (int i = 0; i < 3; i++) begin
+      d = make_desc(40 + i, OP_COMPRESS, 0, 0);
+      p = make_plan(5, d, 500);
+      expect_fault(p, ST_ABORTED, 4'd0);
+      push(5, p);
+    end
+    d = make_desc(43, OP_COMPRESS, 0, 0);
+    p = make_plan(5, d, 10);
+    p.st = ST_INCOMPRESSIBLE;
+    p.wr_tail = 200;
+    p.x_st = ST_INCOMPRESSIBLE;
+    p.x_size = 0;
+    p.x_res = {32'd0, p.res[31:0]};
+    push(5, p);
+
+    // another queue's job runs through the abort untouched
+    d = make_desc(44, OP_DECOMPRESS, 0, 0);
+    push(6, make_plan(6, d, 150));
+    step(60);
+
+    cfg_enable = 1'b0;
+    for (int i = 0; i < 2; i++) begin
+      d = make_desc(45 + i, OP_COMPRESS, 0, 0);
+      p = make_plan(5, d, 10);
+      expect_fault(p, ST_ABORTED, 4'd0);
+      push(5, p);
+    end
+    step(5);
+    check(pf_q[5].size() == 2, "prefetched jobs dispatched while disabled");
+    abort_req[5] = 1'b1;
+    step(5);
+    cfg_enable = 1'b1;
+
+    drain(2000, "abort");
+    step(2);
+    for (int i = 40; i < 43; i++) begin
+      check(stop_edge.exists(i), $sformatf("tag %0d on a lane was not stopped", i));
+      check(stop_count[i] == 1, $sformatf("tag %0d stopped %0d times", i, stop_count[i]));
+      check(cpl_edge[i] > lane_done_edge[i], $sformatf(
+            "tag %0d completed before its lane was done", i));
+    end
+    check(!stop_edge.exists(43) && !stop_edge.exists(44),
+          "job past its lane or of another queue stopped");
+    check(!accept_edge.exists(45) && !accept_edge.exists(46),
+          "prefetched job of an aborted queue ran");
+    check(!abort_req[5], "abort never finished");
+  endtask
+
+  // queue 0 streams 4 KB jobs, queue 1 holds a 16 KB head and decompression jobs
+  task automatic stream_4k(input int queue, input int first_tag, input int count, input int dur);
+    desc_t d;
+    for (int i = 0; i < count; i++) begin
+      d = make_desc(first_tag + i, OP_COMPRESS, 0, 0);
+      push(queue, make_plan(queue, d, dur));
+    end
+  endtask
+
+  // the stand-in lane runs slow or catches up on demand
+  task automatic lane_delay(input int lane, input int cycles);
+    for (int i = 0; i < lanes[lane].size(); i++) begin
+      lanes[lane][i].t_done = cycle + cycles;
+    end
+  endtask
+
+  // the held lane is read from the dispatcher only to steer the stand-in lanes
+  function automatic int reserved_lane();
+    return u_dut.u_dispatch.resv_valid_r ? int'(u_dut.u_dispatch.resv_lane_r) : -1;
+  endfunction
+
+  task automatic wait_start(input int tag, input int limit, input string what);
+    int from;
+    from = cycle;
+    while (!accept_edge.exists(
+        tag
+    ) && cycle < from + limit) begin
+      step(1);
+    end
+    check(accept_edge.exists(tag), {what, ": 16 KB job never started"});
+    if (accept_edge.exists(tag)) begin
+      check(
+          accept_edge[tag] - from <= 120, $sformatf(
+          "%s: 16 KB job started %0d cycles after reaching the head", what, accept_edge[tag] - from
+          ));
+    end
+  endtask
+
+  task automatic wait_reserved(output int lane);
+    int from;
+    from = cycle;
+    lane = reserved_lane();
+    while (lane < 0 && cycle < from + 20) begin
+      step(1);
+      lane = reserved_lane();
+    end
+    check(lane >= 0, "no lane reserved for a blocked 16 KB head");
+  endtask
+
+  task automatic test_reservation();
+    desc_t d;
+    plan_t p;
+    int held;
+    int previous[NUM_CLANES];
+    reset_dut();
+    release_max = 3;
+    cpl_ready_mode = 1;
+
+    // DR-5: a 16 KB head against a stream of 4 KB jobs; a held lane empties within two jobs
+    stream_4k(0, 2000, 600, 40);
+    step(30);
+    d = make_desc(3000, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 60));
+    for (int i = 0; i < 2; i++) begin
+      d = make_desc(3001 + i, OP_DECOMPRESS, 0, 0);
+      push(1, make_plan(1, d, 30));
+    end
+    wait_start(3000, 400, "stream");
+
+    // abort of a reserved head: the held lane must come back to 4 KB jobs
+    d = make_desc(3010, OP_COMPRESS, 1, 0);
+    p = make_plan(2, d, 60);
+    expect_fault(p, ST_ABORTED, 4'd0);
+    push(2, p);
+    wait_reserved(held);
+    if (held >= 0) begin
+      // a job picked in the cycle the reservation was made may still land on the lane
+      step(2);
+      lane_delay(held, 2000);
+      for (int c = 0; c < NUM_CLANES; c++) begin
+        previous[c] = lane_accepts[c];
+      end
+      step(100);
+      for (int c = 0; c < NUM_CLANES; c++) begin
+        if (c == held) begin
+          check(lane_accepts[c] == previous[c], "reserved lane took a 4 KB job");
+        end else begin
+          check(lane_accepts[c] > previous[c], $sformatf("lane %0d idle during the reservation", c
+                ));
+        end
+      end
+      check(!accept_edge.exists(3010), "16 KB head started on a busy lane");
+      abort_req[2] = 1'b1;
+      step(5);
+      check(reserved_lane() < 0, "reservation kept after its head was aborted");
+      lane_delay(held, 5);
+      previous[held] = lane_accepts[held];
+      step(100);
+      check(lane_accepts[held] > previous[held], "held lane stranded after the abort");
+    end
+
+    // the next 16 KB head gets a reservation again
+    d = make_desc(3020, OP_COMPRESS, 1, 0);
+    push(3, make_plan(3, d, 30));
+    wait_start(3020, 400, "after abort");
+
+    // out of service: the held lane leaves, another is reserved and serves the head
+    d = make_desc(3030, OP_COMPRESS, 1, 0);
+    push(4, make_plan(4, d, 30));
+    wait_reserved(held);
+    if (held >= 0) begin
+      lane_delay(held, 2000);
+      step(10);
+      cfg_lane_oos[held] = 1'b1;
+      step(3);
+      check(reserved_lane() != held, "reservation kept on an out-of-service lane");
+      wait_start(3030, 400, "out of service");
+      if (accept_edge.exists(3030)) begin
+        check(accept_lane[3030] != held, "16 KB job went to an out-of-service lane");
+      end
+      previous[held] = lane_accepts[held];
+      check(!lane_quiesced[held] && lane_busy[held], "busy lane reported quiesced");
+      lane_delay(held, 5);
+      step(20);
+      check(lane_quiesced[held] && !lane_busy[held], "out-of-service lane never quiesced");
+      step(80);
+      check(lane_accepts[held] == previous[held], "out-of-service lane took a job");
+      cfg_lane_oos[held] = 1'b0;
+    end
+    drain(40000, "reservation");
+  endtask
+
+  task automatic test_watchdog();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+    cfg_wdog_limit = 32'd100;
+
+    d = make_desc(50, OP_COMPRESS, 0, 0);
+    p = make_plan(0, d, 5000);
+    expect_fault(p, ST_TIMEOUT, 4'd0);
+    push(0, p);
+
+    // a job that finishes inside the limit
+    d = make_desc(51, OP_DECOMPRESS, 0, 0);
+    push(1, make_plan(1, d, 90));
+
+    drain(1000, "watchdog");
+    check(stop_edge.exists(50), "expired job was not stopped");
+    if (stop_edge.exists(50)) begin
+      check(stop_edge[50] - accept_edge[50] >= 100 && stop_edge[50] - accept_edge[50] <= 102,
+            $sformatf(
+            "stop %0d cycles after dispatch with a limit of 100", stop_edge[50] - accept_edge[50]));
+    end
+    check(!stop_edge.exists(51), "job inside the limit stopped");
+
+    // limit 0 disables
+    cfg_wdog_limit = 32'd0;
+    d = make_desc(52, OP_COMPRESS, 0, 0);
+    push(0, make_plan(0, d, 3000));
+    drain(4000, "watchdog off");
+  endtask
+
+  task automatic test_verify();
+    desc_t d;
+    plan_t p;
+    int first_after;
+    int limit;
+    reset_dut();
+    cfg_lane_oos = 8'b0111_0000;
+
+    // success and failure, with decompression lanes 0 to 2 out of service
+    d = make_desc(60, OP_COMPRESS, 0, 1);
+    p = make_plan(0, d, 20);
+    p.v_st = ST_SUCCESS;
+    push(0, p);
+    d = make_desc(61, OP_COMPRESS, 1, 1);
+    p = make_plan(0, d, 20);
+    p.v_st = ST_STREAM_CRC_ERR;
+    p.x_st = ST_VERIFY_ERR;
+    p.x_det = 4'(ST_STREAM_CRC_ERR);
+    push(0, p);
+
+    // a write error stops verify from running
+    d = make_desc(62, OP_COMPRESS, 0, 1);
+    p = make_plan(0, d, 20);
+    p.wr_tail = 10;
+    p.b_at = 25;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_WR_ERR, 4'd2);
+    push(0, p);
+    drain(1000, "verify");
+    check(verify_edge.exists(60) && verify_edge.exists(61), "verify never ran");
+    check(!verify_edge.exists(62), "verify ran after a write error");
+    if (verify_edge.exists(60)) begin
+      check(verify_edge[60] > lane_done_edge[60] + 2, "verify started before the writes were done");
+    end
+    check(lane_quiesced == 8'b0111_0000, "idle out-of-service lanes not quiesced");
+    cfg_lane_oos = '0;
+
+    // verify ahead of decompression: four busy decompression lanes and more waiting
+    for (int i = 0; i < 8; i++) begin
+      d = make_desc(70 + i, OP_DECOMPRESS, 0, 0);
+      push(1, make_plan(1, d, 200));
+    end
+    step(10);
+    d = make_desc(80, OP_COMPRESS, 0, 1);
+    p = make_plan(2, d, 20);
+    push(2, p);
+    limit = cycle + 2000;
+    while (!lane_done_edge.exists(
+        80
+    ) && cycle < limit) begin
+      step(1);
+    end
+    first_after = djob_order.size();
+    while (djob_order.size() == first_after && cycle < limit) begin
+      step(1);
+    end
+    check(djob_order.size() > first_after && djob_order[first_after] == 80,
+          "a decompression job went ahead of a waiting verify");
+
+    // abort during verify ends it as aborted
+    d = make_desc(90, OP_COMPRESS, 0, 1);
+    p = make_plan(3, d, 20);
+    p.v_dur = 300;
+    expect_fault(p, ST_ABORTED, 4'd0);
+    push(3, p);
+    limit = cycle + 2000;
+    while (!verify_edge.exists(
+        90
+    ) && cycle < limit) begin
+      step(1);
+    end
+    step(5);
+    abort_req[3] = 1'b1;
+    drain(3000, "verify abort");
+    check(stop_edge.exists(90), "verify of an aborted queue not stopped");
+  endtask
+
+  task automatic test_dr3();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+    cfg_lane_oos = 8'b0000_1110;
+
+    // job A leaves lane 0, then its last write fails while job B runs there
+    d = make_desc(100, OP_COMPRESS, 0, 0);
+    p = make_plan(0, d, 20);
+    p.wr_tail = 60;
+    p.b_at = 70;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_WR_ERR, 4'd2);
+    push(0, p);
+    d = make_desc(101, OP_COMPRESS, 0, 0);
+    push(0, make_plan(0, d, 200));
+    drain(1000, "dr3");
+    check(accept_lane[100] == 0 && accept_lane[101] == 0, "jobs not on the same lane");
+    check(accept_edge[101] < accept_edge[100] + 70,
+          "second job not on the lane at the write error");
+    check(stops_total == 0, "a stop was sent");
+  endtask
+
+  function automatic logic [31:0] log_entry(input int evt, input int lane, input int queue,
+                                            input int job, input int detail);
+    return {8'(detail), 7'd0, 5'(job), 4'(queue), 4'(lane), 4'(evt)};
+  endfunction
+
+  task automatic expect_log(input logic [31:0] entry, input string what);
+    check(ras_log_count != 0, {what, ": log empty"});
+    check(ras_log_data == entry, $sformatf(
+          "%s: log entry %h, expected %h", what, ras_log_data, entry));
+    req_log_pop = 1'b1;
+    step(2);
+  endtask
+
+  task automatic test_log();
+    desc_t d;
+    plan_t p;
+    int job;
+    reset_dut();
+    cpl_ready_mode = 2;
+
+    d = make_desc(120, OP_DECOMPRESS, 0, 0);
+    p = make_plan(9, d, 10);
+    p.err_at = 4;
+    p.err_st = ST_DECODE_ERR;
+    p.err_det = 4'd1;
+    expect_fault(p, ST_DECODE_ERR, 4'd1);
+    push(9, p);
+    while (!cpl_valid && cycle < 200) begin
+      step(1);
+    end
+    job = int'(cpl.job);
+    check(ras_log_count == 0 && !ras_err_pending, "log not empty at start");
+
+    // one cycle with every kind of event
+    req_cpl_ready = 1'b1;
+    req_cpl_err = 1'b1;
+    evt_cpl_err_queue = 4'd7;
+    evt_cpl_err_job = 5'd19;
+    evt_cpl_err_resp = RESP_DECERR;
+    req_desc_err = 1'b1;
+    evt_desc_err_queue = 4'd12;
+    evt_desc_err_resp = RESP_SLVERR;
+    req_cparity = 4'b1010;
+    req_ecc = 8'b0010_0001;
+    step(1);
+    step(3);
+    check(ras_log_count == 7, $sformatf("log holds %0d entries, expected 7", ras_log_count));
+    check(ras_err_pending && irq_err, "error not pending");
+    check(ras_cnt_ecc == 2 && ras_cnt_parity == 2, "counters after one cycle of events");
+    expect_log(log_entry(5, 15, 7, 19, 3), "completion write error");
+    expect_log(log_entry(4, 15, 12, 0, 2), "descriptor read error");
+    expect_log(log_entry(3, 4, 9, job, 8'h91), "job error");
+    expect_log(log_entry(2, 1, 0, 0, 0), "parity lane 1");
+    expect_log(log_entry(2, 3, 0, 0, 0), "parity lane 3");
+    expect_log(log_entry(1, 0, 0, 0, 0), "corrected lane 0");
+    expect_log(log_entry(1, 5, 0, 0, 0), "corrected lane 5");
+    check(ras_log_count == 0 && ras_log_data == 0, "log not empty after popping");
+    req_log_pop = 1'b1;
+    step(2);
+    check(ras_log_count == 0, "pop of an empty log changed it");
+
+    // set and clear in one cycle keep the error pending, a clear alone ends it
+    req_err_clear = 1'b1;
+    req_desc_err  = 1'b1;
+    step(3);
+    check(ras_err_pending, "error cleared by a clear in the cycle of a new error");
+    req_log_pop = 1'b1;
+    step(1);
+    req_err_clear = 1'b1;
+    step(2);
+    check(!ras_err_pending && !irq_err, "error pending after clear");
+
+    // events reach the error bit through the capture stage, so a clear one cycle later meets the set
+    req_desc_err = 1'b1;
+    step(1);
+    req_err_clear = 1'b1;
+    step(3);
+    check(ras_err_pending, "clear one cycle after an event removed it");
+    req_log_pop = 1'b1;
+    step(1);
+    req_err_clear = 1'b1;
+    step(2);
+    check(!ras_err_pending && ras_log_count == 0, "error or entry left after clear and pop");
+
+    // overflow: 18 corrected errors fill the log, drop two, and leave the error clear
+    for (int i = 0; i < 9; i++) begin
+      req_ecc = 8'b1000_0010;
+      step(1);
+    end
+    step(3);
+    check(ras_log_count == 16 && ras_log_overflow, "log did not fill and overflow");
+    check(!ras_err_pending, "corrected errors set the error bit");
+    expect_log(log_entry(1, 1, 0, 0, 0), "oldest after overflow");
+    req_ovf_clear = 1'b1;
+    step(2);
+    check(!ras_log_overflow && ras_log_count == 15, "overflow not cleared");
+
+    // a dropped job-level event still sets the error bit
+    req_ecc = 8'b0000_0011;
+    step(3);
+    check(ras_log_count == 16 && ras_log_overflow, "log not full again");
+    req_desc_err = 1'b1;
+    step(3);
+    check(ras_err_pending, "dropped descriptor error did not set the error bit");
+
+    // pop and event in one cycle: the event takes the freed entry
+    req_ovf_clear = 1'b1;
+    step(2);
+    req_log_pop  = 1'b1;
+    req_desc_err = 1'b1;
+    step(3);
+    check(ras_log_count == 16 && !ras_log_overflow, "pop did not make room for a same-cycle event");
+    for (int i = 0; i < 15; i++) begin
+      req_log_pop = 1'b1;
+      step(1);
+    end
+    step(1);
+    check(ras_log_data == log_entry(4, 15, 12, 0, 2), "last entry is not the same-cycle event");
+    cpl_ready_mode = 1;
+    drain(200, "log");
+  endtask
+
+  // reset in mid-traffic forgets every job; the first cycle after it already dispatches
+  task automatic test_reset_traffic();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+    cfg_wdog_limit = 32'd300;
+    for (int i = 0; i < 40; i++) begin
+      d = make_desc(4000 + i, (i % 3 == 0) ? OP_DECOMPRESS : OP_COMPRESS, 0, (i % 3 == 1));
+      push(i % 4, make_plan(i % 4, d, 30 + i));
+    end
+    step(120);
+    req_ecc = 8'b0000_0001;
+    req_desc_err = 1'b1;
+    step(3);
+    check(ras_log_count != 0 && cpl_count.num() != 0 && !sched_idle, "no traffic before the reset");
+    rst_n = 1'b0;
+    step(2);
+    reset_dut();
+    check(!cpl_valid && cjob_valid == '0 && djob_valid == '0 && !stop_valid && !pf_pop_valid,
+          "handshake valid right after reset");
+    check(sched_idle && q_jobs_busy == '0 && lane_busy == '0, "jobs held after reset");
+    check(ras_log_count == 0 && !ras_log_overflow && !ras_err_pending && ras_log_data == 0,
+          "log or error state kept through reset");
+    check(ras_cnt_ecc == 0 && ras_cnt_parity == 0, "counters kept through reset");
+    cfg_wdog_limit = 32'd300;
+    d = make_desc(4100, OP_COMPRESS, 0, 0);
+    push(7, make_plan(7, d, 10));
+    d = make_desc(4101, OP_DECOMPRESS, 0, 0);
+    p = make_plan(8, d, 400);
+    expect_fault(p, ST_TIMEOUT, 4'd0);
+    push(8, p);
+    drain(2000, "reset");
+  endtask
+
+  task automatic test_counters();
+    reset_dut();
+    for (int i = 0; i < 3; i++) begin
+      req_ecc = 8'b1111_1111;
+      req_cparity = 4'b1111;
+      step(1);
+    end
+    step(2);
+    check(ras_cnt_ecc == CNT_SAT, $sformatf("ecc counter %0d, expected saturation", ras_cnt_ecc));
+    check(ras_cnt_parity == 12, $sformatf("parity counter %0d, expected 12", ras_cnt_parity));
+    req_cparity = 4'b0111;
+    step(2);
+    check(ras_cnt_parity == CNT_SAT, "parity counter did not saturate");
+    req_ecc = 8'b0000_0001;
+    step(2);
+    check(ras_cnt_ecc == CNT_SAT, "saturated counter moved");
+
+    // a clear with an event in the same cycle loses the event
+    req_ecc_clear = 1'b1;
+    req_ecc = 8'b0001_0000;
+    req_parity_clear = 1'b1;
+    step(2);
+    check(ras_cnt_ecc == 0 && ras_cnt_parity == 0, "counters not cleared");
+    req_ecc = 8'b0001_0001;
+    step(2);
+    check(ras_cnt_ecc == 2, "counter after clear");
+    check(!ras_err_pending, "counter events set the error bit");
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 7;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    rst_n = 1'b0;
+    cycle = 0;
+    cpl_ready_mode = 0;
+    drive();
+    test_desc_err();
+    test_record_fields();
+    test_first_error();
+    test_timeout_tie();
+    test_random_once(300);
+    test_random_faults(400);
+    test_wrr();
+    test_abort_three_lanes();
+    test_reservation();
+    test_watchdog();
+    test_verify();
+    test_dr3();
+    test_log();
+    test_counters();
+    test_reset_traffic();
+    if (errors != 0 || checks == 0) begin
+      $fatal(1, "TEST FAILED tmc_sched_tb, %0d errors in %0d checks", errors, checks);
+    end
+    $display("TEST PASSED tmc_sched_tb, %0d checks", checks);
+    $finish;
+  end
+
+endmodule

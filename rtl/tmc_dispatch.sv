@@ -1,0 +1,521 @@
+module tmc_dispatch
+  import tmc_pkg::*;
+  import tmc_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic                 i_cfg_enable,
+    input logic [NUM_LANES-1:0] i_cfg_lane_oos,
+    input logic [          7:0] i_cfg_weight  [NUM_QUEUES],
+
+    // prefetch slots
+    input  logic        [NUM_QUEUES-1:0] i_pf_valid,
+    input  desc_class_e                  i_pf_class    [NUM_QUEUES],
+    output logic                         o_pf_pop_valid,
+    output queue_id_t                    o_pf_pop_queue,
+    input  desc_t                        i_pf_desc,
+    input  logic        [NUM_QUEUES-1:0] i_q_aborting,
+
+    // job slots
+    input  logic    i_slot_free_valid,
+    input  job_id_t i_slot_free,
+    output logic    o_alloc_valid,
+    output job_id_t o_alloc_slot,
+
+    // verify requests
+    input  logic    i_verify_req_valid,
+    input  job_id_t i_verify_req_slot,
+    input  djob_t   i_verify_job,
+    output logic    o_verify_take,
+    output job_id_t o_verify_take_slot,
+
+    // issue stage
+    output logic                     o_issue_fire,
+    output job_id_t                  o_issue_slot,
+    output issue_kind_e              o_issue_kind,
+    output logic        [LANE_W-1:0] o_issue_lane,
+    output desc_err_e                o_issue_detail,
+
+    // lanes
+    output logic  [NUM_CLANES-1:0] o_cjob_valid,
+    output cjob_t                  o_cjob,
+    input  logic  [NUM_CLANES-1:0] i_cjob_ready,
+    input  logic  [NUM_CLANES-1:0] i_clane_idle,
+    output logic  [NUM_DLANES-1:0] o_djob_valid,
+    output djob_t                  o_djob,
+    input  logic  [NUM_DLANES-1:0] i_djob_ready,
+    input  logic  [NUM_DLANES-1:0] i_dlane_idle,
+
+    output logic o_busy
+);
+
+  localparam int unsigned CLANE_W = (NUM_CLANES > 1) ? $clog2(NUM_CLANES) : 1;
+  localparam int unsigned DLANE_W = (NUM_DLANES > 1) ? $clog2(NUM_DLANES) : 1;
+  localparam int unsigned WEIGHT_W = 8;
+
+  // issue stage
+  logic                         iss_valid_r;
+  logic                         iss_valid_nxt;
+  issue_kind_e                  iss_kind_r;
+  issue_kind_e                  iss_kind_nxt;
+  logic        [    LANE_W-1:0] iss_lane_r;
+  logic        [    LANE_W-1:0] iss_lane_nxt;
+  job_id_t                      iss_slot_r;
+  job_id_t                      iss_slot_nxt;
+  djob_t                        iss_verify_r;
+  logic                         iss_load;
+  logic                         iss_fire;
+  logic                         stage_open;
+  logic        [   CLANE_W-1:0] iss_clane;
+  logic        [   DLANE_W-1:0] iss_dlane;
+
+  // weighted round-robin
+  queue_id_t                    rr_ptr_r;
+  queue_id_t                    rr_ptr_nxt;
+  queue_id_t                    burst_queue_r;
+  queue_id_t                    burst_queue_nxt;
+  logic        [  WEIGHT_W-1:0] burst_count_r;
+  logic        [  WEIGHT_W-1:0] burst_count_nxt;
+  logic        [  WEIGHT_W-1:0] weight_eff;
+  logic        [  WEIGHT_W-1:0] count_cur;
+  logic                         turn_last;
+
+  // 16 KB reservation
+  logic                         resv_valid_r;
+  logic                         resv_valid_nxt;
+  logic        [   CLANE_W-1:0] resv_lane_r;
+  logic        [   CLANE_W-1:0] resv_lane_nxt;
+  queue_id_t                    resv_queue_r;
+  queue_id_t                    resv_queue_nxt;
+  logic                         resv_release;
+  logic        [NUM_CLANES-1:0] resv_mask;
+
+  // lane availability
+  logic        [NUM_CLANES-1:0] oos_c;
+  logic        [NUM_DLANES-1:0] oos_d;
+  logic        [NUM_CLANES-1:0] pend_c;
+  logic        [NUM_DLANES-1:0] pend_d;
+  logic        [NUM_CLANES-1:0] c_base;
+  logic        [NUM_CLANES-1:0] c4_ok;
+  logic        [NUM_CLANES-1:0] c16_ok;
+  logic        [NUM_DLANES-1:0] d_ok;
+  logic        [NUM_CLANES-1:0] c16_grant;
+
+  // queue selection
+  logic        [NUM_QUEUES-1:0] can_start;
+  logic        [NUM_QUEUES-1:0] eligible;
+  logic        [NUM_QUEUES-1:0] blocked_16k;
+  logic                         grant_found;
+  queue_id_t                    grant;
+  logic                         blocked_found;
+  queue_id_t                    blocked_queue;
+  desc_class_e                  grant_class;
+  logic                         verify_go;
+  logic                         pop_go;
+
+  // lane picks
+  logic        [   CLANE_W-1:0] pick_c4;
+  logic        [   CLANE_W-1:0] pick_c16;
+  logic        [   DLANE_W-1:0] pick_d;
+  logic                         pick_c4_idle_found;
+  logic        [   CLANE_W-1:0] pick_c4_idle;
+  logic        [   CLANE_W-1:0] resv_pick;
+  logic                         resv_pick_found;
+  logic                         resv_pick_ready_found;
+  logic        [   CLANE_W-1:0] resv_pick_ready;
+
+  assign oos_c = i_cfg_lane_oos[NUM_CLANES-1:0];
+  assign oos_d = i_cfg_lane_oos[NUM_LANES-1:NUM_CLANES];
+  assign iss_clane = CLANE_W'(iss_lane_r);
+  assign iss_dlane = DLANE_W'(iss_lane_r - LANE_W'(NUM_CLANES));
+
+  // lanes held by the issue stage
+  always_comb begin
+    pend_c = '0;
+    pend_d = '0;
+    if (iss_valid_r && iss_kind_r == ISSUE_COMP) begin
+      pend_c[iss_clane] = 1'b1;
+    end
+    if (iss_valid_r && (iss_kind_r == ISSUE_DECOMP || iss_kind_r == ISSUE_VERIFY)) begin
+      pend_d[iss_dlane] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    resv_mask = '0;
+    if (resv_valid_r) begin
+      resv_mask[resv_lane_r] = 1'b1;
+    end
+  end
+
+  assign c_base = i_cjob_ready & ~oos_c & ~pend_c;
+  assign c4_ok  = c_base & ~resv_mask;
+  assign c16_ok = c_base & i_clane_idle;
+  assign d_ok   = i_djob_ready & i_dlane_idle & ~oos_d & ~pend_d;
+
+  // heads that can start now
+  always_comb begin
+    logic [NUM_CLANES-1:0] c16_q;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      c16_q = c16_ok;
+      if (!(resv_valid_r && resv_queue_r == QUEUE_W'(q))) begin
+        c16_q = c16_ok & ~resv_mask;
+      end
+      unique case (i_pf_class[q])
+        CLASS_COMP_4K:  can_start[q] = |c4_ok;
+        CLASS_COMP_16K: can_start[q] = |c16_q;
+        CLASS_DECOMP:   can_start[q] = |d_ok;
+        CLASS_ERR:      can_start[q] = 1'b1;
+        // only an unknown class before reset reaches this
+        // verilator coverage_off
+        default:        can_start[q] = 1'b0;
+        // verilator coverage_on
+      endcase
+      eligible[q] = i_pf_valid[q] && (i_q_aborting[q] || (i_cfg_enable && can_start[q]));
+      blocked_16k[q] = i_pf_valid[q] && !i_q_aborting[q] && i_cfg_enable &&
+                       i_pf_class[q] == CLASS_COMP_16K && !(|c16_q);
+    end
+  end
+
+  // first eligible and first blocked head at or after the pointer
+  always_comb begin
+    queue_id_t q;
+    grant_found = 1'b0;
+    grant = '0;
+    blocked_found = 1'b0;
+    blocked_queue = '0;
+    for (int k = 0; k < NUM_QUEUES; k++) begin
+      q = rr_ptr_r + QUEUE_W'(k);
+      if (!grant_found && eligible[q]) begin
+        grant_found = 1'b1;
+        grant = q;
+      end
+      if (!blocked_found && blocked_16k[q]) begin
+        blocked_found = 1'b1;
+        blocked_queue = q;
+      end
+    end
+  end
+
+  assign grant_class = i_pf_class[grant];
+
+  assign stage_open = !iss_valid_r || iss_fire;
+  assign verify_go = stage_open && i_verify_req_valid && (|d_ok);
+  assign pop_go = stage_open && !verify_go && i_slot_free_valid && grant_found;
+
+  // lane picks: idle lanes first for 4 KB jobs to spread the load
+  always_comb begin
+    c16_grant = c16_ok;
+    if (!(resv_valid_r && resv_queue_r == grant)) begin
+      c16_grant = c16_ok & ~resv_mask;
+    end
+  end
+
+  always_comb begin
+    pick_c4 = '0;
+    pick_c4_idle = '0;
+    pick_c4_idle_found = 1'b0;
+    pick_c16 = '0;
+    for (int l = NUM_CLANES - 1; l >= 0; l--) begin
+      if (c4_ok[l]) begin
+        pick_c4 = CLANE_W'(l);
+      end
+      if (c4_ok[l] && i_clane_idle[l]) begin
+        pick_c4_idle = CLANE_W'(l);
+        pick_c4_idle_found = 1'b1;
+      end
+      if (c16_grant[l]) begin
+        pick_c16 = CLANE_W'(l);
+      end
+    end
+    if (pick_c4_idle_found) begin
+      pick_c4 = pick_c4_idle;
+    end
+    if (resv_valid_r && resv_queue_r == grant && c16_ok[resv_lane_r]) begin
+      pick_c16 = resv_lane_r;
+    end
+  end
+
+  always_comb begin
+    pick_d = '0;
+    for (int l = NUM_DLANES - 1; l >= 0; l--) begin
+      if (d_ok[l]) begin
+        pick_d = DLANE_W'(l);
+      end
+    end
+  end
+
+  // issue stage load
+  always_comb begin
+    iss_load = verify_go || pop_go;
+    iss_kind_nxt = iss_kind_r;
+    iss_lane_nxt = iss_lane_r;
+    iss_slot_nxt = iss_slot_r;
+    if (verify_go) begin
+      iss_kind_nxt = ISSUE_VERIFY;
+      iss_lane_nxt = LANE_W'(NUM_CLANES) + LANE_W'(pick_d);
+      iss_slot_nxt = i_verify_req_slot;
+    end else if (pop_go) begin
+      iss_slot_nxt = i_slot_free;
+      iss_lane_nxt = '0;
+      if (i_q_aborting[grant]) begin
+        iss_kind_nxt = ISSUE_ABORT;
+      end else begin
+        unique case (grant_class)
+          CLASS_COMP_4K: begin
+            iss_kind_nxt = ISSUE_COMP;
+            iss_lane_nxt = LANE_W'(pick_c4);
+          end
+          CLASS_COMP_16K: begin
+            iss_kind_nxt = ISSUE_COMP;
+            iss_lane_nxt = LANE_W'(pick_c16);
+          end
+          CLASS_DECOMP: begin
+            iss_kind_nxt = ISSUE_DECOMP;
+            iss_lane_nxt = LANE_W'(NUM_CLANES) + LANE_W'(pick_d);
+          end
+          CLASS_ERR: iss_kind_nxt = ISSUE_DESC_ERR;
+          // verilator coverage_off
+          default:   iss_kind_nxt = ISSUE_DESC_ERR;
+          // verilator coverage_on
+        endcase
+      end
+    end
+    iss_valid_nxt = iss_load || (iss_valid_r && !iss_fire);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iss_valid_r <= 1'b0;
+      iss_kind_r  <= ISSUE_ABORT;
+      iss_lane_r  <= '0;
+      iss_slot_r  <= '0;
+    end else begin
+      iss_valid_r <= iss_valid_nxt;
+      iss_kind_r  <= iss_kind_nxt;
+      iss_lane_r  <= iss_lane_nxt;
+      iss_slot_r  <= iss_slot_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (verify_go) begin
+      iss_verify_r <= i_verify_job;
+    end
+  end
+
+  // lane handshakes, one cycle after the pop
+  always_comb begin
+    o_cjob_valid = '0;
+    o_djob_valid = '0;
+    iss_fire = 1'b0;
+    if (iss_valid_r) begin
+      unique case (iss_kind_r)
+        ISSUE_COMP: begin
+          o_cjob_valid[iss_clane] = 1'b1;
+          iss_fire = i_cjob_ready[iss_clane];
+        end
+        ISSUE_DECOMP, ISSUE_VERIFY: begin
+          o_djob_valid[iss_dlane] = 1'b1;
+          iss_fire = i_djob_ready[iss_dlane];
+        end
+        ISSUE_ABORT, ISSUE_DESC_ERR: iss_fire = 1'b1;
+        // encodings outside the enum never occur
+        // verilator coverage_off
+        default: iss_fire = 1'b1;
+        // verilator coverage_on
+      endcase
+    end
+  end
+
+  always_comb begin
+    o_cjob.job = iss_slot_r;
+    o_cjob.word_mode = i_pf_desc.word_mode;
+    o_cjob.page_16k = i_pf_desc.page_16k;
+    o_cjob.src_addr = i_pf_desc.src_addr;
+    o_cjob.dst_addr = i_pf_desc.dst_addr;
+    o_cjob.limit = i_pf_desc.length;
+  end
+
+  always_comb begin
+    if (iss_kind_r == ISSUE_VERIFY) begin
+      o_djob = iss_verify_r;
+    end else begin
+      o_djob.job = iss_slot_r;
+      o_djob.verify = 1'b0;
+      o_djob.page_16k = i_pf_desc.page_16k;
+      o_djob.stream_crc_en = i_pf_desc.stream_crc_en;
+      o_djob.src_addr = i_pf_desc.src_addr;
+      o_djob.src_len = i_pf_desc.length;
+      o_djob.dst_addr = i_pf_desc.dst_addr;
+      o_djob.page_crc = i_pf_desc.page_crc;
+      o_djob.stream_crc = i_pf_desc.stream_crc;
+    end
+  end
+
+  assign o_issue_fire = iss_fire;
+  assign o_issue_slot = iss_slot_r;
+  assign o_issue_kind = iss_kind_r;
+  assign o_issue_lane = iss_lane_r;
+  assign o_issue_detail = desc_check(i_pf_desc);
+
+  assign o_pf_pop_valid = pop_go;
+  assign o_pf_pop_queue = grant;
+  assign o_alloc_valid = pop_go;
+  assign o_alloc_slot = i_slot_free;
+  assign o_verify_take = verify_go;
+  assign o_verify_take_slot = i_verify_req_slot;
+  assign o_busy = iss_valid_r;
+
+  // round-robin turns: a queue keeps the pointer until its weight is used
+  always_comb begin
+    weight_eff = (i_cfg_weight[grant] == '0) ? WEIGHT_W'(1) : i_cfg_weight[grant];
+    count_cur = (grant == burst_queue_r) ? burst_count_r : '0;
+    turn_last = ({1'b0, count_cur} + 1'b1) >= {1'b0, weight_eff};
+    rr_ptr_nxt = rr_ptr_r;
+    burst_queue_nxt = burst_queue_r;
+    burst_count_nxt = burst_count_r;
+    if (pop_go) begin
+      burst_queue_nxt = grant;
+      if (turn_last) begin
+        rr_ptr_nxt = grant + 1'b1;
+        burst_count_nxt = '0;
+      end else begin
+        rr_ptr_nxt = grant;
+        burst_count_nxt = count_cur + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rr_ptr_r <= '0;
+      burst_queue_r <= '0;
+      burst_count_r <= '0;
+    end else begin
+      rr_ptr_r <= rr_ptr_nxt;
+      burst_queue_r <= burst_queue_nxt;
+      burst_count_r <= burst_count_nxt;
+    end
+  end
+
+  // reservation lane: one holding a single job if any, else the lowest in service
+  always_comb begin
+    resv_pick = '0;
+    resv_pick_found = 1'b0;
+    resv_pick_ready = '0;
+    resv_pick_ready_found = 1'b0;
+    for (int l = NUM_CLANES - 1; l >= 0; l--) begin
+      if (!oos_c[l]) begin
+        resv_pick = CLANE_W'(l);
+        resv_pick_found = 1'b1;
+      end
+      if (!oos_c[l] && i_cjob_ready[l]) begin
+        resv_pick_ready = CLANE_W'(l);
+        resv_pick_ready_found = 1'b1;
+      end
+    end
+    if (resv_pick_ready_found) begin
+      resv_pick = resv_pick_ready;
+    end
+  end
+
+  // the reservation ends when its head leaves the slot or its lane leaves service
+  assign resv_release = resv_valid_r && ((pop_go && grant == resv_queue_r) || oos_c[resv_lane_r]);
+
+  always_comb begin
+    resv_valid_nxt = resv_valid_r;
+    resv_lane_nxt  = resv_lane_r;
+    resv_queue_nxt = resv_queue_r;
+    if (resv_release) begin
+      resv_valid_nxt = 1'b0;
+    end else if (!resv_valid_r && blocked_found && resv_pick_found) begin
+      resv_valid_nxt = 1'b1;
+      resv_lane_nxt  = resv_pick;
+      resv_queue_nxt = blocked_queue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      resv_valid_r <= 1'b0;
+      resv_lane_r  <= '0;
+      resv_queue_r <= '0;
+    end else begin
+      resv_valid_r <= resv_valid_nxt;
+      resv_lane_r  <= resv_lane_nxt;
+      resv_queue_r <= resv_queue_nxt;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic pick_comp;
+  logic pick_16k;
+  logic pick_d_lane;
+
+  assign pick_comp = iss_load && iss_kind_nxt == ISSUE_COMP;
+  assign pick_16k = pick_comp && grant_class == CLASS_COMP_16K;
+  assign pick_d_lane = iss_load && (iss_kind_nxt == ISSUE_DECOMP || iss_kind_nxt == ISSUE_VERIFY);
+
+  a_pop_valid_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_pop_valid |-> i_pf_valid[o_pf_pop_queue]);
+
+  a_pop_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pf_pop_valid && !i_q_aborting[o_pf_pop_queue] |-> i_cfg_enable);
+
+  a_pop_needs_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pf_pop_valid |-> i_slot_free_valid);
+
+  a_one_dispatch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_pf_pop_valid && o_verify_take));
+
+  a_pick_comp_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_comp |-> i_cjob_ready[CLANE_W'(iss_lane_nxt)] && !oos_c[CLANE_W'(iss_lane_nxt)]);
+
+  a_pick_16k_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_16k |-> i_clane_idle[CLANE_W'(iss_lane_nxt)]);
+
+  a_pick_4k_not_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_comp && !pick_16k && resv_valid_r |-> CLANE_W'(iss_lane_nxt) != resv_lane_r);
+
+  a_pick_decomp_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_d_lane |-> i_dlane_idle[DLANE_W'(iss_lane_nxt - LANE_W'(NUM_CLANES))] &&
+                    !oos_d[DLANE_W'(iss_lane_nxt - LANE_W'(NUM_CLANES))]);
+
+  a_cjob_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_cjob_valid));
+
+  a_djob_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_djob_valid));
+
+  a_cjob_16k_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cjob_valid & i_cjob_ready) != '0 && o_cjob.page_16k |-> (o_cjob_valid & i_clane_idle) != '0);
+
+  a_cjob_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_cjob_valid & ~i_cjob_ready) != '0 |=> $stable(
+      o_cjob_valid
+  ) && $stable(
+      o_cjob
+  ));
+
+  a_djob_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_djob_valid & ~i_djob_ready) != '0 |=> $stable(
+      o_djob_valid
+  ) && $stable(
+      o_djob
+  ));
+
+  a_resv_oos_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resv_valid_r && oos_c[resv_lane_r] |=> !resv_valid_r);
+`endif
+
+endmodule

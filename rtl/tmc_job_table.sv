@@ -1,0 +1,525 @@
+module tmc_job_table
+  import tmc_pkg::*;
+  import tmc_sched_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input logic [NUM_QUEUES-1:0] i_q_aborting,
+
+    // slot allocation at pop
+    output logic      o_slot_free_valid,
+    output job_id_t   o_slot_free,
+    input  logic      i_alloc_valid,
+    input  job_id_t   i_alloc_slot,
+    input  queue_id_t i_alloc_queue,
+
+    // issue stage
+    input logic                     i_issue_fire,
+    input job_id_t                  i_issue_slot,
+    input issue_kind_e              i_issue_kind,
+    input logic        [LANE_W-1:0] i_issue_lane,
+    input desc_err_e                i_issue_detail,
+    // only the fields kept for the record and for verify are read here
+    // verilator lint_off UNUSEDSIGNAL
+    input desc_t                    i_pf_desc,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic        [      11:0] i_pf_sq_index,
+
+    // verify
+    output logic    [NUM_JOBS-1:0] o_verify_wait,
+    input  job_id_t                i_verify_slot,
+    output djob_t                  o_verify_job,
+    input  logic                   i_verify_take,
+    input  job_id_t                i_verify_take_slot,
+
+    // lanes
+    input  logic       [NUM_CLANES-1:0] i_cdone_valid,
+    input  lane_done_t                  i_cdone      [NUM_CLANES],
+    input  logic       [NUM_CLANES-1:0] i_cerr_valid,
+    input  job_err_t                    i_cerr       [NUM_CLANES],
+    input  logic       [NUM_DLANES-1:0] i_ddone_valid,
+    input  lane_done_t                  i_ddone      [NUM_DLANES],
+    input  logic       [NUM_DLANES-1:0] i_derr_valid,
+    input  job_err_t                    i_derr       [NUM_DLANES],
+    output logic                        o_stop_valid,
+    output job_id_t                     o_stop_job,
+
+    // write responses; requester 0 writes completion records, and ctl logs those itself
+    // verilator lint_off UNUSEDSIGNAL
+    input logic      [ NUM_REQ-1:0] i_wr_b_valid,
+    // verilator lint_on UNUSEDSIGNAL
+    input job_id_t                  i_wr_b_job,
+    input axi_resp_e                i_wr_b_resp,
+    input logic      [NUM_JOBS-1:0] i_job_wr_busy,
+
+    // watchdog
+    input  logic [NUM_JOBS-1:0] i_wdog_expired,
+    output logic [NUM_JOBS-1:0] o_job_active,
+
+    // completions
+    output logic           o_cpl_valid,
+    output cpl_req_t       o_cpl,
+    output logic     [3:0] o_cpl_lane,
+    input  logic           i_cpl_ready,
+    input  logic           i_cpl_release_valid,
+    input  job_id_t        i_cpl_release_job,
+
+    output logic [NUM_QUEUES-1:0] o_q_jobs_busy,
+    output logic                  o_idle
+);
+
+  slot_ctl_t                 ctl_r            [NUM_JOBS];
+  slot_ctl_t                 ctl_nxt          [NUM_JOBS];
+  slot_info_t                info_r           [NUM_JOBS];
+  slot_info_t                info_nxt         [NUM_JOBS];
+
+  logic       [NUM_JOBS-1:0] free_vec;
+  logic       [NUM_JOBS-1:0] done_vec;
+  logic       [NUM_JOBS-1:0] stop_vec;
+  logic                      wr_b_err;
+
+  // completion output register
+  logic                      cpl_valid_r;
+  cpl_req_t                  cpl_r;
+  logic       [         3:0] cpl_lane_r;
+  logic                      cpl_load;
+  // the index alone selects the slot
+  // verilator lint_off UNUSEDSIGNAL
+  logic       [NUM_JOBS-1:0] cpl_grant;
+  // verilator lint_on UNUSEDSIGNAL
+  logic       [   JOB_W-1:0] cpl_slot;
+  cpl_req_t                  cpl_compose;
+  logic       [         3:0] cpl_compose_lane;
+
+  always_comb begin
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      free_vec[s] = (ctl_r[s].state == SLOT_FREE);
+      done_vec[s] = (ctl_r[s].state == SLOT_DONE);
+      o_verify_wait[s] = (ctl_r[s].state == SLOT_VQUEUE);
+      stop_vec[s] = ctl_r[s].stop_pending &&
+                    (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_VRUN);
+      o_job_active[s] = (ctl_r[s].state == SLOT_RUN) || (ctl_r[s].state == SLOT_WR_WAIT) ||
+                        (ctl_r[s].state == SLOT_VQUEUE) || (ctl_r[s].state == SLOT_VISSUE) ||
+                        (ctl_r[s].state == SLOT_VRUN);
+    end
+  end
+
+  // lowest free slot
+  always_comb begin
+    o_slot_free_valid = 1'b0;
+    o_slot_free = '0;
+    for (int s = NUM_JOBS - 1; s >= 0; s--) begin
+      if (free_vec[s]) begin
+        o_slot_free_valid = 1'b1;
+        o_slot_free = JOB_W'(s);
+      end
+    end
+  end
+
+  // one stop a cycle, lowest slot first
+  always_comb begin
+    o_stop_valid = 1'b0;
+    o_stop_job   = '0;
+    for (int s = NUM_JOBS - 1; s >= 0; s--) begin
+      if (stop_vec[s]) begin
+        o_stop_valid = 1'b1;
+        o_stop_job   = JOB_W'(s);
+      end
+    end
+  end
+
+  assign wr_b_err = (|i_wr_b_valid[NUM_REQ-1:REQ_CLANE0]) &&
+                    (i_wr_b_resp == RESP_SLVERR || i_wr_b_resp == RESP_DECERR);
+
+  // per-slot state; the verify detail and the job field of a lane result are not kept
+  always_comb begin
+    job_fault_t fault_seen;
+    // verilator lint_off UNUSEDSIGNAL
+    job_fault_t verify_seen;
+    lane_done_t done_val;
+    // verilator lint_on UNUSEDSIGNAL
+    job_fault_t lane_fault;
+    logic       done_hit;
+    logic       stop_cause;
+    logic       on_lane;
+    logic       fault_now;
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      ctl_nxt[s] = ctl_r[s];
+      info_nxt[s] = info_r[s];
+
+      // lane reports for this job
+      lane_fault = '0;
+      done_hit = 1'b0;
+      done_val = '0;
+      for (int l = 0; l < NUM_CLANES; l++) begin
+        if (i_cerr_valid[l] && i_cerr[l].job == JOB_W'(s)) begin
+          lane_fault = fault_pick(lane_fault, {1'b1, i_cerr[l].status, i_cerr[l].detail});
+        end
+        if (i_cdone_valid[l] && i_cdone[l].job == JOB_W'(s)) begin
+          done_hit = 1'b1;
+          done_val = i_cdone[l];
+        end
+      end
+      for (int l = 0; l < NUM_DLANES; l++) begin
+        if (i_derr_valid[l] && i_derr[l].job == JOB_W'(s)) begin
+          lane_fault = fault_pick(lane_fault, {1'b1, i_derr[l].status, i_derr[l].detail});
+        end
+        if (i_ddone_valid[l] && i_ddone[l].job == JOB_W'(s)) begin
+          done_hit = 1'b1;
+          done_val = i_ddone[l];
+        end
+      end
+      if (done_hit && is_fault(done_val.status)) begin
+        lane_fault = fault_pick(lane_fault, {1'b1, done_val.status, done_val.detail});
+      end
+
+      // faults raised here rather than by the lane
+      fault_seen = '0;
+      stop_cause = 1'b0;
+      if (wr_b_err && i_wr_b_job == JOB_W'(s) &&
+          (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_WR_WAIT)) begin
+        fault_seen = fault_pick(fault_seen, {1'b1, ST_WR_ERR, 2'b00, i_wr_b_resp});
+        stop_cause = 1'b1;
+      end
+      if (i_wdog_expired[s] && o_job_active[s]) begin
+        fault_seen = fault_pick(fault_seen, {1'b1, ST_TIMEOUT, 4'd0});
+        stop_cause = 1'b1;
+      end
+      if (i_q_aborting[info_r[s].job_queue] &&
+          (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_VQUEUE ||
+           ctl_r[s].state == SLOT_VISSUE || ctl_r[s].state == SLOT_VRUN)) begin
+        fault_seen = fault_pick(fault_seen, {1'b1, ST_ABORTED, 4'd0});
+        stop_cause = 1'b1;
+      end
+
+      // a verify decompression failing is the verify status, not the job fault
+      verify_seen = '0;
+      if (ctl_r[s].state == SLOT_VRUN) begin
+        verify_seen = lane_fault;
+      end else if (ctl_r[s].state == SLOT_RUN) begin
+        fault_seen = fault_pick(fault_seen, lane_fault);
+      end
+
+      // first fault wins
+      if (fault_seen.valid && !ctl_r[s].fault_valid) begin
+        ctl_nxt[s].fault_valid   = 1'b1;
+        info_nxt[s].fault_status = fault_seen.status;
+        info_nxt[s].fault_detail = fault_seen.detail;
+      end
+      if (verify_seen.valid && !ctl_r[s].verify_fault_valid) begin
+        ctl_nxt[s].verify_fault_valid = 1'b1;
+        info_nxt[s].verify_status = verify_seen.status;
+      end
+      fault_now = ctl_r[s].fault_valid || fault_seen.valid;
+
+      // stop the job once if it is on a lane or about to be
+      on_lane = (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_VISSUE ||
+                 ctl_r[s].state == SLOT_VRUN) && !done_hit;
+      if (stop_cause && on_lane && !ctl_r[s].stop_requested) begin
+        ctl_nxt[s].stop_pending   = 1'b1;
+        ctl_nxt[s].stop_requested = 1'b1;
+      end
+      if (o_stop_valid && o_stop_job == JOB_W'(s)) begin
+        ctl_nxt[s].stop_pending = 1'b0;
+      end
+
+      unique case (ctl_r[s].state)
+        SLOT_FREE: begin
+          if (i_alloc_valid && i_alloc_slot == JOB_W'(s)) begin
+            ctl_nxt[s] = '0;
+            ctl_nxt[s].state = SLOT_ISSUE;
+            info_nxt[s].job_queue = i_alloc_queue;
+          end
+        end
+        SLOT_ISSUE: begin
+          if (i_issue_fire && i_issue_slot == JOB_W'(s)) begin
+            info_nxt[s].tag = i_pf_desc.tag;
+            info_nxt[s].sq_index = i_pf_sq_index;
+            info_nxt[s].lane = i_issue_lane;
+            info_nxt[s].comp = (i_pf_desc.opcode == OP_COMPRESS);
+            info_nxt[s].verify = i_pf_desc.verify;
+            info_nxt[s].page_16k = i_pf_desc.page_16k;
+            info_nxt[s].dst_addr = i_pf_desc.dst_addr;
+            info_nxt[s].has_lane = 1'b1;
+            ctl_nxt[s].state = SLOT_RUN;
+            if (i_issue_kind == ISSUE_ABORT || i_issue_kind == ISSUE_DESC_ERR) begin
+              info_nxt[s].has_lane = 1'b0;
+              ctl_nxt[s].fault_valid = 1'b1;
+              ctl_nxt[s].state = SLOT_DONE;
+              if (i_issue_kind == ISSUE_ABORT) begin
+                info_nxt[s].fault_status = ST_ABORTED;
+                info_nxt[s].fault_detail = '0;
+              end else begin
+                info_nxt[s].fault_status = ST_DESC_ERR;
+                info_nxt[s].fault_detail = i_issue_detail;
+              end
+            end
+          end
+        end
+        SLOT_RUN: begin
+          if (done_hit) begin
+            info_nxt[s].lane_status = done_val.status;
+            info_nxt[s].out_size = done_val.out_size;
+            info_nxt[s].result = done_val.result;
+            ctl_nxt[s].state = SLOT_WR_WAIT;
+            ctl_nxt[s].stop_pending = 1'b0;
+          end
+        end
+        SLOT_WR_WAIT: begin
+          if (!i_job_wr_busy[s]) begin
+            ctl_nxt[s].state = SLOT_DONE;
+            if (!fault_now && info_r[s].comp && info_r[s].verify &&
+                info_r[s].lane_status == ST_SUCCESS) begin
+              ctl_nxt[s].state = SLOT_VQUEUE;
+            end
+          end
+        end
+        SLOT_VQUEUE: begin
+          if (i_verify_take && i_verify_take_slot == JOB_W'(s)) begin
+            ctl_nxt[s].state = SLOT_VISSUE;
+          end else if (fault_now) begin
+            ctl_nxt[s].state = SLOT_DONE;
+          end
+        end
+        SLOT_VISSUE: begin
+          if (i_issue_fire && i_issue_slot == JOB_W'(s)) begin
+            ctl_nxt[s].state = SLOT_VRUN;
+          end
+        end
+        SLOT_VRUN: begin
+          if (done_hit) begin
+            ctl_nxt[s].state = SLOT_DONE;
+            ctl_nxt[s].stop_pending = 1'b0;
+          end
+        end
+        SLOT_DONE: begin
+          if (cpl_load && cpl_slot == JOB_W'(s)) begin
+            ctl_nxt[s].state = SLOT_CPL;
+          end
+        end
+        SLOT_CPL: begin
+          if (i_cpl_release_valid && i_cpl_release_job == JOB_W'(s)) begin
+            ctl_nxt[s].state = SLOT_FREE;
+          end
+        end
+        // encodings outside the enum never occur
+        // verilator coverage_off
+        default: ctl_nxt[s].state = SLOT_FREE;
+        // verilator coverage_on
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int s = 0; s < NUM_JOBS; s++) begin
+        ctl_r[s] <= '0;
+      end
+    end else begin
+      for (int s = 0; s < NUM_JOBS; s++) begin
+        ctl_r[s] <= ctl_nxt[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      info_r[s] <= info_nxt[s];
+    end
+  end
+
+  // verify job for the slot the ras controller offers
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    slot_info_t info;
+    // verilator lint_on UNUSEDSIGNAL
+    info = info_r[i_verify_slot];
+    o_verify_job.job = i_verify_slot;
+    o_verify_job.verify = 1'b1;
+    o_verify_job.page_16k = info.page_16k;
+    o_verify_job.stream_crc_en = 1'b1;
+    o_verify_job.src_addr = info.dst_addr;
+    o_verify_job.src_len = LEN_W'(info.out_size);
+    o_verify_job.dst_addr = '0;
+    o_verify_job.page_crc = info.result[31:0];
+    o_verify_job.stream_crc = info.result[63:32];
+  end
+
+  // completion pick
+  tmc_rr_arb #(
+      .N(NUM_JOBS)
+  ) u_cpl_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (done_vec),
+      .i_advance  (cpl_load),
+      .o_grant    (cpl_grant),
+      .o_grant_idx(cpl_slot)
+  );
+
+  assign cpl_load = (|done_vec) && (!cpl_valid_r || i_cpl_ready);
+
+  // record fields by final status
+  always_comb begin
+    // verilator lint_off UNUSEDSIGNAL
+    slot_info_t        info;
+    slot_ctl_t         ctl;
+    logic       [31:0] page_size;
+    // verilator lint_on UNUSEDSIGNAL
+    status_e           status;
+    info = info_r[cpl_slot];
+    ctl = ctl_r[cpl_slot];
+    page_size = page_bytes(info.page_16k);
+    if (ctl.fault_valid) begin
+      status = info.fault_status;
+    end else if (ctl.verify_fault_valid) begin
+      status = ST_VERIFY_ERR;
+    end else begin
+      status = info.lane_status;
+    end
+    cpl_compose.job = cpl_slot;
+    cpl_compose.queue = info.job_queue;
+    cpl_compose.tag = info.tag;
+    cpl_compose.sq_index = info.sq_index;
+    cpl_compose.status = status;
+    cpl_compose.detail = '0;
+    cpl_compose.out_size = '0;
+    cpl_compose.result = '0;
+    unique case (status)
+      ST_SUCCESS: begin
+        cpl_compose.out_size = info.comp ? info.out_size : SIZE_W'(page_size);
+        cpl_compose.result   = info.result;
+      end
+      ST_PATTERN: cpl_compose.result = info.result;
+      ST_INCOMPRESSIBLE: cpl_compose.result = {32'd0, info.result[31:0]};
+      ST_DESC_ERR, ST_RD_ERR, ST_WR_ERR, ST_DECODE_ERR: cpl_compose.detail = info.fault_detail;
+      ST_STREAM_CRC_ERR, ST_CRC_ERR: begin
+        cpl_compose.out_size = SIZE_W'(page_size);
+        cpl_compose.result   = info.result;
+      end
+      ST_VERIFY_ERR: begin
+        cpl_compose.detail   = info.verify_status;
+        cpl_compose.out_size = info.out_size;
+        cpl_compose.result   = info.result;
+      end
+      default: ;
+    endcase
+    cpl_compose_lane = info.has_lane ? {1'b0, info.lane} : LOG_NO_LANE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cpl_valid_r <= 1'b0;
+    end else if (cpl_load) begin
+      cpl_valid_r <= 1'b1;
+    end else if (i_cpl_ready) begin
+      cpl_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cpl_load) begin
+      cpl_r <= cpl_compose;
+      cpl_lane_r <= cpl_compose_lane;
+    end
+  end
+
+  assign o_cpl_valid = cpl_valid_r;
+  assign o_cpl = cpl_r;
+  assign o_cpl_lane = cpl_lane_r;
+
+  always_comb begin
+    o_q_jobs_busy = '0;
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      if (!free_vec[s]) begin
+        o_q_jobs_busy[info_r[s].job_queue] = 1'b1;
+      end
+    end
+  end
+
+  assign o_idle = &free_vec;
+
+`ifndef SYNTHESIS
+  // shadow of offered completions, independent of the slot state
+  logic [NUM_JOBS-1:0] offered_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offered_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_JOBS; s++) begin
+        if (cpl_load && cpl_slot == JOB_W'(s)) begin
+          offered_r[s] <= 1'b1;
+        end else if (i_cpl_release_valid && i_cpl_release_job == JOB_W'(s)) begin
+          offered_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_one_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cpl_load |-> !offered_r[cpl_slot]);
+
+  a_release_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_release_valid |-> offered_r[i_cpl_release_job] && ctl_r[i_cpl_release_job].state == SLOT_CPL);
+
+  a_release_after_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cpl_release_valid && cpl_valid_r |-> cpl_r.job != i_cpl_release_job);
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> ctl_r[i_alloc_slot].state == SLOT_FREE);
+
+  a_issue_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_issue_fire |-> ctl_r[i_issue_slot].state == SLOT_ISSUE || ctl_r[i_issue_slot].state == SLOT_VISSUE);
+
+  a_verify_take_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_verify_take |-> ctl_r[i_verify_take_slot].state == SLOT_VQUEUE);
+
+  a_cpl_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cpl_valid && !i_cpl_ready |=> o_cpl_valid && $stable(
+      o_cpl
+  ));
+
+  // held slots counted from allocations and releases
+  int unsigned held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 0;
+    end else begin
+      held_r <= held_r + 32'(i_alloc_valid) - 32'(i_cpl_release_valid);
+    end
+  end
+
+  a_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    held_r <= NUM_JOBS && held_r == 32'($countones(
+      ~free_vec
+  )));
+
+  a_stop_on_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stop_valid |-> ctl_r[o_stop_job].state == SLOT_RUN || ctl_r[o_stop_job].state == SLOT_VRUN);
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_cdone_check
+    a_cdone_running :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cdone_valid[l] |-> ctl_r[i_cdone[l].job].state == SLOT_RUN);
+  end
+
+  for (genvar l = 0; l < NUM_DLANES; l++) begin : g_ddone_check
+    a_ddone_running :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ddone_valid[l] |-> ctl_r[i_ddone[l].job].state == SLOT_RUN ||
+                           ctl_r[i_ddone[l].job].state == SLOT_VRUN);
+  end
+`endif
+
+endmodule
