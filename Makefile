@@ -36,7 +36,11 @@ refmodel-smoke: refmodel
 	$(SIM_RUN) dv/model/dpi_smoke.f dpi_smoke_tb 1 $(BUILD)/model/smoke_sim.log $(CURDIR)/$(BUILD)/model/libtmc_model.so
 	@grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/model/smoke_sim.log
 
-test: refmodel
+$(BUILD)/regs/libtmc_regs_header.so: dv/regs/tmc_regs_header.c include/tmc_regs.h
+	@mkdir -p $(dir $@)
+	$(CC) -O2 -fPIC -shared -Iinclude -o $@ $<
+
+test: refmodel $(BUILD)/regs/libtmc_regs_header.so
 	python3 dv/regress.py --sim $(SIM_RUN) --build $(BUILD)/test --jobs $(JOBS) --only '$(ONLY)'
 
 mutants: refmodel
