@@ -7,6 +7,7 @@ JOBS     ?= $(shell nproc)
 ONLY     ?=
 
 include tools/tools.mk
+include tools/synth.mk
 
 .PHONY: all ci lint elab test refmodel refmodel-test refmodel-smoke mutants clean
 

@@ -82,7 +82,7 @@ Offset      Name                Access  Reset       Fields
                                                     ``[23:16]`` job slots
 ``0x00C``   ``CTRL``            RW      0           ``[0]`` ENABLE: descriptor reads and
                                                     dispatch are allowed
-``0x010``   ``STATUS``          RO      0           ``[0]`` IDLE: no job held, no read or write
+``0x010``   ``STATUS``          RO      0x1         ``[0]`` IDLE: no job held, no read or write
                                                     outstanding
 ``0x014``   ``WDOG_LIMIT``      RW      0           job watchdog limit in cycles, 0 disables
 ``0x018``   ``LANE_CTRL``       RW      0           ``[7:0]`` out-of-service request, bits 0 to 3
@@ -108,19 +108,19 @@ finds the log full is dropped and sets the overflow bit.
 
 Error log entry (``LOG_DATA``):
 
-=========  ==========================================================
-Bits       Field
-=========  ==========================================================
-``[3:0]``  event: 1 corrected SECDED error, 2 hash table parity error,
-           3 job ended with an error, 4 descriptor read error,
-           5 completion write error
-``[7:4]``  lane (0 to 3 compression, 4 to 7 decompression), 15 if none
-``[11:8]`` queue, 0 if none
-``[16:12]`` job slot
-``[23:17]`` reserved, 0
-``[31:24]`` detail: for event 3, ``{status, detail}`` of the completion;
-           for events 4 and 5, the AXI response; otherwise 0
-=========  ==========================================================
+===========  ==========================================================
+Bits         Field
+===========  ==========================================================
+``[3:0]``    event: 1 corrected SECDED error, 2 hash table parity error,
+             3 job ended with an error, 4 descriptor read error,
+             5 completion write error
+``[7:4]``    lane (0 to 3 compression, 4 to 7 decompression), 15 if none
+``[11:8]``   queue, 0 if none
+``[16:12]``  job slot
+``[23:17]``  reserved, 0
+``[31:24]``  detail: for event 3, ``{status, detail}`` of the completion;
+             for events 4 and 5, the AXI response; otherwise 0
+===========  ==========================================================
 
 ``ERR_STATUS[0]`` is set by every logged event except 1 and 2, and by a
 dropped event of any other kind. Software clears it by writing 1. A set and a
