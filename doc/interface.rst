@@ -341,20 +341,20 @@ a read error yields none.
 AXI usage
 ---------
 
-=====================  ============================================================
-Item                   Value
-=====================  ============================================================
-Read IDs               0 descriptor fetch, 1 to 4 compression lanes 0 to 3,
-                       5 to 8 decompression lanes 0 to 3
-Write IDs              0 completion records, 1 to 4 compression lanes,
-                       5 to 8 decompression lanes
-Bursts                 INCR, ``AxSIZE`` 5 (32 bytes), ``AxLEN`` 0 to 7, never
-                       crossing a 256-byte boundary, beat-aligned addresses
-AxCACHE, AxPROT        ``0011``, ``010``; ``AxLOCK`` 0, ``AxQOS`` 0
-Outstanding reads      32 in all, at most 8 per ID
-Outstanding writes     32 in all, at most 8 per ID
-``RREADY``, ``BREADY``  held high outside reset
-=====================  ============================================================
+========================  ============================================================
+Item                      Value
+========================  ============================================================
+Read IDs                  0 descriptor fetch, 1 to 4 compression lanes 0 to 3,
+                          5 to 8 decompression lanes 0 to 3
+Write IDs                 0 completion records, 1 to 4 compression lanes,
+                          5 to 8 decompression lanes
+Bursts                    INCR, ``AxSIZE`` 5 (32 bytes), ``AxLEN`` 0 to 7, never
+                          crossing a 256-byte boundary, beat-aligned addresses
+AxCACHE, AxPROT           ``0011``, ``010``; ``AxLOCK`` 0, ``AxQOS`` 0
+Outstanding reads         32 in all, at most 8 per ID
+Outstanding writes        32 in all, at most 8 per ID
+``RREADY``, ``BREADY``    held high outside reset
+========================  ============================================================
 
 A read covers the beats from the one holding the first byte to the one
 holding the last byte of a buffer; no beat past it is read. Writes of
