@@ -1,0 +1,791 @@
+// ras pulse counters and interrupt timing monitors
+int unsigned                      n_err_clear;
+int unsigned                      n_ecc_clear;
+int unsigned                      n_parity_clear;
+int unsigned                      n_ovf_clear;
+int unsigned                      n_log_pop;
+longint unsigned                  last_release   [NUM_QUEUES];
+longint unsigned                  first_release  [NUM_QUEUES];
+longint unsigned                  irq_rise       [NUM_QUEUES];
+logic            [NUM_QUEUES-1:0] irq_prev;
+int unsigned                      max_rd_pending;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    irq_prev <= '0;
+  end else begin
+    if (ras_err_clear) n_err_clear++;
+    if (ras_cnt_ecc_clear) n_ecc_clear++;
+    if (ras_cnt_parity_clear) n_parity_clear++;
+    if (ras_log_ovf_clear) n_ovf_clear++;
+    if (ras_log_pop) n_log_pop++;
+    if (cpl_release_valid) begin
+      last_release[job_cpl[cpl_release_job].queue] = cycle;
+      if (first_release[job_cpl[cpl_release_job].queue] == 0) begin
+        first_release[job_cpl[cpl_release_job].queue] = cycle;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (irq[q] && !irq_prev[q]) begin
+        irq_rise[q] = cycle;
+      end
+    end
+    irq_prev <= irq;
+    if (rd_pending.size() > max_rd_pending) begin
+      max_rd_pending = rd_pending.size();
+    end
+  end
+end
+
+task automatic clear_pulses();
+  n_err_clear = 0;
+  n_ecc_clear = 0;
+  n_parity_clear = 0;
+  n_ovf_clear = 0;
+  n_log_pop = 0;
+endtask
+
+task automatic clear_timing(input int q);
+  last_release[q] = 0;
+  first_release[q] = 0;
+  irq_rise[q] = 0;
+endtask
+
+// an access whose setup phase is in the last reset cycle
+task automatic first_cycle_access(input bit write, input int unsigned addr,
+                                  input logic [31:0] wdata, input logic [31:0] exp_rdata);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  psel <= 1'b0;
+  penable <= 1'b0;
+  wait_cycles(2);
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= write;
+  paddr <= APB_ADDR_W'(addr);
+  pwdata <= wdata;
+  pstrb <= write ? 4'hF : 4'h0;
+  @(negedge clk);
+  check(pready === 1'b0, "pready high during reset");
+  check(!rd_req_valid && !wr_aw_valid && !wr_w_valid, "requests offered during reset");
+  @(posedge clk);
+  rst_n   <= 1'b1;
+  penable <= 1'b1;
+  @(negedge clk);
+  check(pready === 1'b1, "pready low in the first cycle after reset");
+  check(pslverr === 1'b0, "error on the first access after reset");
+  if (!write) begin
+    check(prdata == exp_rdata, $sformatf("first-cycle read %08h, expected %08h", prdata, exp_rdata
+          ));
+  end
+  @(posedge clk);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    sq_size[q] = 0;
+    cq_size[q] = 0;
+  end
+  reset_counters();
+endtask
+
+task automatic t_reset_values();
+  $display("-- reset values");
+  first_cycle_access(1'b0, 'h000, 32'h0, ID_VALUE);
+  first_cycle_access(1'b1, 'h014, 32'hCAFE_0001, 32'h0);
+  expect_rd('h014, 32'hCAFE_0001);
+  first_cycle_access(1'b1, qa(3, Q_WEIGHT), 32'h0000_0042, 32'h0);
+  expect_rd(qa(3, Q_WEIGHT), 32'h42);
+  first_cycle_access(1'b0, 'h014, 32'h0, 32'h0);
+
+  expect_rd('h000, 32'h544D_4345);
+  expect_rd('h004, 32'h0001_0000);
+  expect_rd('h008, 32'h0020_4410);
+  expect_rd('h00C, 32'h0);
+  expect_rd('h010, 32'h1);
+  expect_rd('h014, 32'h0);
+  expect_rd('h018, 32'h0);
+  expect_rd('h01C, 32'h0);
+  expect_rd('h020, 32'h0);
+  expect_rd('h024, 32'h0);
+  expect_rd('h030, 32'h0);
+  expect_rd('h034, 32'h0);
+  expect_rd('h040, 32'h0);
+  expect_rd('h044, 32'h0);
+  expect_rd('h048, 32'h0);
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    expect_rd(qa(q, Q_SQ_BASE_LO), 32'h0);
+    expect_rd(qa(q, Q_SQ_BASE_HI), 32'h0);
+    expect_rd(qa(q, Q_CQ_BASE_LO), 32'h0);
+    expect_rd(qa(q, Q_CQ_BASE_HI), 32'h0);
+    expect_rd(qa(q, Q_RING_SIZE), 32'h101);
+    expect_rd(qa(q, Q_CTRL), 32'h0);
+    expect_rd(qa(q, Q_STATUS), 32'h0);
+    expect_rd(qa(q, Q_WEIGHT), 32'h1);
+    expect_rd(qa(q, Q_SQ_TAIL), 32'h0);
+    expect_rd(qa(q, Q_SQ_HEAD), 32'h0);
+    expect_rd(qa(q, Q_CQ_HEAD), 32'h0);
+    expect_rd(qa(q, Q_CQ_TAIL), 32'h1_0000);
+    expect_rd(qa(q, Q_IRQ_COUNT), 32'h0);
+    expect_rd(qa(q, Q_IRQ_TIME), 32'h0);
+    expect_rd(qa(q, Q_IRQ_STATUS), 32'h0);
+    expect_rd(qa(q, 'h3C), 32'h0, 1);
+    check(cfg_weight[q] == 8'd1, "weight output after reset");
+  end
+  check(!cfg_enable && cfg_wdog_limit == 0 && cfg_lane_oos == 0,
+        "configuration outputs after reset");
+  check(irq == '0 && pf_valid == '0 && q_aborting == '0, "queue outputs after reset");
+endtask
+
+task automatic t_access_rules();
+  logic [31:0] data;
+  int unsigned read_only[7];
+  int unsigned queue_read_only[3];
+  int unsigned unmapped[11];
+  read_only = '{'h000, 'h004, 'h008, 'h010, 'h01C, 'h020, 'h044};
+  queue_read_only = '{Q_STATUS, Q_SQ_HEAD, Q_CQ_TAIL};
+  unmapped = '{'h028, 'h02C, 'h038, 'h03C, 'h04C, 'h0FC, 'h13C, 'h4FC, 'h500, 'h7F0, 'hFFC};
+  $display("-- access rules");
+
+  // read-only globals
+  foreach (read_only[i]) begin
+    int unsigned addr;
+    addr = read_only[i];
+    rd(addr, data);
+    wr(addr, 32'hFFFF_FFFF, 1);
+    expect_rd(addr, data);
+  end
+  foreach (queue_read_only[i]) begin
+    int unsigned addr;
+    addr = qa(2, queue_read_only[i]);
+    rd(addr, data);
+    wr(addr, 32'h0000_0001, 1);
+    expect_rd(addr, data);
+  end
+
+  // misaligned
+  wr('h014, 32'h1111_1111);
+  expect_rd('h015, 32'h0, 1);
+  expect_rd('h00E, 32'h0, 1);
+  wr('h016, 32'h2222_2222, 1);
+  wr(qa(1, Q_WEIGHT) + 1, 32'h7, 1);
+  expect_rd('h014, 32'h1111_1111);
+  expect_rd(qa(1, Q_WEIGHT), 32'h1);
+
+  // unmapped
+  foreach (unmapped[i]) begin
+    int unsigned addr;
+    addr = unmapped[i];
+    expect_rd(addr, 32'h0, 1);
+    wr(addr, 32'h5A5A_5A5A, 1);
+  end
+
+  // byte strobes
+  wr('h014, 32'h1122_3344);
+  wr('h014, 32'hAABB_CCDD, 0, 4'b0101);
+  expect_rd('h014, 32'h11BB_33DD);
+  wr('h014, 32'h0, 0, 4'b0000);
+  expect_rd('h014, 32'h11BB_33DD);
+  check(cfg_wdog_limit == 32'h11BB_33DD, "watchdog limit output");
+  wr('h018, 32'hFFFF_FFA5);
+  expect_rd('h018, 32'h0000_00A5);
+  check(cfg_lane_oos == 8'hA5, "lane out-of-service output");
+  wr('h018, 32'h0);
+  wr('h00C, 32'h0000_0003);
+  expect_rd('h00C, 32'h1);
+  check(cfg_enable, "global enable output");
+  wr('h00C, 32'h0);
+  check(!cfg_enable, "global enable cleared");
+
+  // queue configuration fields
+  wr(qa(4, Q_SQ_BASE_LO), 32'h1234_5FFF);
+  expect_rd(qa(4, Q_SQ_BASE_LO), 32'h1234_5000);
+  wr(qa(4, Q_SQ_BASE_LO), 32'hAB00_0000, 0, 4'b1000);
+  expect_rd(qa(4, Q_SQ_BASE_LO), 32'hAB34_5000);
+  wr(qa(4, Q_SQ_BASE_HI), 32'hFFFF_1234);
+  expect_rd(qa(4, Q_SQ_BASE_HI), 32'h0000_1234);
+  wr(qa(4, Q_CQ_BASE_LO), 32'h0000_1000);
+  expect_rd(qa(4, Q_CQ_BASE_LO), 32'h0000_1000);
+  wr(qa(4, Q_CQ_BASE_HI), 32'h0000_ABCD);
+  expect_rd(qa(4, Q_CQ_BASE_HI), 32'h0000_ABCD);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0C0C);
+  expect_rd(qa(4, Q_RING_SIZE), 32'h0000_0C0C);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0D01, 1);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0100, 1);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_000D, 1, 4'b0001);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0000, 1, 4'b0010);
+  expect_rd(qa(4, Q_RING_SIZE), 32'h0000_0C0C);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0005, 0, 4'b0001);
+  expect_rd(qa(4, Q_RING_SIZE), 32'h0000_0C05);
+  wr(qa(4, Q_RING_SIZE), 32'hFFFF_0303);
+  expect_rd(qa(4, Q_RING_SIZE), 32'h0000_0303);
+  wr(qa(4, Q_WEIGHT), 32'h0000_01FF);
+  expect_rd(qa(4, Q_WEIGHT), 32'h0000_00FF);
+  check(cfg_weight[4] == 8'hFF, "weight output");
+  wr(qa(4, Q_WEIGHT), 32'h0);
+  expect_rd(qa(4, Q_WEIGHT), 32'h0);
+  wr(qa(4, Q_IRQ_COUNT), 32'h0000_01FF);
+  expect_rd(qa(4, Q_IRQ_COUNT), 32'h0000_00FF);
+  wr(qa(4, Q_IRQ_TIME), 32'hFFFF_FFFF);
+  expect_rd(qa(4, Q_IRQ_TIME), 32'h00FF_FFFF);
+  wr(qa(4, Q_IRQ_COUNT), 32'h0);
+  wr(qa(4, Q_IRQ_TIME), 32'h0);
+
+  // doorbells of a disabled queue
+  wr(qa(4, Q_SQ_TAIL), 32'h0, 1);
+  wr(qa(4, Q_CQ_HEAD), 32'h0);
+  wr(qa(4, Q_CQ_HEAD), 32'h1, 1);
+  expect_rd(qa(4, Q_SQ_TAIL), 32'h0);
+
+  // drain and abort of a disabled queue do nothing
+  wr(qa(4, Q_CTRL), 32'h6);
+  expect_rd(qa(4, Q_STATUS), 32'h0);
+  expect_rd(qa(4, Q_CTRL), 32'h0);
+
+  // enabled queue: configuration refused, doorbell range checks
+  wr('h00C, 32'h1);
+  setup_queue(4, 3, 2);
+  expect_rd(qa(4, Q_STATUS), 32'h1);
+  expect_rd(qa(4, Q_CTRL), 32'h1);
+  wr(qa(4, Q_SQ_BASE_LO), 32'h0, 1);
+  wr(qa(4, Q_SQ_BASE_HI), 32'h0, 1);
+  wr(qa(4, Q_CQ_BASE_LO), 32'h0, 1);
+  wr(qa(4, Q_CQ_BASE_HI), 32'h0, 1);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0404, 1);
+  expect_rd(qa(4, Q_RING_SIZE), 32'h0000_0203);
+  wr(qa(4, Q_CTRL), 32'h1);
+  expect_rd(qa(4, Q_STATUS), 32'h1);
+  wr(qa(4, Q_SQ_TAIL), 32'h8, 1);
+  wr(qa(4, Q_SQ_TAIL), 32'h0000_0100, 1, 4'b0010);
+  wr(qa(4, Q_CQ_HEAD), 32'h1, 1);
+  wr(qa(4, Q_CQ_HEAD), 32'h4, 1);
+  wr(qa(4, Q_CQ_HEAD), 32'h0);
+  pop_enable[4] = 1'b0;
+  post(4, 2, KIND_COMP, 1'b0);
+  wr(qa(4, Q_SQ_TAIL), 32'h0000_0002, 0, 4'b0001);
+  wait_cycles(200);
+  check(pops[4] == 0, "queue popped while its pops are held");
+  wait_status(4, ST_BUSY, 1'b1);
+  pop_enable[4] = 1'b1;
+  run_until_records(4, 2, 1'b0);
+  wr(qa(4, Q_CQ_HEAD), 32'h3, 1);
+  wr(qa(4, Q_CQ_HEAD), 32'h1);
+  expect_rd(qa(4, Q_CQ_HEAD), 32'h1);
+  wr(qa(4, Q_CQ_HEAD), 32'h0, 1);
+  wr(qa(4, Q_CQ_HEAD), 32'h2);
+  sw_cq_head[4] = 2;
+  unconsumed[4][0] = 1'b0;
+  unconsumed[4][1] = 1'b0;
+
+  // writing enable 0 drains, then configuration is allowed again
+  wr(qa(4, Q_CTRL), 32'h0);
+  wait_status(4, ST_DRAINED, 1'b1);
+  expect_rd(qa(4, Q_STATUS), 32'h0000_0010);
+  wr(qa(4, Q_RING_SIZE), 32'h0000_0101);
+  wr(qa(4, Q_SQ_TAIL), 32'h0, 1);
+
+  // ras window
+  clear_pulses();
+  wr('h024, 32'h1);
+  wr('h024, 32'h0);
+  wr('h024, 32'h1, 0, 4'b1110);
+  wr('h030, 32'h0);
+  wr('h034, 32'h0, 0, 4'b0000);
+  wr('h040, 32'h0000_0100);
+  wr('h040, 32'h0000_0001);
+  wr('h040, 32'h0000_0100, 0, 4'b0001);
+  wr('h048, 32'h0);
+  rd('h048, data);
+  check(data == 0, "LOG_POP reads 0");
+  wait_cycles(2);
+  check(n_err_clear == 1, $sformatf("ERR_STATUS clear pulses %0d", n_err_clear));
+  check(n_ecc_clear == 1, "CNT_ECC_CORR clear pulses");
+  check(n_parity_clear == 1, "CNT_PARITY clear pulses");
+  check(n_ovf_clear == 1, $sformatf("log overflow clear pulses %0d", n_ovf_clear));
+  check(n_log_pop == 1, "log pop pulses");
+  wr('h048, 32'h0, 0, 4'b0000);
+  wait_cycles(2);
+  check(n_log_pop == 2, "log pop on a write with no strobes");
+
+  ras_cnt_ecc = 32'h0000_1234;
+  ras_cnt_parity = 32'h0000_0055;
+  ras_log_count = 5'd16;
+  ras_log_overflow = 1'b1;
+  ras_log_data = 32'hDEAD_BEEF;
+  ras_err_pending = 1'b1;
+  irq_err_in = 1'b1;
+  lane_busy = 8'h0F;
+  lane_quiesced = 8'h80;
+  sched_idle = 1'b0;
+  expect_rd('h024, 32'h1);
+  expect_rd('h030, 32'h0000_1234);
+  expect_rd('h034, 32'h0000_0055);
+  expect_rd('h040, 32'h0000_0110);
+  expect_rd('h044, 32'hDEAD_BEEF);
+  expect_rd('h01C, 32'h0000_800F);
+  expect_rd('h020, 32'h0001_0000);
+  expect_rd('h010, 32'h0);
+  sched_idle = 1'b1;
+  axi_idle   = 1'b0;
+  expect_rd('h010, 32'h0);
+  axi_idle = 1'b1;
+  expect_rd('h010, 32'h1);
+  ras_cnt_ecc = '0;
+  ras_cnt_parity = '0;
+  ras_log_count = '0;
+  ras_log_overflow = 1'b0;
+  ras_log_data = '0;
+  ras_err_pending = 1'b0;
+  irq_err_in = 1'b0;
+  lane_busy = '0;
+  lane_quiesced = '0;
+endtask
+
+task automatic t_basic();
+  $display("-- ring setup and enable");
+  wr('h00C, 32'h1);
+  setup_queue(0, 3, 3);
+  post(0, 5);
+  run_until_records(0, 5);
+  consume(0);
+  expect_rd(qa(0, Q_SQ_HEAD), 32'h5);
+  expect_rd(qa(0, Q_CQ_TAIL), 32'h1_0005);
+  wait_status(0, ST_BUSY, 1'b0);
+  check(pops[0] == 5 && ar_descs[0] == 5, "basic flow pops and reads");
+  post(0, 6, KIND_BAD);
+  run_until_records(0, 11);
+  consume(0);
+  expect_rd(qa(0, Q_CQ_TAIL), 32'h0000_0003);
+  expect_rd(qa(0, Q_SQ_HEAD), 32'h3);
+endtask
+
+task automatic t_doorbell_race();
+  $display("-- doorbells racing fetches");
+  rd_latency = 60;
+  setup_queue(1, 4, 4);
+  post(1, 1);
+  wait_cycles(12);
+  check(ar_descs[1] == 1 && rd_pending.size() == 1, "first descriptor read in flight");
+  post(1, 2);
+  wait_cycles(5);
+  post(1, 3, KIND_DECOMP);
+  run_until_records(1, 6);
+  check(ar_descs[1] == 6 && pops[1] == 6, $sformatf(
+        "doorbell race: %0d read, %0d popped", ar_descs[1], pops[1]));
+  rd_latency = 20;
+endtask
+
+task automatic t_dr1();
+  $display("-- CQ nearly full, back-to-back doorbells");
+  rd_latency = 40;
+  setup_queue(2, 4, 2);
+  post(2, 2);
+  post(2, 2);
+  post(2, 4);
+  wait_cycles(600);
+  check(ar_descs[2] == 3, $sformatf("read %0d descriptors against 3 credits", ar_descs[2]));
+  check(pops[2] == 3 && records_ok[2] == 3, "three jobs against three credits");
+  expect_rd(qa(2, Q_SQ_HEAD), 32'h3);
+  expect_rd(qa(2, Q_CQ_TAIL), 32'h1_0003);
+  consume(2);
+  wait_cycles(300);
+  check(records_ok[2] == 6, $sformatf("second round %0d records", records_ok[2]));
+  run_until_records(2, 8);
+  check(ar_descs[2] == 8 && pops[2] == 8, "every descriptor read once");
+  rd_latency = 20;
+endtask
+
+task automatic t_abort_inflight();
+  logic [31:0] status;
+  $display("-- abort with reads in flight");
+  rd_latency = 100;
+  setup_queue(3, 4, 4);
+  post(3, 4);
+  wait_cycles(15);
+  check(rd_pending.size() != 0, "read in flight before abort");
+  wr(qa(3, Q_CTRL), 32'h4);
+  rd(qa(3, Q_STATUS), status);
+  check(status[ST_ABORTING] && !status[ST_ABORT_DONE] && status[ST_BUSY] && status[ST_ENABLED],
+        $sformatf("status %03h right after abort", status));
+  check(q_aborting[3], "aborting output");
+  wait_status(3, ST_ABORT_DONE, 1'b1);
+  check(rd_pending.size() == 0, "abort done with a read in flight");
+  expect_rd(qa(3, Q_STATUS), 32'h0000_0020);
+  expect_rd(qa(3, Q_SQ_HEAD), 32'h0);
+  check(pops[3] == 0 && records_ok[3] == 0, "descriptors accepted after abort");
+  check(!q_aborting[3], "aborting output after done");
+  wr(qa(3, Q_SQ_TAIL), 32'h1, 1);
+
+  // prefetched descriptors complete aborted, a running job keeps its status
+  $display("-- abort with prefetched descriptors and a job");
+  rd_latency = 20;
+  setup_queue(3, 4, 4);
+  job_delay_min = 400;
+  job_delay_max = 400;
+  post(3, 1);
+  wait_cycles(60);
+  check(pops[3] == 1, "first job popped");
+  pop_enable[3] = 1'b0;
+  job_delay_min = 5;
+  job_delay_max = 30;
+  post(3, 3);
+  wait_cycles(80);
+  check(pf_valid[3] && pops[3] == 1, "descriptors held in prefetch slots");
+  wr(qa(3, Q_CTRL), 32'h4);
+  wait_cycles(100);
+  rd(qa(3, Q_STATUS), status);
+  check(status[ST_ABORTING] && !status[ST_ABORT_DONE], "abort waits for the running job");
+  wait_status(3, ST_ABORT_DONE, 1'b1);
+  check(pops[3] == 4 && aborted_cpls[3] == 3 && records_ok[3] == 4, $sformatf(
+        "abort: %0d popped, %0d aborted, %0d records", pops[3], aborted_cpls[3], records_ok[3]));
+  expect_rd(qa(3, Q_SQ_HEAD), 32'h4);
+  expect_rd(qa(3, Q_CQ_TAIL), 32'h1_0004);
+  pop_enable[3] = 1'b1;
+
+  // abort during a drain
+  setup_queue(3, 4, 4);
+  rd_latency = 100;
+  post(3, 2);
+  wait_cycles(15);
+  wr(qa(3, Q_CTRL), 32'h2);
+  expect_rd(qa(3, Q_STATUS), 32'h0000_0083);
+  wr(qa(3, Q_CTRL), 32'h4);
+  expect_rd(qa(3, Q_STATUS), 32'h0000_0085);
+  wr(qa(3, Q_CTRL), 32'h2);
+  expect_rd(qa(3, Q_STATUS), 32'h0000_0085);
+  wait_status(3, ST_ABORT_DONE, 1'b1);
+  expect_rd(qa(3, Q_STATUS), 32'h0000_0020);
+  check(pops[3] == 4, "no descriptor accepted during the abort");
+  rd_latency = 20;
+endtask
+
+task automatic t_drain_inflight();
+  logic [31:0] status;
+  $display("-- drain with reads in flight");
+  rd_latency = 100;
+  setup_queue(5, 4, 4);
+  post(5, 4);
+  wait_cycles(15);
+  check(rd_pending.size() != 0, "read in flight before drain");
+  wr(qa(5, Q_CTRL), 32'h3);
+  rd(qa(5, Q_STATUS), status);
+  check(status[ST_DRAINING] && status[ST_BUSY] && !status[ST_DRAINED], "status right after drain");
+  post(5, 2);
+  wait_status(5, ST_DRAINED, 1'b1);
+  check(rd_pending.size() == 0, "drained with a read in flight");
+  check(pops[5] == 4 && records_ok[5] == 4 && ar_descs[5] == 4, $sformatf(
+        "drain: %0d read, %0d popped, %0d records", ar_descs[5], pops[5], records_ok[5]));
+  expect_rd(qa(5, Q_SQ_HEAD), 32'h4);
+  expect_rd(qa(5, Q_STATUS), 32'h0000_0010);
+
+  // enable clears drained and the pointers
+  setup_queue(5, 4, 4);
+  expect_rd(qa(5, Q_STATUS), 32'h1);
+  expect_rd(qa(5, Q_SQ_HEAD), 32'h0);
+  expect_rd(qa(5, Q_CQ_TAIL), 32'h1_0000);
+  post(5, 3);
+  wait_cycles(10);
+  wr(qa(5, Q_CTRL), 32'h0);
+  wait_status(5, ST_DRAINED, 1'b1);
+  check(pops[5] == 7 && records_ok[5] == 7, "drain by clearing enable");
+  rd_latency = 20;
+endtask
+
+task automatic t_slverr_halt();
+  logic [31:0] status;
+  $display("-- read error inside a burst with a second burst in flight");
+  rd_latency = 60;
+  setup_queue(6, 4, 4);
+  post(6, 6);
+  run_until_records(6, 6);
+  max_rd_pending = 0;
+  rd_err_at[sq_base[6]+32*7] = RESP_SLVERR;
+  post(6, 4);
+  wait_cycles(40);
+  check(max_rd_pending >= 2, "two descriptor bursts in flight");
+  rd(qa(6, Q_STATUS), status);
+  check(status[ST_ENABLED] && !status[ST_HALTING], "no halt before the data returns");
+  wait_status(6, ST_HALTED, 1'b1);
+  check(rd_pending.size() == 0, "halted with a read in flight");
+  expect_rd(qa(6, Q_STATUS), 32'h0000_0140);
+  expect_rd(qa(6, Q_SQ_HEAD), 32'h7);
+  check(pops[6] == 7 && records_ok[6] == 7, $sformatf(
+        "halt: %0d popped, %0d records", pops[6], records_ok[6]));
+  check(ar_descs[6] == 10, "both bursts were read");
+  check(desc_err_events == 1 && last_desc_err_queue == 6 && last_desc_err_resp == RESP_SLVERR,
+        $sformatf("%0d descriptor error events", desc_err_events));
+
+  // decerr on the first beat of a burst, reenable first
+  setup_queue(6, 4, 4);
+  desc_err_events = 0;
+  rd_err_at[sq_base[6]] = RESP_DECERR;
+  post(6, 3);
+  wait_status(6, ST_HALTED, 1'b1);
+  expect_rd(qa(6, Q_STATUS), 32'h0000_0140);
+  expect_rd(qa(6, Q_SQ_HEAD), 32'h0);
+  check(pops[6] == 7 && desc_err_events == 1 && last_desc_err_resp == RESP_DECERR,
+        "decerr on the first descriptor");
+  rd_latency = 20;
+endtask
+
+task automatic t_cq_wrap();
+  $display("-- CQ wrap and phase");
+  setup_queue(7, 3, 2);
+  post(7, 3);
+  run_until_records(7, 3);
+  consume(7);
+  expect_rd(qa(7, Q_CQ_TAIL), 32'h1_0003);
+  post(7, 1);
+  run_until_records(7, 4);
+  expect_rd(qa(7, Q_CQ_TAIL), 32'h0_0000);
+  consume(7);
+  post(7, 4);
+  run_until_records(7, 8);
+  expect_rd(qa(7, Q_CQ_TAIL), 32'h1_0000);
+  consume(7);
+  post(7, 2);
+  run_until_records(7, 10);
+  expect_rd(qa(7, Q_CQ_TAIL), 32'h1_0002);
+  expect_rd(qa(7, Q_SQ_HEAD), 32'h2);
+endtask
+
+task automatic t_coalesce();
+  int unsigned base;
+  $display("-- coalescing by count");
+  setup_queue(8, 4, 4);
+  wr(qa(8, Q_IRQ_COUNT), 32'h3);
+  clear_timing(8);
+  post(8, 2);
+  run_until_records(8, 2);
+  wait_cycles(50);
+  check(!irq[8], "interrupt before the count");
+  post(8, 1);
+  run_until_records(8, 3);
+  wait_cycles(8);
+  check(irq[8], "interrupt at the count");
+  check(irq_rise[8] == last_release[8] + 1, $sformatf(
+        "count interrupt at %0d, record at %0d", irq_rise[8], last_release[8]));
+  expect_rd(qa(8, Q_IRQ_STATUS), 32'h1);
+  expect_rd('h020, 32'h0000_0100);
+  wr(qa(8, Q_IRQ_STATUS), 32'h0);
+  wait_cycles(2);
+  check(irq[8], "interrupt cleared by a zero");
+  wr(qa(8, Q_IRQ_STATUS), 32'h1);
+  wait_cycles(2);
+  check(!irq[8], "interrupt not cleared");
+  expect_rd(qa(8, Q_IRQ_STATUS), 32'h0);
+  consume(8);
+  post(8, 5);
+  run_until_records(8, 8);
+  wait_cycles(8);
+  check(irq[8], "second interrupt after three more");
+  wr(qa(8, Q_IRQ_STATUS), 32'h1);
+  wait_cycles(200);
+  check(!irq[8], "interrupt after two of three");
+
+  $display("-- coalescing by time");
+  base = records_ok[8];
+  wr(qa(8, Q_CTRL), 32'h0);
+  wait_status(8, ST_DRAINED, 1'b1);
+  setup_queue(8, 4, 4);
+  wr(qa(8, Q_IRQ_COUNT), 32'h0);
+  wr(qa(8, Q_IRQ_TIME), 32'd40);
+  wr(qa(8, Q_IRQ_STATUS), 32'h1);
+  clear_timing(8);
+  post(8, 1);
+  run_until_records(8, base + 1, 1'b0);
+  wait_cycles(60);
+  check(irq[8], "time interrupt");
+  check(irq_rise[8] == last_release[8] + 41, $sformatf(
+        "time interrupt at %0d, record at %0d", irq_rise[8], last_release[8]));
+  consume(8);
+  wr(qa(8, Q_IRQ_STATUS), 32'h1);
+
+  // the first record starts the timer, later ones do not restart it
+  wr(qa(8, Q_IRQ_COUNT), 32'd5);
+  wr(qa(8, Q_IRQ_TIME), 32'd300);
+  clear_timing(8);
+  job_delay_min = 5;
+  job_delay_max = 120;
+  post(8, 3);
+  run_until_records(8, base + 4, 1'b0);
+  wait_cycles(400);
+  check(irq[8] && irq_rise[8] == first_release[8] + 301, $sformatf(
+        "timer from the first record: interrupt at %0d, first record at %0d",
+        irq_rise[8],
+        first_release[8]
+        ));
+  job_delay_max = 30;
+  consume(8);
+  wr(qa(8, Q_IRQ_STATUS), 32'h1);
+
+  // both limits zero
+  wr(qa(8, Q_IRQ_COUNT), 32'd0);
+  wr(qa(8, Q_IRQ_TIME), 32'd0);
+  post(8, 4);
+  run_until_records(8, base + 8);
+  wait_cycles(300);
+  check(!irq[8], "interrupt with coalescing disabled");
+endtask
+
+task automatic t_cpl_err();
+  logic [31:0] status;
+  $display("-- completion write error");
+  setup_queue(9, 3, 3);
+  wr_err_at[cq_base[9]] = RESP_SLVERR;
+  job_delay_min = 80;
+  job_delay_max = 80;
+  post(9, 1);
+  wait_cycles(40);
+  check(pops[9] == 1, "first job popped");
+  job_delay_min = 300;
+  job_delay_max = 300;
+  post(9, 1);
+  wait_cycles(40);
+  check(pops[9] == 2, "second job popped");
+  for (int i = 0; i < 200 && cpl_err_events == 0; i++) begin
+    wait_cycles(1);
+  end
+  wait_cycles(2);
+  check(cpl_err_events == 1 && last_cpl_err_queue == 9 && last_cpl_err_resp == RESP_SLVERR,
+        $sformatf("%0d completion error events", cpl_err_events));
+  check(records_lost[9] == 1 && records_ok[9] == 0, "lost record");
+  check(jobs_held[9] == 1, "job released after the error");
+  rd(qa(9, Q_STATUS), status);
+  check(status[ST_HALTING] && status[ST_ENABLED] && status[9:8] == 2'd2, $sformatf(
+        "status %03h after the error", status));
+  expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0000);
+  post(9, 1);
+  job_delay_min = 5;
+  job_delay_max = 30;
+  wait_status(9, ST_HALTED, 1'b1);
+  check(records_ok[9] == 1, "second record written to the same slot");
+  check(ar_descs[9] == 2, "read issued by a halting queue");
+  expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0001);
+  expect_rd(qa(9, Q_SQ_HEAD), 32'h2);
+  expect_rd(qa(9, Q_STATUS), 32'h0000_0240);
+  check(last_cpl_err_job == last_lost_job, "job of the completion error event");
+endtask
+
+task automatic t_random(input int iterations);
+  int unsigned queues[4];
+  $display("-- random traffic");
+  queues = '{10, 11, 12, 13};
+  rd_latency = 10;
+  rd_jitter = 40;
+  rd_ready_pct = 60;
+  rd_gap_pct = 30;
+  wr_latency = 25;
+  wr_ready_pct = 60;
+  pop_pct = 70;
+  job_delay_min = 1;
+  job_delay_max = 80;
+  foreach (queues[i]) begin
+    setup_queue(queues[i], $urandom_range(5, 1), $urandom_range(5, 1));
+    wr(qa(queues[i], Q_WEIGHT), $urandom_range(255));
+  end
+  for (int it = 0; it < iterations; it++) begin
+    int q;
+    int action;
+    q = queues[$urandom_range(3)];
+    action = $urandom_range(9);
+    if (action < 4) begin
+      logic [31:0] head;
+      int unsigned used;
+      int unsigned room;
+      rd(qa(q, Q_SQ_HEAD), head);
+      used = (sw_tail[q] - head[11:0] + sq_size[q]) % sq_size[q];
+      room = sq_size[q] - 1 - used;
+      if (room != 0) begin
+        post(q, $urandom_range(room, 1), $urandom_range(3));
+      end
+    end else if (action < 7) begin
+      consume(q);
+    end else begin
+      wait_cycles($urandom_range(60));
+    end
+  end
+  foreach (queues[i]) begin
+    run_until_records(queues[i], posted_total[queues[i]], 1'b1, 200000);
+    consume(queues[i]);
+    check(pops[queues[i]] == posted_total[queues[i]], $sformatf(
+          "q%0d popped %0d of %0d", queues[i], pops[queues[i]], posted_total[queues[i]]));
+    check(ar_descs[queues[i]] == posted_total[queues[i]], "random: every descriptor read once");
+    wr(qa(queues[i], Q_CTRL), 32'h0);
+    wait_status(queues[i], ST_DRAINED, 1'b1);
+  end
+  default_settings();
+endtask
+
+task automatic t_reset_mid_traffic();
+  $display("-- reset in mid-traffic");
+  rd_latency = 80;
+  wr('h00C, 32'h1);
+  setup_queue(14, 3, 3);
+  post(14, 4);
+  wait_cycles(20);
+  check(rd_pending.size() != 0, "read in flight before reset");
+  first_cycle_access(1'b0, qa(0, Q_RING_SIZE), 32'h0, 32'h0000_0101);
+  expect_rd(qa(0, Q_CTRL), 32'h0);
+  expect_rd(qa(0, Q_SQ_TAIL), 32'h0);
+  expect_rd(qa(0, Q_CQ_TAIL), 32'h1_0000);
+  expect_rd('h00C, 32'h0);
+  wait_cycles(200);
+  check(pf_valid == '0 && !rd_req_valid && !wr_aw_valid, "nothing left after reset");
+  wr('h00C, 32'h1);
+  rd_latency = 20;
+  setup_queue(0, 3, 3);
+  post(0, 5);
+  run_until_records(0, 5);
+  check(pops[0] == 5 && ar_descs[0] == 5, "traffic after reset");
+endtask
+
+task automatic t_stop_combinations();
+  $display("-- abort of a halting queue, halt during a drain");
+  rd_latency = 100;
+  setup_queue(15, 3, 3);
+  pop_enable[15] = 1'b0;
+  rd_err_at[sq_base[15]+32] = RESP_SLVERR;
+  post(15, 3);
+  wait_cycles(15);
+  wr(qa(15, Q_CTRL), 32'h1);
+  expect_rd(qa(15, Q_STATUS), 32'h0000_0081);
+  wait_status(15, ST_HALTING, 1'b1);
+  check(pf_valid[15] && pops[15] == 0, "first descriptor held in its slot");
+  wr(qa(15, Q_CTRL), 32'h4);
+  wait_status(15, ST_ABORT_DONE, 1'b1);
+  expect_rd(qa(15, Q_STATUS), 32'h0000_0160);
+  expect_rd(qa(15, Q_SQ_HEAD), 32'h1);
+  check(pops[15] == 1 && aborted_cpls[15] == 1 && records_ok[15] == 1, "held descriptor aborted");
+  pop_enable[15] = 1'b1;
+
+  setup_queue(15, 3, 3);
+  rd_err_at[sq_base[15]+32] = RESP_DECERR;
+  post(15, 2);
+  wait_cycles(15);
+  wr(qa(15, Q_CTRL), 32'h2);
+  wait_status(15, ST_HALTED, 1'b1);
+  expect_rd(qa(15, Q_STATUS), 32'h0000_0140);
+  check(pops[15] == 2 && records_ok[15] == 2, "halt during a drain");
+  rd_latency = 20;
+endtask
+
+task automatic run_tests();
+  int unsigned iterations;
+  if (!$value$plusargs("iterations=%d", iterations)) begin
+    iterations = 300;
+  end
+  t_reset_values();
+  t_access_rules();
+  t_basic();
+  t_doorbell_race();
+  t_dr1();
+  t_abort_inflight();
+  t_drain_inflight();
+  t_slverr_halt();
+  t_cq_wrap();
+  t_coalesce();
+  t_cpl_err();
+  t_stop_combinations();
+  t_random(int'(iterations));
+  t_reset_mid_traffic();
+endtask
