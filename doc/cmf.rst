@@ -1,0 +1,221 @@
+Match finder
+============
+
+The match finder (``tmc_cmf``) turns one page of a compression lane into the
+sequences of the compression algorithm in ``architecture.rst``. It holds the
+lane's page buffer and hash table. A scan hashes four positions a cycle and
+never waits on match decisions. The candidate of every hit is read and its
+backward and forward lengths are measured before the selector sees it, so the
+selector loop holds only the anchor compare and update. Matches that run past
+the measured chunk go to an extension engine. Sequences leave in page order,
+and the last one carries the final literals with a match length of 0.
+
+===================  ========================  =================================================
+Module               File                      State
+===================  ========================  =================================================
+``tmc_cmf``          ``tmc_cmf.sv``            page state and limits
+``tmc_cmf_pbuf``     ``tmc_cmf_pbuf.sv``       two buffer banks, fill staging, arbitration,
+                                               decode stage, literal port
+``tmc_cmf_scan``     ``tmc_cmf_scan.sv``       four-line window, group register
+``tmc_cmf_hash``     ``tmc_cmf_hash.sv``       four table banks, valid bits, table and check
+                                               stages, group queue
+``tmc_cmf_measure``  ``tmc_cmf_measure.sv``    head group, request register, read and compare
+                                               stages, run queue
+``tmc_cmf_select``   ``tmc_cmf_select.sv``     anchor, three sequence stages, sequence queue
+``tmc_cmf_extend``   ``tmc_cmf_extend.sv``     extension rounds of 64 bytes
+``tmc_cmf_pkg``      ``tmc_cmf_pkg.sv``        buffer geometry, request, group and run types
+===================  ========================  =================================================
+
+Positions are page-relative. Slot 0 of the buffer is lines 0 to 63, slot 1 is
+lines 64 to 127, and a 16 KB page uses lines 0 to 255. Page line ``l`` is
+buffer line ``base + l``, and because the base is even, the bank is ``l[0]``.
+``E_max`` is ``N - 5`` in byte mode and ``N - 8`` in word mode.
+
+Page buffer
+-----------
+
+The buffer is 16 KB of 64-byte lines in two single-port banks of 128 x 576,
+even lines in bank 0 and odd lines in bank 1. Each 64-bit word carries its
+SECDED (72,64) check byte. Two adjacent lines are always in different banks, so
+any 128-byte window is one access to each bank.
+
+Fill. The even beat of a line waits in a staging register. The odd beat joins
+it, and the line is encoded into a pending write register, so every RAM write
+is a whole line and no read-modify-write is needed. ``o_fill_ready`` is low
+only while both registers are full. The two beats of a line must arrive even
+beat first. Because ``i_fill_beats`` already counts the pending line, a read of
+that line is held until the line is written.
+
+Arbitration. Each bank serves one access a cycle. A request names at most one
+line in each bank, and a two-line request is granted both banks or none. The
+order below is evaluated every cycle, and a request is granted when none of
+its banks was taken higher up.
+
+=====  ========================================  ==========================================
+Order  Requester                                 Note
+=====  ========================================  ==========================================
+1      fill write that waited one cycle          the fill yields at most one cycle
+2      literal read that waited two cycles
+3      scan read that waited four cycles
+4      extension read
+5      candidate read of the measurement
+6      fill write
+7      literal read
+8      scan read
+=====  ========================================  ==========================================
+
+Reads. The RAM returns the line one cycle after the grant, and the sixteen
+SECDED decoders are registered in the cycle after that. Every requester takes
+its data from these registers two cycles after its grant, so all finder reads
+see corrected data and no replay is needed. A literal response follows one
+cycle later, in request order, with ``o_lit_rsp_ecc_err`` set for an
+uncorrectable word in its half line. Literal requests pass a 2-entry queue and
+a head register, so ``o_lit_ready`` does not depend on arbitration.
+
+Scan
+----
+
+The scan holds page lines ``L - 1`` to ``L + 2`` for the group at position
+``g`` in line ``L``. It reads the next missing line as soon as the line is
+inside the filled region, and takes lines outside the page as zero without a
+read. A group is issued when lines ``L - 1`` to ``L + 1`` are present, so the
+scan never reads past the filled region and waits only for fill data and for
+room behind it. With the group it passes the four words and a 64-byte window
+from ``g - 16``, which later gives the position side of every compare. Groups
+step by 4 bytes in byte mode and 16 in word mode, and the last group is the one
+whose first position is at most ``N - 12``.
+
+Hash table
+----------
+
+The table is four banks of 1,024 entries (``{parity, word[31:0], pos[13:0]}``)
+behind 1R1W RAMs, with the 4,096 valid bits in flops.
+
+==========  ====================================================================
+Stage       Work
+==========  ====================================================================
+scan out    group register
+route       ``hash_fold`` of each word, bank claims in position order, parity of
+            each new entry, each claimed position routed to its bank
+table       read and write of each claimed entry in the same cycle, valid bit read
+            and set
+check       valid, parity, word and ``pos < p``, ``p <= N - 12``, offset
+==========  ====================================================================
+
+A claimed position reads its entry and writes its own in the same cycle. The
+RAM returns the old entry and the next group reads the new one, so no insert is
+ever in flight and lookups see the sequential order without a forwarding path.
+Page start clears every valid bit in one cycle, and a page is accepted only
+when the finder is idle, so nothing of an earlier page can hit. An entry with
+bad parity is a miss. Groups with at least one hit enter a 4-entry queue. The
+scan issues a group only when that queue has room for every group in the two
+stages behind it, so these stages never stall.
+
+Measurement
+-----------
+
+The words of two hits under one offset touch or overlap when the later one
+starts at most 4 bytes after the earlier. Such hits lie in one stretch of equal
+bytes and share its end, so they are measured together as one run of up to 8
+positions. The measurement takes the first hit of the head group at or after
+the anchor and the hits that continue it. Hits of the next group that continue
+the run picked in the previous cycle join that run without a read of their
+own. A live hit that does not continue a run ends it, so runs stay in position
+order. Groups whose hits are all before the anchor are dropped, one a cycle.
+
+==========  ====================================================================
+Stage       Work
+==========  ====================================================================
+head        head group register
+pick        first live hit, joins, run forming, candidate lines
+request     request register, held until all its banks are granted
+RAM         read of the lines holding ``c - 16`` to ``c + 31``
+decode      SECDED decode in the buffer
+align       candidate window shifted to ``c - 16``
+compare     48-byte compare, equal run backward from ``p - 1`` and forward from
+            ``p``
+clip        forward length capped at ``E_max``, backward length for every
+            position of the run, match end
+==========  ====================================================================
+
+The backward length of the position ``p + k`` of a run is that of ``p`` plus
+``k``, capped at 16 and at ``c + k``, in whole words in word mode. The forward
+chunk is 32 bytes, and a run whose 32 bytes all match below ``E_max`` is marked
+for extension. A run whose forward length is below 4 is dropped. Runs enter an
+8-entry queue, and a pick is made only with room there for every run in flight.
+
+Selector
+--------
+
+The selector loop takes one run a cycle. It compares the last position of the
+run with the anchor. When the run reaches the anchor, the anchor moves to the
+run's end, and otherwise the run is dropped. That compare and the anchor mux
+are the whole loop, so a short match is accepted every cycle while the run
+queue holds one. Three stages behind the loop find the first position of the
+run at or after the old anchor, clip its backward length to the distance from
+the anchor, and form the literal length, match length and offset. A 4-entry
+queue holds the sequences for ``i_seq_ready``. When the scan and the
+measurement are empty, the final sequence carries ``N - a`` literals.
+
+A run marked for extension stops the loop until its end is known. The
+extension engine compares from ``p + 32`` and ``c + 32`` in rounds of 64 bytes.
+A round reads a 128-byte window on the position side and then one on the
+candidate side, and up to three rounds are in flight. A round is issued only
+when its position-side lines are filled, so fill bursts can land during an
+extension. Bytes at or past ``E_max`` count as different. The end returns to
+the selector, which resumes with the next run.
+
+Errors and abort
+----------------
+
+=====================  =========================================================
+Event                  Effect
+=====================  =========================================================
+hash entry parity      the lookup is a miss, one ``o_parity_err`` pulse
+single-bit SECDED      corrected in the decode stage, one ``o_ecc_corr`` pulse per
+                       corrected word of every line read (of the half line for a
+                       literal read)
+double-bit SECDED      one ``o_ecc_err`` pulse for a finder read while a page runs,
+                       ``o_lit_rsp_ecc_err`` for a literal beat
+``i_abort``            every stage and queue is cleared, and ``o_page_ready`` rises
+                       four cycles later once no extension read is in flight
+=====================  =========================================================
+
+Pulses that fall in one cycle are counted and paced out one a cycle. After an
+uncorrectable error the page runs to its end on the data as read. Its sequences
+are well formed but need not match the model.
+
+Verification
+------------
+
+The testbench (``dv/unit/cmf``) fills pages of the corpus generator with random
+fill timing, random sequence backpressure and literal reads, and compares every
+sequence with the reference model through DPI-C. It runs both modes and both
+page sizes, slow fill under long matches, literal reads at the fill front,
+pages of a 2 to 16 symbol alphabet, a match whose backward extension reaches
+the page start, matches that end at ``E_max`` (one of them in an extension
+round whose last byte is the limit), a page after two different
+predecessors, abort in mid-page, a parity error forced into a table entry while
+the scan waits for fill, and single and double SECDED errors forced into a
+buffer bank. It counts table entries looked up by consecutive groups and fill
+lines written during an extension, and fails when either is zero. It runs in
+the simulator and in Verilator with the assertions of every module on.
+
+One case is not reached by the testbench: an extension read held back by the
+fill register, because the extension checks the fill count a cycle late.
+
+Rates on preloaded 4 KB pages with no backpressure, seed 1:
+
+==================  ======================  ======================
+Page                Byte mode, bytes/cycle  Word mode, bytes/cycle
+==================  ======================  ======================
+pointer-ascending   3.54                    12.34
+pointer-scattered   3.32                    10.84
+heap-mix            3.43                    9.78
+stack               3.35                    9.75
+structure           3.56                    10.56
+==================  ======================  ======================
+
+Byte mode is bound by the scan at 4 bytes a cycle. The pointer-ascending page
+in word mode gives 197 sequences in 332 cycles, so a match is accepted more
+often than every second cycle.

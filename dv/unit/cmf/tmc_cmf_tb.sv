@@ -1,0 +1,777 @@
+module tmc_cmf_tb;
+
+  import tmc_pkg::*;
+
+  import "DPI-C" function void cmf_make_page(
+    input int seed,
+    input int index,
+    input int kind,
+    input int size
+  );
+  import "DPI-C" function int cmf_page_byte(input int position);
+  import "DPI-C" function void cmf_set_page_byte(
+    input int position,
+    input int value
+  );
+  import "DPI-C" function int cmf_model(
+    input int word_mode,
+    input int miss_position
+  );
+  import "DPI-C" function int cmf_model_literals(input int index);
+  import "DPI-C" function int cmf_model_match(input int index);
+  import "DPI-C" function int cmf_model_offset(input int index);
+  import "DPI-C" function int cmf_model_stat(input int which);
+  import "DPI-C" function int cmf_parity_target(
+    input int word_mode,
+    input int boundary,
+    input int distance
+  );
+  import "DPI-C" function int cmf_parity_hash();
+
+  localparam int unsigned SEED = 7;
+  localparam int unsigned PAGE_TIMEOUT = 100000;
+  localparam int unsigned STAT_SKIPPED = 2;
+  localparam int unsigned STAT_PARITY = 3;
+
+  // corpus kinds, in the order of the corpus generator
+  localparam int KIND_KEEP = -2;
+  localparam int KIND_ANY = -1;
+  localparam int KIND_ZERO = 0;
+  localparam int KIND_SAME = 1;
+  localparam int KIND_RANDOM = 2;
+  localparam int KIND_PTR_ASC = 3;
+  localparam int KIND_PTR_SCAT = 4;
+  localparam int KIND_STRUCT = 6;
+  localparam int KIND_STRING = 7;
+  localparam int KIND_STACK = 8;
+  localparam int KIND_SPARSE = 9;
+  localparam int KIND_HEAP = 10;
+
+  localparam int REGION_16K = 2;
+  localparam int SLOT_LINES_TB = PAGE_4K / 64;
+  localparam int EXT_RUN_FULL = 64;
+
+  logic                  clk;
+  logic                  rst_n;
+
+  logic                  fill_valid;
+  logic                  fill_ready;
+  logic     [       8:0] fill_beat;
+  logic     [DATA_W-1:0] fill_data;
+  logic                  page_valid;
+  logic                  page_ready;
+  logic                  page_slot;
+  logic                  page_16k;
+  logic                  page_word_mode;
+  logic     [       9:0] fill_beats;
+  logic                  abort;
+  logic                  seq_valid;
+  logic                  seq_ready;
+  cmf_seq_t              seq;
+  logic                  lit_valid;
+  logic                  lit_ready;
+  logic     [       8:0] lit_beat;
+  logic                  lit_rsp_valid;
+  logic     [DATA_W-1:0] lit_rsp_data;
+  logic                  lit_rsp_ecc_err;
+  logic                  ecc_corr;
+  logic                  ecc_err;
+  logic                  parity_err;
+
+  // test state
+  logic     [       7:0] image           [PAGE_16K];
+  int                    fill_queue      [       $];
+  int                    fill_count      [       3];
+  int                    fill_gap_pct;
+  int                    region;
+  int                    ready_pct;
+  int                    lit_pct;
+  int                    lit_lo;
+  int                    lit_hi;
+  bit                    lit_follow;
+  bit                    lit_front;
+  int                    lit_expect      [       $];
+  cmf_seq_t              got             [       $];
+  int                    errors;
+  int                    checks;
+  int                    pages;
+  int                    corr_pulses;
+  int                    err_pulses;
+  int                    parity_pulses;
+  int                    lit_ecc_flags;
+  longint                cycle;
+  longint                skipped_total;
+  int                    seed;
+
+  tmc_cmf u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_fill_valid     (fill_valid),
+      .o_fill_ready     (fill_ready),
+      .i_fill_beat      (fill_beat),
+      .i_fill_data      (fill_data),
+      .i_page_valid     (page_valid),
+      .o_page_ready     (page_ready),
+      .i_page_slot      (page_slot),
+      .i_page_16k       (page_16k),
+      .i_page_word_mode (page_word_mode),
+      .i_fill_beats     (fill_beats),
+      .i_abort          (abort),
+      .o_seq_valid      (seq_valid),
+      .i_seq_ready      (seq_ready),
+      .o_seq            (seq),
+      .i_lit_valid      (lit_valid),
+      .o_lit_ready      (lit_ready),
+      .i_lit_beat       (lit_beat),
+      .o_lit_rsp_valid  (lit_rsp_valid),
+      .o_lit_rsp_data   (lit_rsp_data),
+      .o_lit_rsp_ecc_err(lit_rsp_ecc_err),
+      .o_ecc_corr       (ecc_corr),
+      .o_ecc_err        (ecc_err),
+      .o_parity_err     (parity_err)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  assign fill_beats = 10'(fill_count[region]);
+
+  function automatic logic [DATA_W-1:0] beat_data(input int beat);
+    logic [DATA_W-1:0] data;
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      data[i*8+:8] = image[beat*BEAT_BYTES+i];
+    end
+    return data;
+  endfunction
+
+  function automatic int region_of(input int beat, input bit big);
+    if (big) begin
+      return REGION_16K;
+    end
+    return beat / (PAGE_4K / BEAT_BYTES);
+  endfunction
+
+  // fill driver
+  bit fill_big;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+    end else begin
+      if (fill_valid && fill_ready) begin
+        fill_count[region_of(int'(fill_beat), fill_big)]++;
+      end
+      if (!fill_valid || fill_ready) begin
+        fill_valid <= 1'b0;
+        if (fill_queue.size() > 0 && $urandom_range(99) >= fill_gap_pct) begin
+          int beat;
+          beat = fill_queue.pop_front();
+          fill_valid <= 1'b1;
+          fill_beat  <= 9'(beat);
+          fill_data  <= beat_data(beat);
+        end
+      end
+    end
+  end
+
+  // sequence sink
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_ready <= 1'b0;
+    end else begin
+      if (seq_valid && seq_ready) begin
+        got.push_back(seq);
+      end
+      seq_ready <= $urandom_range(99) < ready_pct;
+    end
+  end
+
+  // only beats of whole written lines are read
+  function automatic int lit_top();
+    if (lit_follow) begin
+      return lit_lo + (fill_count[region] & ~1);
+    end
+    return lit_hi;
+  endfunction
+
+  // literal reads of filled beats of the running page
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lit_valid <= 1'b0;
+    end else begin
+      if (lit_valid && lit_ready) begin
+        lit_expect.push_back(int'(lit_beat));
+        lit_valid <= 1'b0;
+      end
+      if ((!lit_valid || lit_ready) && lit_top() > lit_lo && $urandom_range(99) < lit_pct) begin
+        lit_valid <= 1'b1;
+        // in front mode the read goes to the line written last, which may still
+        // wait in the fill register
+        if (lit_front) begin
+          lit_beat <= 9'(lit_top() - 1 - int'($urandom_range(1)));
+        end else begin
+          lit_beat <= 9'($urandom_range(lit_top() - 1, lit_lo));
+        end
+      end
+      if (lit_rsp_valid) begin
+        int beat;
+        if (lit_expect.size() == 0) begin
+          $error("literal response without a request");
+          errors++;
+        end else begin
+          beat = lit_expect.pop_front();
+          checks++;
+          if (lit_rsp_ecc_err) begin
+            lit_ecc_flags++;
+          end else if (lit_rsp_data != beat_data(beat)) begin
+            $error("literal beat %0d data mismatch: region %0d count %0d lo %0d got %h want %h",
+                   beat, region, fill_count[region], lit_lo, lit_rsp_data, beat_data(beat));
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // event counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      corr_pulses += int'(ecc_corr);
+      err_pulses += int'(ecc_err);
+      parity_pulses += int'(parity_err);
+    end
+  end
+
+  // Cover counts read from inside the finder, for a table entry looked up by
+  // a group and by the next one, a fill line written while an extension runs,
+  // and an extension round that is equal up to the end limit.
+  logic [HASH_BANKS-1:0][HASH_IDX_W-1:0] last_idx;
+  logic [HASH_BANKS-1:0] last_en;
+  longint back_to_back;
+  longint fill_in_extension;
+  longint round_at_limit;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int bank = 0; bank < HASH_BANKS; bank++) begin
+        if (u_dut.u_hash.bank_en[bank] && last_en[bank] &&
+            u_dut.u_hash.bank_idx[bank] == last_idx[bank]) begin
+          back_to_back++;
+        end
+      end
+      if (u_dut.u_extend.state_r != 0 && fill_valid && fill_ready && fill_beat[0]) begin
+        fill_in_extension++;
+      end
+      if (u_dut.u_extend.finish && u_dut.u_extend.x3_last_r &&
+          u_dut.u_extend.x3_run_r == EXT_RUN_FULL) begin
+        round_at_limit++;
+      end
+    end
+    last_en  <= u_dut.u_hash.bank_en;
+    last_idx <= u_dut.u_hash.bank_idx;
+  end
+
+  task automatic load_image(input bit big, input int slot);
+    int base;
+    int size;
+    base = big ? 0 : slot * PAGE_4K;
+    size = big ? PAGE_16K : PAGE_4K;
+    for (int i = 0; i < size; i++) begin
+      image[base+i] = 8'(cmf_page_byte(i));
+    end
+  endtask
+
+  task automatic queue_fill(input bit big, input int slot, input int first, input int last);
+    int base;
+    base = big ? 0 : slot * (PAGE_4K / BEAT_BYTES);
+    for (int beat = first; beat < last; beat++) begin
+      fill_queue.push_back(base + beat);
+    end
+  endtask
+
+  task automatic wait_fill_empty();
+    while (fill_queue.size() > 0 || fill_valid) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic start_page(input bit big, input int slot, input bit word_mode);
+    page_valid <= 1'b1;
+    page_slot <= big ? 1'b0 : 1'(slot);
+    page_16k <= big;
+    page_word_mode <= word_mode;
+    do begin
+      @(posedge clk);
+    end while (!page_ready);
+    page_valid <= 1'b0;
+    region = big ? REGION_16K : slot;
+    got.delete();
+  endtask
+
+  task automatic wait_last(output longint cycles);
+    longint start_cycle;
+    start_cycle = cycle;
+    while (got.size() == 0 || !got[got.size()-1].last) begin
+      @(posedge clk);
+      // the finder does not recover from a hang, so the run stops here
+      if (cycle - start_cycle > longint'(PAGE_TIMEOUT)) begin
+        $display("TEST FAILED: page timed out after %0d sequences", got.size());
+        $fatal(1, "tmc_cmf_tb failed");
+      end
+    end
+    cycles = cycle - start_cycle;
+  endtask
+
+  function automatic bit same_sequences(input cmf_seq_t a[$], input cmf_seq_t b[$]);
+    if (a.size() != b.size()) begin
+      return 1'b0;
+    end
+    foreach (a[i]) begin
+      if (a[i] != b[i]) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // compare the sequences of the last page with the reference model
+  task automatic check_page(input string name, input bit word_mode, input int miss_position);
+    int count;
+    int literals;
+    int match;
+    int offset;
+    count = cmf_model(int'(word_mode), miss_position);
+    skipped_total += longint'(cmf_model_stat(STAT_SKIPPED));
+    checks++;
+    if (count < 0) begin
+      $error("%s: model failed", name);
+      errors++;
+      return;
+    end
+    if (count != got.size()) begin
+      $error("%s: %0d sequences, model has %0d", name, got.size(), count);
+      errors++;
+    end
+    for (int i = 0; i < count && i < got.size(); i++) begin
+      literals = cmf_model_literals(i);
+      match = cmf_model_match(i);
+      offset = cmf_model_offset(i);
+      if (int'(got[i].lit_len) != literals || int'(got[i].match_len) != match ||
+          (match != 0 && int'(got[i].offset) != offset) || got[i].last != (i == count - 1)) begin
+        $error("%s: sequence %0d is (%0d, %0d, %0d, %0d), model (%0d, %0d, %0d)", name, i,
+               got[i].lit_len, got[i].match_len, got[i].offset, got[i].last, literals, match,
+               offset);
+        errors++;
+        break;
+      end
+    end
+    pages++;
+  endtask
+
+  // one page from start to last sequence, filled while it runs
+  task automatic run_page(input string name, input int page_seed, input int index, input int kind,
+                          input bit word_mode, input bit big, input int slot, input bit preload,
+                          output longint cycles);
+    int beats;
+    beats = big ? PAGE_16K / BEAT_BYTES : PAGE_4K / BEAT_BYTES;
+    fill_big = big;
+    if (kind != KIND_KEEP) begin
+      cmf_make_page(page_seed, index, kind, big ? PAGE_16K : PAGE_4K);
+    end
+    load_image(big, slot);
+    fill_count[big?REGION_16K : slot] = 0;
+    queue_fill(big, slot, 0, beats);
+    if (preload) begin
+      wait_fill_empty();
+    end
+    lit_lo = 0;
+    lit_hi = 0;
+    start_page(big, slot, word_mode);
+    lit_lo = big ? 0 : slot * (PAGE_4K / BEAT_BYTES);
+    lit_follow = 1'b1;
+    wait_last(cycles);
+    lit_follow = 1'b0;
+    lit_hi = 0;
+    check_page(name, word_mode, -1);
+    while (lit_valid || lit_expect.size() != 0) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic flip_pbuf_bit(input int line, input int code_bit);
+    if (line % 2 == 0) begin
+      u_dut.u_pbuf.g_bank[0].u_ram.mem_r[line/2][code_bit] ^= 1'b1;
+    end else begin
+      u_dut.u_pbuf.g_bank[1].u_ram.mem_r[line/2][code_bit] ^= 1'b1;
+    end
+  endtask
+
+  task automatic flip_hash_parity(input int hash);
+    logic [HASH_IDX_W-1:0] index;
+    index = HASH_IDX_W'(hash >> HASH_BANK_W);
+    case (hash % HASH_BANKS)
+      0: u_dut.u_hash.g_bank[0].u_ram.mem_r[index][46] ^= 1'b1;
+      1: u_dut.u_hash.g_bank[1].u_ram.mem_r[index][46] ^= 1'b1;
+      2: u_dut.u_hash.g_bank[2].u_ram.mem_r[index][46] ^= 1'b1;
+      default: u_dut.u_hash.g_bank[3].u_ram.mem_r[index][46] ^= 1'b1;
+    endcase
+  endtask
+
+  // random pages of every kind, both modes and sizes, filled while running
+  task automatic test_random(input int count);
+    longint cycles;
+    for (int i = 0; i < count; i++) begin
+      bit word_mode;
+      bit big;
+      int kind;
+      word_mode = 1'($urandom_range(1));
+      big = $urandom_range(5) == 0;
+      kind = $urandom_range(KIND_HEAP);
+      fill_gap_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(80);
+      ready_pct = $urandom_range(3) == 0 ? 100 : $urandom_range(90, 30);
+      lit_pct = $urandom_range(30);
+      run_page($sformatf("random %0d kind %0d word %0d 16k %0d", i, kind, word_mode, big), seed, i,
+               kind, word_mode, big, i % 2, $urandom_range(3) == 0, cycles);
+    end
+  endtask
+
+  // bytes from a small alphabet: many short matches near both page ends,
+  // backward extension clipped by the page start and by the anchor
+  task automatic test_alphabet(input int count);
+    longint cycles;
+    for (int i = 0; i < count; i++) begin
+      int alphabet;
+      int size;
+      bit big;
+      alphabet = (i % 4 == 3) ? 16 : 2 + i % 4;
+      big = i % 5 == 4;
+      size = big ? PAGE_16K : PAGE_4K;
+      cmf_make_page(SEED + 6, i, KIND_ZERO, size);
+      for (int position = 0; position < size; position++) begin
+        cmf_set_page_byte(position, $urandom_range(alphabet - 1));
+      end
+      fill_gap_pct = $urandom_range(50);
+      ready_pct = $urandom_range(100, 50);
+      lit_pct = 10;
+      run_page($sformatf("alphabet %0d page %0d", alphabet, i), 0, 0, KIND_KEEP, 1'(i % 2), big,
+               i % 2, 1'b0, cycles);
+    end
+  endtask
+
+  // a match whose backward extension runs into the page start, where the
+  // bytes before the candidate would match if they were zero
+  task automatic test_page_start();
+    longint cycles;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      cmf_make_page(SEED + 7, mode, KIND_RANDOM, PAGE_4K);
+      for (int i = 0; i < 8; i++) begin
+        cmf_set_page_byte(i, 'h41 + i);
+        cmf_set_page_byte(100 + i, 'h41 + i);
+        cmf_set_page_byte(96 + i % 4, 0);
+      end
+      if (mode == 0) begin
+        cmf_set_page_byte(98, 'h5a);
+      end
+      run_page($sformatf("page start mode %0d", mode), 0, 0, KIND_KEEP, 1'(mode), 1'b0, mode, 1'b1,
+               cycles);
+      checks++;
+      if (got.size() < 2 || got[0].lit_len != SIZE_W'(100) || got[0].offset != POS_W'(100)) begin
+        $error("page start: first sequence is not the planted match");
+        errors++;
+      end
+    end
+  endtask
+
+  // slow fill under long matches, so the extension waits on landing bursts
+  task automatic test_slow_fill();
+    longint cycles;
+    fill_gap_pct = 90;
+    ready_pct = 100;
+    lit_pct = 10;
+    run_page("zero page slow fill byte", SEED, 1, KIND_ZERO, 1'b0, 1'b0, 0, 1'b0, cycles);
+    run_page("zero page slow fill word", SEED, 2, KIND_ZERO, 1'b1, 1'b0, 1, 1'b0, cycles);
+    run_page("same-filled slow fill 16k", SEED, 3, KIND_SAME, 1'b1, 1'b1, 0, 1'b0, cycles);
+    run_page("sparse slow fill 16k byte", SEED, 4, KIND_SPARSE, 1'b0, 1'b1, 0, 1'b0, cycles);
+    fill_gap_pct = 30;
+    lit_pct = 100;
+    lit_front = 1'b1;
+    run_page("reads at the fill front", SEED, 5, KIND_HEAP, 1'b0, 1'b0, 1, 1'b0, cycles);
+    lit_front = 1'b0;
+  endtask
+
+  // A random page whose tail from a start position on repeats the bytes 1,000
+  // earlier, so one match runs from there to E_max. Over 64 start positions
+  // the last extension round of that match ends exactly at E_max at least once.
+  task automatic test_end_limit();
+    longint cycles;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int start = 2000; start < 2064; start += (mode != 0) ? 4 : 1) begin
+        cmf_make_page(SEED + 8, start, KIND_RANDOM, PAGE_4K);
+        for (int position = start; position < PAGE_4K; position++) begin
+          cmf_set_page_byte(position, cmf_page_byte(position - 1000));
+        end
+        run_page($sformatf("end limit start %0d mode %0d", start, mode), 0, 0, KIND_KEEP, 1'(mode),
+                 1'b0, start % 2, 1'b1, cycles);
+        checks++;
+        if (got.size() < 2 || int'(got[got.size()-1].lit_len) != (mode != 0 ? 8 : 5)) begin
+          $error("end limit: last match does not end at the limit");
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // a page gives the same sequences whatever was compressed before it
+  task automatic test_predecessor();
+    longint   cycles;
+    cmf_seq_t first  [$];
+    fill_gap_pct = 20;
+    ready_pct = 80;
+    lit_pct = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      run_page("predecessor A", SEED + 1, 10, KIND_HEAP, 1'(mode), 1'b0, 0, 1'b1, cycles);
+      run_page("page after A", SEED + 1, 11, KIND_STRUCT, 1'(mode), 1'b0, 1, 1'b1, cycles);
+      first = got;
+      run_page("predecessor B", SEED + 1, 12, KIND_STRING, 1'(mode), 1'b0, 0, 1'b1, cycles);
+      run_page("page after B", SEED + 1, 11, KIND_STRUCT, 1'(mode), 1'b0, 1, 1'b1, cycles);
+      checks++;
+      if (!same_sequences(first, got)) begin
+        $error("page output depends on its predecessor");
+        errors++;
+      end
+    end
+  endtask
+
+  // bytes a cycle on preloaded pages, never stalled downstream
+  task automatic test_throughput();
+    longint cycles;
+    int sequences;
+    int kinds[5] = '{KIND_PTR_ASC, KIND_PTR_SCAT, KIND_HEAP, KIND_STACK, KIND_STRUCT};
+    string names[5] = '{"pointer-ascending", "pointer-scattered", "heap-mix", "stack", "structure"};
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int i = 0; i < 5; i++) begin
+        run_page("throughput", SEED + 2, kinds[i], kinds[i], 1'(mode), 1'b0, mode, 1'b1, cycles);
+        sequences = got.size();
+        $display("FIGURE cmf %s mode %s page: %0.2f bytes a cycle, %0d sequences in %0d cycles",
+                 mode != 0 ? "word" : "byte", names[i], real'(PAGE_4K) / real'(cycles), sequences,
+                 cycles);
+        // a short match every second cycle at least, over the whole page
+        checks++;
+        if (kinds[i] == KIND_PTR_ASC && mode == 1 && 2 * sequences < int'(cycles) - 64) begin
+          $error("selector accepted %0d matches in %0d cycles", sequences, cycles);
+          errors++;
+        end
+      end
+    end
+  endtask
+
+  // an entry corrupted while the scan waits for fill is a miss and one event
+  task automatic test_parity();
+    longint cycles;
+    int position;
+    int hash;
+    int boundary_beats;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    boundary_beats = 64;
+    for (int mode = 0; mode < 2; mode++) begin
+      fill_big = 1'b0;
+      cmf_make_page(SEED + 3, mode, KIND_STACK, PAGE_4K);
+      position = cmf_parity_target(mode, boundary_beats * BEAT_BYTES, 256);
+      hash = cmf_parity_hash();
+      if (position < 0) begin
+        $error("no parity target on the page");
+        errors++;
+        continue;
+      end
+      load_image(1'b0, 0);
+      fill_count[0] = 0;
+      queue_fill(1'b0, 0, 0, boundary_beats);
+      start_page(1'b0, 0, 1'(mode));
+      repeat (3000) @(posedge clk);
+      parity_pulses = 0;
+      flip_hash_parity(hash);
+      queue_fill(1'b0, 0, boundary_beats, PAGE_4K / BEAT_BYTES);
+      wait_last(cycles);
+      check_page($sformatf("parity error at %0d mode %0d", position, mode), 1'(mode), position);
+      checks++;
+      if (cmf_model_stat(STAT_PARITY) != 1 || parity_pulses != 1) begin
+        $error("parity events: model %0d, finder %0d", cmf_model_stat(STAT_PARITY), parity_pulses);
+        errors++;
+      end
+    end
+  endtask
+
+  // single-bit error corrected, double-bit error reported
+  task automatic test_ecc();
+    longint cycles;
+    int line;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    fill_big = 1'b0;
+    cmf_make_page(SEED + 4, 0, KIND_HEAP, PAGE_4K);
+    load_image(1'b0, 1);
+    fill_count[1] = 0;
+    queue_fill(1'b0, 1, 0, PAGE_4K / BEAT_BYTES);
+    wait_fill_empty();
+    line = SLOT_LINES_TB + 17;
+    flip_pbuf_bit(line, 3 * 72 + 20);
+    corr_pulses = 0;
+    err_pulses  = 0;
+    start_page(1'b0, 1, 1'b0);
+    wait_last(cycles);
+    check_page("single-bit error", 1'b0, -1);
+    checks++;
+    if (corr_pulses == 0 || err_pulses != 0) begin
+      $error("single-bit error: %0d corrected, %0d uncorrectable", corr_pulses, err_pulses);
+      errors++;
+    end
+
+    // literal read of the damaged beat still returns the page data
+    lit_lo  = line * 2;
+    lit_hi  = line * 2 + 2;
+    lit_pct = 50;
+    repeat (40) @(posedge clk);
+    lit_pct = 0;
+    lit_hi  = 0;
+    repeat (10) @(posedge clk);
+
+    cmf_make_page(SEED + 4, 1, KIND_HEAP, PAGE_4K);
+    load_image(1'b0, 0);
+    fill_count[0] = 0;
+    queue_fill(1'b0, 0, 0, PAGE_4K / BEAT_BYTES);
+    wait_fill_empty();
+    line = 9;
+    flip_pbuf_bit(line, 5 * 72 + 1);
+    flip_pbuf_bit(line, 5 * 72 + 40);
+    err_pulses = 0;
+    lit_ecc_flags = 0;
+    start_page(1'b0, 0, 1'b0);
+    wait_last(cycles);
+    lit_lo  = line * 2 + 1;
+    lit_hi  = line * 2 + 2;
+    lit_pct = 100;
+    repeat (6) @(posedge clk);
+    lit_pct = 0;
+    lit_hi  = 0;
+    repeat (10) @(posedge clk);
+    checks++;
+    if (err_pulses == 0 || lit_ecc_flags == 0) begin
+      $error("double-bit error: %0d finder reports, %0d literal flags", err_pulses, lit_ecc_flags);
+      errors++;
+    end
+    pages++;
+  endtask
+
+  // abort in mid-page, then a page that must come out right
+  task automatic test_abort();
+    longint cycles;
+    for (int i = 0; i < 4; i++) begin
+      fill_gap_pct = 30;
+      ready_pct = 70;
+      lit_pct = 0;
+      fill_big = 1'b0;
+      cmf_make_page(SEED + 5, i, KIND_ANY, PAGE_4K);
+      load_image(1'b0, 0);
+      fill_count[0] = 0;
+      queue_fill(1'b0, 0, 0, PAGE_4K / BEAT_BYTES);
+      start_page(1'b0, 0, 1'(i % 2));
+      repeat ($urandom_range(400, 5)) @(posedge clk);
+      abort <= 1'b1;
+      @(posedge clk);
+      abort <= 1'b0;
+      wait_fill_empty();
+      while (!page_ready) begin
+        @(posedge clk);
+      end
+      run_page("page after abort", SEED + 5, 100 + i, KIND_ANY, 1'(i % 2), 1'b0, 1, 1'b0, cycles);
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = SEED;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    pages = 0;
+    cycle = 0;
+    skipped_total = 0;
+    back_to_back = 0;
+    fill_in_extension = 0;
+    round_at_limit = 0;
+    fill_count = '{0, 0, 0};
+    region = 0;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    lit_lo = 0;
+    lit_hi = 0;
+    lit_follow = 1'b0;
+    lit_front = 1'b0;
+    page_valid = 1'b0;
+    page_slot = 1'b0;
+    page_16k = 1'b0;
+    page_word_mode = 1'b0;
+    abort = 1'b0;
+    fill_big = 1'b0;
+    corr_pulses = 0;
+    err_pulses = 0;
+    parity_pulses = 0;
+    lit_ecc_flags = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    test_throughput();
+    test_predecessor();
+    test_slow_fill();
+    test_parity();
+    test_ecc();
+    test_abort();
+    test_page_start();
+    test_end_limit();
+    test_alphabet(12);
+    test_random(40);
+
+    checks++;
+    if (skipped_total == 0) begin
+      $error("no bank conflict seen");
+      errors++;
+    end
+    checks++;
+    if (back_to_back == 0 || fill_in_extension == 0 || round_at_limit == 0) begin
+      $error(
+          "not covered: %0d back-to-back lookups, %0d fill lines during extension, %0d full rounds at the limit",
+          back_to_back, fill_in_extension, round_at_limit);
+      errors++;
+    end
+    $display("FIGURE cmf pages %0d, positions lost to bank conflicts %0d", pages, skipped_total);
+    $display("FIGURE cmf entries looked up by consecutive groups %0d", back_to_back);
+    $display("FIGURE cmf fill lines written during an extension %0d", fill_in_extension);
+    $display("FIGURE cmf extension rounds all equal up to the limit %0d", round_at_limit);
+    if (errors != 0) begin
+      $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+      $fatal(1, "tmc_cmf_tb failed");
+    end
+    $display("TEST PASSED: %0d pages, %0d checks", pages, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,420 @@
+module tmc_cmf
+  import tmc_pkg::*;
+  import tmc_cmf_pkg::*;
+(
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_fill_valid,
+    output logic                  o_fill_ready,
+    input  logic     [       8:0] i_fill_beat,
+    input  logic     [DATA_W-1:0] i_fill_data,
+    input  logic                  i_page_valid,
+    output logic                  o_page_ready,
+    input  logic                  i_page_slot,
+    input  logic                  i_page_16k,
+    input  logic                  i_page_word_mode,
+    input  logic     [       9:0] i_fill_beats,
+    input  logic                  i_abort,
+    output logic                  o_seq_valid,
+    input  logic                  i_seq_ready,
+    output cmf_seq_t              o_seq,
+    input  logic                  i_lit_valid,
+    output logic                  o_lit_ready,
+    input  logic     [       8:0] i_lit_beat,
+    output logic                  o_lit_rsp_valid,
+    output logic     [DATA_W-1:0] o_lit_rsp_data,
+    output logic                  o_lit_rsp_ecc_err,
+    output logic                  o_ecc_corr,
+    output logic                  o_ecc_err,
+    output logic                  o_parity_err
+);
+
+  localparam int unsigned FLUSH_CYCLES = 4;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_RUN,
+    ST_FLUSH
+  } state_e;
+
+  state_e                                  state_r;
+  logic       [           2:0]             flush_cnt_r;
+  logic                                    word_mode_r;
+  logic       [    SIZE_W-1:0]             page_size_r;
+  logic       [LINE_CNT_W-1:0]             page_lines_r;
+  line_t                                   base_line_r;
+  pos_t                                    last_hit_r;
+  pos_t                                    end_max_r;
+
+  logic                                    start;
+  logic                                    flush;
+  logic                                    page_done;
+  logic       [LINE_CNT_W-1:0]             fill_lines;
+  logic                                    ecc_err;
+
+  // page buffer requesters
+  logic                                    scan_rd_valid;
+  pb_req_t                                 scan_rd_req;
+  logic                                    scan_rd_grant;
+  logic                                    meas_rd_valid;
+  pb_req_t                                 meas_rd_req;
+  logic                                    meas_rd_grant;
+  logic                                    ext_rd_valid;
+  pb_req_t                                 ext_rd_req;
+  logic                                    ext_rd_grant;
+  logic       [PBUF_BANKS-1:0][LINE_W-1:0] rd_data;
+
+  // scan to table
+  logic                                    group_valid;
+  logic                                    group_ready;
+  pos_t                                    group_base;
+  logic       [ GROUP_POS-1:0][      31:0] group_words;
+  logic       [     WIN_W-1:0]             group_window;
+  logic                                    group_last;
+
+  // table to measurement
+  logic                                    hit_group_valid;
+  logic                                    hit_group_ready;
+  cmf_group_t                              hit_group;
+  logic                                    hash_done;
+
+  // measurement to selector
+  logic                                    hit_valid;
+  logic                                    hit_ready;
+  cmf_hit_t                                hit;
+  logic                                    meas_busy;
+  pos_t                                    anchor;
+
+  // long extension
+  logic                                    ext_start;
+  pos_t                                    ext_pos;
+  pos_t                                    ext_cand;
+  logic                                    ext_idle;
+  logic                                    ext_done;
+  pos_t                                    ext_end;
+
+  // page control
+  assign o_page_ready = state_r == ST_IDLE;
+  assign start = i_page_valid && o_page_ready;
+  assign flush = i_abort && state_r == ST_RUN;
+  assign page_done = o_seq_valid && i_seq_ready && o_seq.last;
+  assign fill_lines = i_fill_beats[9:1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      flush_cnt_r <= '0;
+    end else begin
+      unique case (state_r)
+        ST_IDLE: begin
+          if (start) begin
+            state_r <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (flush) begin
+            state_r <= ST_FLUSH;
+            flush_cnt_r <= 3'(FLUSH_CYCLES - 1);
+          end else if (page_done) begin
+            state_r <= ST_IDLE;
+          end
+        end
+        default: begin
+          if (flush_cnt_r == '0 && ext_idle) begin
+            state_r <= ST_IDLE;
+          end else if (flush_cnt_r != '0) begin
+            flush_cnt_r <= flush_cnt_r - 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word_mode_r <= 1'b0;
+      page_size_r <= SIZE_W'(PAGE_4K);
+      page_lines_r <= LINE_CNT_W'(SLOT_LINES);
+      base_line_r <= '0;
+      last_hit_r <= pos_t'(PAGE_4K - MFLIMIT);
+      end_max_r <= pos_t'(PAGE_4K - LAST_LITERALS);
+    end else if (start) begin
+      word_mode_r  <= i_page_word_mode;
+      page_size_r  <= i_page_16k ? SIZE_W'(PAGE_16K) : SIZE_W'(PAGE_4K);
+      page_lines_r <= i_page_16k ? LINE_CNT_W'(PAGE_16K / LINE_BYTES) : LINE_CNT_W'(SLOT_LINES);
+      base_line_r  <= (i_page_16k || !i_page_slot) ? '0 : line_t'(SLOT_LINES);
+      last_hit_r   <= i_page_16k ? pos_t'(PAGE_16K - MFLIMIT) : pos_t'(PAGE_4K - MFLIMIT);
+      if (i_page_word_mode) begin
+        end_max_r <= i_page_16k ? pos_t'(PAGE_16K - 8) : pos_t'(PAGE_4K - 8);
+      end else begin
+        end_max_r <= i_page_16k ? pos_t'(PAGE_16K - LAST_LITERALS) :
+                                  pos_t'(PAGE_4K - LAST_LITERALS);
+      end
+    end
+  end
+
+  // page buffer
+  tmc_cmf_pbuf u_pbuf (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fill_valid     (i_fill_valid),
+      .o_fill_ready     (o_fill_ready),
+      .i_fill_beat      (i_fill_beat),
+      .i_fill_data      (i_fill_data),
+      .i_scan_valid     (scan_rd_valid),
+      .i_scan_req       (scan_rd_req),
+      .o_scan_grant     (scan_rd_grant),
+      .i_meas_valid     (meas_rd_valid),
+      .i_meas_req       (meas_rd_req),
+      .o_meas_grant     (meas_rd_grant),
+      .i_ext_valid      (ext_rd_valid),
+      .i_ext_req        (ext_rd_req),
+      .o_ext_grant      (ext_rd_grant),
+      .o_rd_data        (rd_data),
+      .i_lit_valid      (i_lit_valid),
+      .o_lit_ready      (o_lit_ready),
+      .i_lit_beat       (i_lit_beat),
+      .o_lit_rsp_valid  (o_lit_rsp_valid),
+      .o_lit_rsp_data   (o_lit_rsp_data),
+      .o_lit_rsp_ecc_err(o_lit_rsp_ecc_err),
+      .o_ecc_corr       (o_ecc_corr),
+      .o_ecc_err        (ecc_err)
+  );
+
+  // errors of a dropped page are not reported
+  assign o_ecc_err = ecc_err && state_r == ST_RUN;
+
+  // scan
+  tmc_cmf_scan u_scan (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (start),
+      .i_flush       (flush),
+      .i_word_mode   (word_mode_r),
+      .i_page_lines  (page_lines_r),
+      .i_base_line   (base_line_r),
+      .i_fill_lines  (fill_lines),
+      .i_last_hit    (last_hit_r),
+      .o_rd_valid    (scan_rd_valid),
+      .o_rd_req      (scan_rd_req),
+      .i_rd_grant    (scan_rd_grant),
+      .i_rd_data     (rd_data),
+      .o_group_valid (group_valid),
+      .i_group_ready (group_ready),
+      .o_group_base  (group_base),
+      .o_group_words (group_words),
+      .o_group_window(group_window),
+      .o_group_last  (group_last)
+  );
+
+  // hash table
+  tmc_cmf_hash u_hash (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_start       (start),
+      .i_flush       (flush),
+      .i_word_mode   (word_mode_r),
+      .i_last_hit    (last_hit_r),
+      .i_group_valid (group_valid),
+      .o_group_ready (group_ready),
+      .i_group_base  (group_base),
+      .i_group_words (group_words),
+      .i_group_window(group_window),
+      .i_group_last  (group_last),
+      .o_hit_valid   (hit_group_valid),
+      .i_hit_ready   (hit_group_ready),
+      .o_hit         (hit_group),
+      .o_done        (hash_done),
+      .o_parity_err  (o_parity_err)
+  );
+
+  // lengths measured ahead of selection
+  tmc_cmf_measure u_measure (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (start),
+      .i_flush      (flush),
+      .i_word_mode  (word_mode_r),
+      .i_page_lines (page_lines_r),
+      .i_base_line  (base_line_r),
+      .i_end_max    (end_max_r),
+      .i_anchor     (anchor),
+      .i_group_valid(hit_group_valid),
+      .o_group_ready(hit_group_ready),
+      .i_group      (hit_group),
+      .o_rd_valid   (meas_rd_valid),
+      .o_rd_req     (meas_rd_req),
+      .i_rd_grant   (meas_rd_grant),
+      .i_rd_data    (rd_data),
+      .o_hit_valid  (hit_valid),
+      .i_hit_ready  (hit_ready),
+      .o_hit        (hit),
+      .o_busy       (meas_busy)
+  );
+
+  // selector
+  tmc_cmf_select u_select (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_start    (start),
+      .i_flush    (flush),
+      .i_word_mode(word_mode_r),
+      .i_page_size(page_size_r),
+      .i_hit_valid(hit_valid),
+      .o_hit_ready(hit_ready),
+      .i_hit      (hit),
+      .i_hits_done(hash_done && !meas_busy),
+      .o_anchor   (anchor),
+      .o_ext_start(ext_start),
+      .o_ext_pos  (ext_pos),
+      .o_ext_cand (ext_cand),
+      .i_ext_idle (ext_idle),
+      .i_ext_done (ext_done),
+      .i_ext_end  (ext_end),
+      .o_seq_valid(o_seq_valid),
+      .i_seq_ready(i_seq_ready),
+      .o_seq      (o_seq)
+  );
+
+  // long extension
+  tmc_cmf_extend u_extend (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_flush     (flush),
+      .i_word_mode (word_mode_r),
+      .i_page_lines(page_lines_r),
+      .i_base_line (base_line_r),
+      .i_fill_lines(fill_lines),
+      .i_end_max   (end_max_r),
+      .i_start     (ext_start),
+      .i_pos       (ext_pos),
+      .i_cand      (ext_cand),
+      .o_idle      (ext_idle),
+      .o_rd_valid  (ext_rd_valid),
+      .o_rd_req    (ext_rd_req),
+      .i_rd_grant  (ext_rd_grant),
+      .i_rd_data   (rd_data),
+      .o_done      (ext_done),
+      .o_end       (ext_end)
+  );
+
+`ifndef SYNTHESIS
+  logic [SIZE_W:0] covered_r;
+  logic [SIZE_W:0] match_start;
+  logic [SIZE_W:0] match_end;
+
+  assign match_start = covered_r + (SIZE_W + 1)'(o_seq.lit_len);
+  assign match_end   = match_start + (SIZE_W + 1)'(o_seq.match_len);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      covered_r <= '0;
+    end else if (o_seq_valid && i_seq_ready) begin
+      covered_r <= match_end;
+    end
+  end
+
+  // every finder read stays inside the filled part of the running page
+  function automatic logic lines_filled(input pb_req_t req, input line_t base_line,
+                                        input logic [LINE_CNT_W-1:0] limit);
+    logic filled;
+    filled = 1'b1;
+    for (int bank = 0; bank < PBUF_BANKS; bank++) begin
+      if (req.bank_en[bank]) begin
+        filled &= LINE_CNT_W'(line_t'({req.row[bank], 1'(bank)} - base_line)) < limit;
+      end
+    end
+    return filled;
+  endfunction
+
+  a_scan_read_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scan_rd_valid && scan_rd_grant |-> lines_filled(
+      scan_rd_req, base_line_r, fill_lines
+  ));
+
+  a_meas_read_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    meas_rd_valid && meas_rd_grant |-> lines_filled(
+      meas_rd_req, base_line_r, fill_lines
+  ));
+
+  a_ext_read_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ext_rd_valid && ext_rd_grant |-> lines_filled(
+      ext_rd_req, base_line_r, fill_lines
+  ));
+
+  a_outputs_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {
+        o_fill_ready,
+        o_page_ready,
+        o_seq_valid,
+        o_lit_ready,
+        o_lit_rsp_valid,
+        o_ecc_corr,
+        o_ecc_err,
+        o_parity_err
+      }
+  ));
+
+  a_seq_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seq_valid |-> !$isunknown(o_seq));
+
+  a_seq_only_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_seq_valid |-> state_r == ST_RUN);
+
+  a_last_covers_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && o_seq.last |-> match_start == (SIZE_W + 1)'(page_size_r) &&
+    o_seq.match_len == '0);
+
+  a_match_start_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && !o_seq.last |-> match_start <= (SIZE_W + 1)'(last_hit_r));
+
+  a_match_end_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && !o_seq.last |-> match_end <= (SIZE_W + 1)'(end_max_r));
+
+  a_match_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && !o_seq.last |-> o_seq.match_len >= SIZE_W'(MIN_MATCH));
+
+  a_offset_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && !o_seq.last |-> o_seq.offset != '0 &&
+    (SIZE_W + 1)'(o_seq.offset) <= match_start);
+
+  a_word_mode_granules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && word_mode_r && !o_seq.last |->
+    o_seq.lit_len[1:0] == 2'b00 && o_seq.match_len[1:0] == 2'b00 && o_seq.offset[1:0] == 2'b00);
+
+  a_seq_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_seq_valid && !i_seq_ready && !i_abort |=> o_seq_valid && $stable(
+      o_seq
+  ));
+
+  a_page_handshake_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_page_valid && !o_page_ready |=> i_page_valid &&
+    $stable(
+      {i_page_slot, i_page_16k, i_page_word_mode}
+  ));
+
+  a_fill_count_monotone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_RUN && $past(
+      state_r == ST_RUN
+  ) |-> i_fill_beats >= $past(
+      i_fill_beats
+  ));
+
+  a_fill_count_in_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_RUN |-> LINE_CNT_W'(fill_lines) <= page_lines_r);
+`endif
+
+endmodule

@@ -1,0 +1,301 @@
+module tmc_cmf_hash
+  import tmc_pkg::*;
+  import tmc_cmf_pkg::*;
+(
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_start,
+    input  logic                             i_flush,
+    input  logic                             i_word_mode,
+    input  pos_t                             i_last_hit,
+    input  logic                             i_group_valid,
+    output logic                             o_group_ready,
+    input  pos_t                             i_group_base,
+    input  logic       [GROUP_POS-1:0][31:0] i_group_words,
+    input  logic       [    WIN_W-1:0]       i_group_window,
+    input  logic                             i_group_last,
+    output logic                             o_hit_valid,
+    input  logic                             i_hit_ready,
+    output cmf_group_t                       o_hit,
+    output logic                             o_done,
+    output logic                             o_parity_err
+);
+
+  localparam int unsigned ENTRY_W = 1 + 32 + POS_W;
+  localparam int unsigned ENTRIES = 1 << HASH_IDX_W;
+  localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned PAR_CNT_W = 4;
+
+  typedef struct packed {
+    logic             parity;
+    logic [31:0]      word;
+    logic [POS_W-1:0] pos;
+  } entry_t;
+
+  // lookup stage
+  logic                                         l_valid_r;
+  logic                                         l_last_r;
+  pos_t                                         l_base_r;
+  logic       [     WIN_W-1:0]                  l_window_r;
+  logic       [ GROUP_POS-1:0][           31:0] l_words_r;
+  logic       [ GROUP_POS-1:0]                  l_claim_r;
+  logic       [ GROUP_POS-1:0][     HASH_W-1:0] l_hash_r;
+
+  // check stage
+  logic                                         c_valid_r;
+  logic                                         c_last_r;
+  pos_t                                         c_base_r;
+  logic       [     WIN_W-1:0]                  c_window_r;
+  logic       [ GROUP_POS-1:0][           31:0] c_words_r;
+  logic       [ GROUP_POS-1:0]                  c_claim_r;
+  logic       [ GROUP_POS-1:0][HASH_BANK_W-1:0] c_bank_r;
+  logic       [HASH_BANKS-1:0]                  c_entry_valid_r;
+
+  logic       [ GROUP_POS-1:0][     HASH_W-1:0] hash;
+  logic       [ GROUP_POS-1:0]                  claim;
+  logic       [ GROUP_POS-1:0]                  parity;
+  logic       [ GROUP_POS-1:0][      POS_W-1:0] in_pos;
+  logic       [ GROUP_POS-1:0][      POS_W-1:0] c_pos;
+
+  logic       [HASH_BANKS-1:0][    ENTRIES-1:0] entry_valid_r;
+  logic       [HASH_BANKS-1:0]                  route_en;
+  logic       [HASH_BANKS-1:0][ HASH_IDX_W-1:0] route_idx;
+  entry_t     [HASH_BANKS-1:0]                  route_wdata;
+  logic       [HASH_BANKS-1:0]                  bank_en;
+  logic       [HASH_BANKS-1:0][ HASH_IDX_W-1:0] bank_idx;
+  entry_t     [HASH_BANKS-1:0]                  bank_wdata;
+  entry_t     [HASH_BANKS-1:0]                  bank_rdata;
+
+  logic       [ GROUP_POS-1:0]                  hit;
+  logic       [ GROUP_POS-1:0]                  parity_bad;
+  cmf_group_t                                   hit_group;
+  logic                                         push;
+  logic                                         fifo_ready;
+  logic       [   COUNT_W-1:0]                  fifo_count;
+  logic       [ PAR_CNT_W-1:0]                  par_cnt_r;
+  logic       [ PAR_CNT_W-1:0]                  par_cnt_nxt;
+
+  // credit for every group in flight, so the table stages never stall
+  assign o_group_ready = 32'(fifo_count) + 32'(l_valid_r) + 32'(c_valid_r) < FIFO_DEPTH;
+
+  // hash and bank claims
+  always_comb begin
+    for (int position = 0; position < GROUP_POS; position++) begin
+      in_pos[position] = i_group_base + POS_W'(position * (i_word_mode ? 4 : 1));
+      hash[position]   = hash_fold(i_group_words[position]);
+      parity[position] = ^{i_group_words[position], in_pos[position]};
+      claim[position]  = 1'b1;
+      for (int earlier = 0; earlier < position; earlier++) begin
+        if (hash[earlier][HASH_BANK_W-1:0] == hash[position][HASH_BANK_W-1:0]) begin
+          claim[position] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      l_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
+    end else if (i_flush || i_start) begin
+      l_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
+    end else begin
+      l_valid_r <= i_group_valid && o_group_ready;
+      c_valid_r <= l_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    l_last_r   <= i_group_last;
+    l_base_r   <= i_group_base;
+    l_window_r <= i_group_window;
+    l_words_r  <= i_group_words;
+    l_claim_r  <= claim;
+    l_hash_r   <= hash;
+    c_last_r   <= l_last_r;
+    c_base_r   <= l_base_r;
+    c_window_r <= l_window_r;
+    c_words_r  <= l_words_r;
+    c_claim_r  <= l_claim_r;
+    for (int position = 0; position < GROUP_POS; position++) begin
+      c_bank_r[position] <= l_hash_r[position][HASH_BANK_W-1:0];
+    end
+  end
+
+  // Each claimed position is routed to its bank before the table stage. Its
+  // lookup and insert happen in the same cycle. The read returns the old entry
+  // and the next group reads the new one, so no insert is ever in flight.
+  always_comb begin
+    route_en = '0;
+    route_idx = '0;
+    route_wdata = '0;
+    for (int position = 0; position < GROUP_POS; position++) begin
+      if (claim[position]) begin
+        route_en[hash[position][HASH_BANK_W-1:0]] = 1'b1;
+        route_idx[hash[position][HASH_BANK_W-1:0]] = hash[position][HASH_W-1:HASH_BANK_W];
+        route_wdata[hash[position][HASH_BANK_W-1:0]] = '{
+            parity: parity[position],
+            word: i_group_words[position],
+            pos: in_pos[position]
+        };
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_en <= '0;
+    end else if (i_flush || i_start) begin
+      bank_en <= '0;
+    end else begin
+      bank_en <= (i_group_valid && o_group_ready) ? route_en : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_idx   <= route_idx;
+    bank_wdata <= route_wdata;
+  end
+
+  for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_bank
+    tmc_ram_1r1w #(
+        .WIDTH(ENTRY_W),
+        .DEPTH(ENTRIES)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (bank_en[bank]),
+        .i_wr_addr(bank_idx[bank]),
+        .i_wr_data(bank_wdata[bank]),
+        .i_rd_en  (bank_en[bank]),
+        .i_rd_addr(bank_idx[bank]),
+        .o_rd_data(bank_rdata[bank])
+    );
+  end
+
+  // valid bits, cleared in one cycle at page start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= '0;
+    end else if (i_start) begin
+      entry_valid_r <= '0;
+    end else begin
+      for (int bank = 0; bank < HASH_BANKS; bank++) begin
+        if (bank_en[bank]) begin
+          entry_valid_r[bank][bank_idx[bank]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      c_entry_valid_r[bank] <= entry_valid_r[bank][bank_idx[bank]];
+    end
+  end
+
+  // hit check
+  always_comb begin
+    hit = '0;
+    parity_bad = '0;
+    for (int position = 0; position < GROUP_POS; position++) begin
+      entry_t entry;
+      logic   valid;
+      entry = bank_rdata[c_bank_r[position]];
+      valid = c_claim_r[position] && c_entry_valid_r[c_bank_r[position]];
+      c_pos[position] = c_base_r + POS_W'(position * (i_word_mode ? 4 : 1));
+      parity_bad[position] = valid && (^entry) != 1'b0;
+      hit[position] = valid && !parity_bad[position] &&
+                      entry.word == c_words_r[position] &&
+                      entry.pos < c_pos[position] && c_pos[position] <= i_last_hit;
+      hit_group.cand[position] = entry.pos;
+      hit_group.offset[position] = c_pos[position] - entry.pos;
+    end
+    hit_group.base = c_base_r;
+    hit_group.hit = hit;
+    hit_group.window = c_window_r;
+  end
+
+  assign push = c_valid_r && hit != '0;
+
+  tmc_fifo #(
+      .WIDTH($bits(cmf_group_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush || i_start),
+      .i_in_valid (push),
+      .o_in_ready (fifo_ready),
+      .i_in_data  (hit_group),
+      .o_out_valid(o_hit_valid),
+      .i_out_ready(i_hit_ready),
+      .o_out_data (o_hit),
+      .o_count    (fifo_count)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done <= 1'b0;
+    end else if (i_flush || i_start) begin
+      o_done <= 1'b0;
+    end else if (c_valid_r && c_last_r) begin
+      o_done <= 1'b1;
+    end
+  end
+
+  // parity errors, one pulse each
+  always_comb begin
+    par_cnt_nxt = par_cnt_r;
+    if (par_cnt_nxt != '0) begin
+      par_cnt_nxt = par_cnt_nxt - 1'b1;
+    end
+    if (c_valid_r) begin
+      par_cnt_nxt = par_cnt_nxt + PAR_CNT_W'($countones(parity_bad));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      par_cnt_r <= '0;
+    end else begin
+      par_cnt_r <= par_cnt_nxt;
+    end
+  end
+
+  assign o_parity_err = par_cnt_r != '0;
+
+`ifndef SYNTHESIS
+  a_push_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+
+  a_one_claim_per_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r |-> $countones(
+      bank_en
+  ) == $countones(
+      l_claim_r
+  ));
+
+  a_first_position_claims :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r |-> l_claim_r[0]);
+
+  a_hit_below_position :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    push |-> (hit_group.hit[0] -> hit_group.cand[0] < c_base_r));
+
+  a_no_hit_past_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    c_valid_r && hit[GROUP_POS-1] |-> c_pos[GROUP_POS-1] <= i_last_hit);
+
+  a_parity_count_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) par_cnt_r < 4'd12);
+
+  a_hit_handshake_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_hit_valid && !i_hit_ready && !i_flush && !i_start |=> o_hit_valid && $stable(
+      o_hit
+  ));
+`endif
+
+endmodule
