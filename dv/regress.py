@@ -59,7 +59,7 @@ def run(test, build, sim, timeout):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument('--manifest', default=os.path.join(ROOT, 'dv', 'tests.txt'))
+    parser.add_argument('--manifest', action='append', default=[])
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'test'))
     parser.add_argument('--sim', required=True)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
@@ -67,7 +67,9 @@ def main():
     parser.add_argument('--only', default='')
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
-    tests = [t for t in load(args.manifest) if re.search(args.only, t['name'])]
+    manifests = args.manifest or [os.path.join(ROOT, 'dv', 'tests.txt'),
+                                  os.path.join(ROOT, 'dv', 'tests', 'top_tests.txt')]
+    tests = [t for m in manifests for t in load(m) if re.search(args.only, t['name'])]
     if not tests:
         sys.exit('no test selected')
     counts = dict(passed=0, failed=0, known=0)

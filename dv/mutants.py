@@ -1,0 +1,223 @@
+#!/usr/bin/env python3
+"""Deliberate test bugs (mutants): draw them once, then run each on a copy of the RTL.
+
+draw: picks RTL lines with shuf from a fixed seed, half of them control logic, and
+      appends rows to dv/mutants.tsv (never rewrites existing rows).
+run:  applies each row whose unit is enabled in dv/mutants_units.txt to a copy of the
+      tree, builds it, runs the row's test and reports killed or survived.
+"""
+import argparse
+import concurrent.futures
+import csv
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, 'dv', 'mutants.tsv')
+UNITS = os.path.join(ROOT, 'dv', 'mutants_units.txt')
+FIELDS = ['id', 'unit', 'file', 'line', 'kind', 'operator', 'old', 'new', 'test']
+
+# fixed operator list, tried in this order on a line; the first that applies is used
+OPERATORS = [
+    ('eq_to_ne', r'(?<![=!<>])==(?!=)', '!='),
+    ('ne_to_eq', r'!=(?!=)', '=='),
+    ('and_to_or', r'&&', '||'),
+    ('or_to_and', r'\|\|', '&&'),
+    ('lt_to_le', r'(?<![<\s])\s<\s(?![<=])', ' <= '),
+    ('ge_to_gt', r'\s>=\s', ' > '),
+    ('gt_to_ge', r'(?<![>\s-])\s>\s(?![>=])', ' >= '),
+    ('plus_to_minus', r"\+\s*1'b1", "- 1'b1"),
+    ('minus_to_plus', r"-\s*1'b1", "+ 1'b1"),
+    ('drop_not', r'!(?=[a-zA-Z_(])', ''),
+    ('true_to_false', r"1'b1", "1'b0"),
+    ('false_to_true', r"1'b0", "1'b1"),
+    ('bitand_to_bitor', r'(?<![&])&(?![&])', '|'),
+    ('bitor_to_bitand', r'(?<![|])\|(?![|])', '&'),
+]
+
+CONTROL = re.compile(r'\b(if|case|valid|ready|state|busy|idle|count|stop|done|grant|full|empty|abort)\b|_(en|valid|ready|state)\b')
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for prefix, unit in [('tmc_axi_rd', 'axi_rd'), ('tmc_axi_wr', 'axi_wr'), ('tmc_cmf', 'cmf'),
+                         ('tmc_clane', 'clane'), ('tmc_classify', 'clane'), ('tmc_cenc', 'clane'),
+                         ('tmc_dlane', 'dlane'), ('tmc_d', 'dlane'), ('tmc_crc32', 'dlane'),
+                         ('tmc_regs', 'ctl'), ('tmc_queue_mgr', 'ctl'), ('tmc_qm', 'ctl'),
+                         ('tmc_desc_fetch', 'ctl'), ('tmc_cpl_writer', 'ctl'), ('tmc_ctl', 'ctl'),
+                         ('tmc_dispatch', 'sched'), ('tmc_job_table', 'sched'), ('tmc_ras', 'sched'),
+                         ('tmc_sched', 'sched')]:
+        if name.startswith(prefix):
+            if prefix == 'tmc_d' and name.startswith(('tmc_desc_fetch', 'tmc_dispatch')):
+                continue
+            return unit
+    return 'common' if '/common/' in path else None
+
+
+def candidates():
+    lines = []
+    for folder, _, files in os.walk(os.path.join(ROOT, 'rtl')):
+        for name in sorted(files):
+            if not name.endswith('.sv') or name.endswith('_pkg.sv') or name == 'tmc_top.sv':
+                continue
+            path = os.path.relpath(os.path.join(folder, name), ROOT)
+            unit = unit_of(path)
+            if unit is None:
+                continue
+            in_assert = False
+            for number, text in enumerate(open(os.path.join(ROOT, path)), 1):
+                stripped = text.split('//', 1)[0]
+                if re.search(r'`ifndef SYNTHESIS|\bassert\b|\bproperty\b|\bcover\b', stripped):
+                    in_assert = True
+                if in_assert or not stripped.strip() or re.match(r'\s*(input|output|logic|localparam|parameter|typedef|module|import|end|begin|for|`)', stripped):
+                    continue
+                for operator, pattern, replacement in OPERATORS:
+                    if re.search(pattern, stripped):
+                        kind = 'control' if CONTROL.search(stripped) else 'data'
+                        lines.append((path, number, unit, kind))
+                        break
+    return lines
+
+
+def apply(text, operator):
+    for name, pattern, replacement in OPERATORS:
+        if name == operator:
+            code, sep, comment = text.partition('//')
+            return re.sub(pattern, replacement, code, count=1) + sep + comment
+    raise KeyError(operator)
+
+
+def shuffled(items, seed):
+    data = '\n'.join(f'{i}' for i in range(len(items))) + '\n'
+    source = b''.join(hashlib.sha256(f'{seed}:{i}'.encode()).digest() for i in range(4096))
+    seed_file = os.path.join(ROOT, 'build', 'mutants', 'seed.bin')
+    os.makedirs(os.path.dirname(seed_file), exist_ok=True)
+    open(seed_file, 'wb').write(source)
+    order = subprocess.run(['shuf', f'--random-source={seed_file}'], input=data, text=True,
+                           capture_output=True, check=True).stdout.split()
+    return [items[int(i)] for i in order]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return [row for row in csv.DictReader((l for l in handle if not l.startswith('#')), delimiter='\t')]
+
+
+def draw(args, tests):
+    rows = read_table()
+    taken = {(r['file'], r['line']) for r in rows}
+    pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    want = {'control': args.count // 2, 'data': args.count - args.count // 2}
+    new = []
+    for path, number, unit, kind in shuffled(pool, args.seed):
+        if want[kind] == 0:
+            continue
+        text = open(os.path.join(ROOT, path)).read().split('\n')[number - 1]
+        for operator, pattern, _ in OPERATORS:
+            if re.search(pattern, text.split('//', 1)[0]):
+                break
+        want[kind] -= 1
+        new.append(dict(id=f'M{len(rows) + len(new) + 1:02d}', unit=unit, file=path, line=number,
+                        kind=kind, operator=operator, old=text.strip(), new=apply(text, operator).strip(),
+                        test=tests.get(unit, '')))
+    with open(TABLE, 'a') as handle:
+        if not rows:
+            handle.write('# deliberate test bugs: each row is applied to a copy of the RTL, never to the product\n')
+            handle.write('\t'.join(FIELDS) + '\n')
+        for row in new:
+            handle.write('\t'.join(str(row[f]) for f in FIELDS) + '\n')
+    print(f'drew {len(new)} rows into {os.path.relpath(TABLE, ROOT)}')
+
+
+def run_one(row, args, manifest):
+    work = os.path.join(args.build, row['id'])
+    shutil.rmtree(work, ignore_errors=True)
+    for part in ('rtl', 'dv', 'tools'):
+        shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part))
+    path = os.path.join(work, row['file'])
+    lines = open(path).read().split('\n')
+    number = int(row['line'])
+    if lines[number - 1].strip() != row['old']:
+        return row, 'line gone', ''
+    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
+    open(path, 'w').write('\n'.join(lines))
+    test = manifest[row['test']]
+    log = os.path.join(work, 'run.log')
+    sim = os.path.join(work, 'tools', os.path.basename(args.sim))
+    extra = [os.path.expandvars(w) for w in test['extra']]
+    env = dict(os.environ, SIM_LINT_ONLY='1')
+    if subprocess.run([sim, test['filelist'], test['top'], test['seed'], log + '.build'] + extra,
+                      cwd=work, env=env).returncode != 0:
+        return row, 'no build', log + '.build'
+    try:
+        code = subprocess.run([sim, test['filelist'], test['top'], test['seed'], log] + extra,
+                              cwd=work, timeout=args.timeout).returncode
+    except subprocess.TimeoutExpired:
+        return row, 'timeout', log
+    text = open(log, errors='replace').read()
+    passed = code == 0 and re.search(r'^TEST PASSED\b', text, re.M) and not re.search(r'^TEST FAILED\b', text, re.M)
+    return row, 'survived' if passed else 'killed', log
+
+
+def run(args):
+    sys.path.insert(0, os.path.join(ROOT, 'dv'))
+    import regress
+    manifest = {t['name']: t for m in ('tests.txt', os.path.join('tests', 'top_tests.txt'))
+                for t in regress.load(os.path.join(ROOT, 'dv', m))}
+    enabled = set()
+    if os.path.exists(UNITS):
+        enabled = {l.split('#')[0].strip() for l in open(UNITS)} - {''}
+    waived = {}
+    for line in open(UNITS) if os.path.exists(UNITS) else []:
+        match = re.match(r'\s*waive\s+(\S+)\s+(.*)', line)
+        if match:
+            waived[match.group(1)] = match.group(2)
+    rows = [r for r in read_table() if r['unit'] in enabled]
+    if not rows:
+        print('no unit enabled for mutants')
+        print('0 passed, 0 failed')
+        return 0
+    killed = failed = 0
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for row, verdict, log in pool.map(lambda r: run_one(r, args, manifest), rows):
+            note = ''
+            if verdict == 'killed':
+                killed += 1
+            elif verdict == 'survived' and row['id'] in waived:
+                note = f' (waived: {waived[row["id"]]})'
+                killed += 1
+            else:
+                failed += 1
+            print(f'{row["id"]} {row["unit"]:7s} {row["file"]}:{row["line"]} {row["operator"]:16s} {verdict}{note}')
+    print(f'{killed} passed, {failed} failed')
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest='command', required=True)
+    d = sub.add_parser('draw')
+    d.add_argument('--count', type=int, default=30)
+    d.add_argument('--seed', default='tellurite')
+    d.add_argument('--test', action='append', default=[], help='UNIT=TEST')
+    r = sub.add_parser('run')
+    r.add_argument('--sim', required=True)
+    r.add_argument('--build', default=os.path.join(ROOT, 'build', 'mutants'))
+    r.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
+    r.add_argument('--timeout', type=int, default=600)
+    args = parser.parse_args()
+    if args.command == 'draw':
+        draw(args, dict(t.split('=', 1) for t in args.test))
+        return 0
+    args.build = os.path.abspath(args.build)
+    return run(args)
+
+
+if __name__ == '__main__':
+    sys.exit(main())
