@@ -1,0 +1,288 @@
+Decompression lane
+==================
+
+A decompression lane (``tmc_dlane``) takes one job at a time. It reads the
+compressed source into an input buffer, decodes it with the parser, rebuilds
+the page 16 bytes a cycle in the history copy engine and streams every
+finished 64-byte line to the write engine and to the page CRC. A verify job
+runs the same way and writes nothing. The decoding rules, the causes and the
+CRC definitions are those of the architecture document, sections
+"Decompression rules" and "CRC".
+
+.. code-block:: text
+
+   R beats --> input buffer --> parser --> segment queue --> copy engine --> lines
+                    |                                          |    ^          |
+                    v                                          v    |          +--> write side --> AW, W
+               stream CRC                              output history          +--> page CRC
+
+============  ==============  =====================================================
+Unit          Module          Contents
+============  ==============  =====================================================
+Lane control  ``tmc_dlane``   job register, error ranking, drain, result
+Input buffer  ``tmc_dibuf``   read requests, 2 KB beat RAM, read-out to the parser
+Parser        ``tmc_dparse``  64-byte window, token and length decoding
+Segments      ``tmc_dsegq``   16-entry queue, four pushes and four pops a cycle
+Copy engine   ``tmc_dcopy``   layout, index resolution, gather, 128-byte window
+History       ``tmc_dobuf``   two copies of the page in even and odd line banks
+Write side    ``tmc_dwrite``  eight-line buffer, 256-byte bursts
+CRC           ``tmc_dcrc``    stream CRC on arrival, page CRC on lines
+============  ==============  =====================================================
+
+Shared types and sizes are in ``tmc_dlane_pkg``. ``tmc_crc32`` is a
+combinational CRC-32 step over 32 bytes, written as one parity per output bit.
+
+Ports
+-----
+
+The ports are those that ``tmc_top`` connects.
+
+=====================  ===  ===============  ==========================================
+Port                   Dir  Type             Use
+=====================  ===  ===============  ==========================================
+``i_job_valid``        in   1                job offered
+``i_job``              in   ``djob_t``       job, taken when ``o_job_ready``
+``o_job_ready``        out  1                lane holds no job, same as ``o_idle``
+``o_idle``             out  1                lane holds no job
+``i_stop_valid``       in   1                stop the job named by ``i_stop_job``
+``i_stop_job``         in   ``job_id_t``     job to stop, ignored if not held
+``o_err_valid``        out  1                first error of the job, one cycle
+``o_err``              out  ``job_err_t``    ``RD_ERR``, ``ECC_ERR`` or ``DECODE_ERR``
+``o_done_valid``       out  1                job has left the lane, one cycle
+``o_done``             out  ``lane_done_t``  status, detail, size and CRCs
+``o_rd_req_*``         out  ``rd_req_t``     read bursts, valid and ready
+``i_rd_beat_*``        in   ``rd_beat_t``    read data, never stalled
+``o_wr_aw_*``          out  ``wr_req_t``     write bursts, valid and ready
+``o_wr_w_*``           out  ``wr_beat_t``    write beats, valid and ready
+``o_ecc_corr``         out  1                corrected history error, one cycle
+=====================  ===  ===============  ==========================================
+
+Input buffer
+------------
+
+The source may start at any byte. Reads cover the beats from the one holding
+``src_addr`` to the one holding the last byte of ``src_addr + src_len``, in
+bursts of one to eight beats that never cross a 256-byte block. A burst is
+issued only when its beats fit in the 64-beat buffer, so every returned beat
+is written in the cycle it arrives. A 2 KB source is therefore requested at
+once. At most eight bursts are outstanding. A request that has been offered
+stays offered until it is taken, also during a drain.
+
+Beats are stored in arrival order and read out to the parser through a
+two-entry FIFO. Room is given back when the parser takes a beat.
+
+Parser
+------
+
+The parser keeps a 64-byte window with the current token in byte 0. A beat
+is appended whenever 32 bytes or fewer are held, so between 33 and 64 bytes
+from the token are visible once the input has arrived. At the end of each
+cycle the window moves by the bytes the step took. Every field is checked
+before it is used, in the order of the numbered rules, and the first failing
+check ends the job with its cause. Checks compare against the stated length,
+never against the bytes that have arrived, and against the room left in the
+page, which is kept in a register beside the output position.
+
+In the token state a sequence with a literal nibble below 15 is decoded in
+one cycle: token, literals, offset and, when the match nibble is below 15,
+all checks of the match. A second sequence is decoded in the same cycle when
+the first one is whole and the second has no extension byte, lies entirely
+in the window, is not the last sequence and passes the length and position
+checks. Otherwise it is left for the next cycle, where the full checks
+apply. The offset of a second sequence (rules 7 and 9) is checked in the
+following cycle from registers, ahead of any other check. A failure there
+takes back the segments still held at the queue input and ends the job with
+that cause, so the cause never depends on the pairing.
+
+Longer sequences take these states:
+
+===============  ==================================================================
+State            Work per cycle
+===============  ==================================================================
+``TOKEN``        token, first literal extension byte, or a whole sequence or two
+``LIT_EXT``      one literal extension byte, then the literal checks
+``LITERALS``     up to 16 literals
+``OFFSET``       end of block after literals, then the offset and match checks
+``MATCH_EXT``    one match extension byte, then the match checks
+===============  ==================================================================
+
+Run lengths saturate at 17 bits, above any page. A step that fails consumes
+nothing and pushes nothing. Each cycle that is not waiting for input or for
+queue room consumes at least one byte.
+
+The parser pushes up to four segments a cycle. A literal segment carries up
+to 16 bytes and a match segment its offset and length. The queue holds the
+pushes of one cycle in a register before it writes them, and it marks a
+match as far there.
+
+Copy engine
+-----------
+
+The copy engine writes 16 bytes a cycle from up to four segments of the
+queue. A segment may be split across cycles. At most two segments of one
+cycle may be far matches (offset above 128).
+
+=====  ===========  ==================================================================
+Stage  Name         Work
+=====  ===========  ==================================================================
+S0     layout       places up to four segments in the 16 output bytes, waits for one
+                    free line on the write side and reserves it when the cycle
+                    completes a line
+S1     resolve      source of every output byte as an index, far history reads issued
+S2     compose      same-cycle references followed to their final source, SECDED
+S3     gather       bytes from literals, the 128-byte window or the far lines
+S4     line         finished line written to the history, the write side and the CRC
+=====  ===========  ==================================================================
+
+A byte of a match with an offset of 16 or more comes from an earlier cycle.
+It is read from the window when the offset is at most 128 and from the
+history otherwise. A byte of a match with an offset from 1 to 15 is reduced
+with a constant remainder table to the first ``offset`` bytes before the
+segment, which are either in the window or earlier in the same cycle. Two
+rounds of pointer following resolve the three hops that four segments can
+chain. This covers runs that cross a 16-byte copy boundary.
+
+The window is a 128-byte circular register indexed by output position. It
+also stages the lines, so a line is written from its half of the window in
+the cycle after it completes. Far reads issued in S1 see every line
+completed four or more cycles earlier, which covers every byte at least 112
+bytes back. A far match reads at least 129 bytes back, so no far read meets a
+line still in flight. Layout stalls only for write room, and the stages
+behind it never stall.
+
+Output history
+--------------
+
+The history holds the page as 64-byte lines with SECDED on every 64-bit
+word. Each line is written to two copies, and each copy is split into an
+even-line and an odd-line bank. The 16 source bytes of one far match lie in
+at most two adjacent lines, one in each bank, so each of the two far matches
+of a cycle reads its own copy and no cycle waits for a bank.
+
+===================  ============  ========  ==========  ======================
+RAM                  Organization  Ports     Per lane    Per instance
+===================  ============  ========  ==========  ======================
+Input buffer         64 x 256      1R1W      1           4
+History bank         128 x 576     1R1W      4           16
+===================  ============  ========  ==========  ======================
+
+Errors are taken only from the words that the cycle uses. A single-bit error
+is corrected and pulses ``o_ecc_corr``. A double-bit error ends the job with
+``ECC_ERR``.
+
+Write side
+----------
+
+Lines wait in an eight-line buffer. A burst of four lines (256 bytes, eight
+beats) is offered on AW once all four lines are held, and its beats are sent
+after its address has been taken. Destination pages are page-aligned, so
+every burst is a whole aligned block inside the page. A verify job sends no
+lines to the write side.
+
+CRC
+---
+
+The stream CRC runs on beats as they arrive. Bytes before the source in the
+first beat are zeroed and the register starts from a table value that the
+zeroed bytes bring back to all ones. Bytes past the end in the last beat are
+zeroed and then taken back out by stepping the register backwards one byte a
+cycle, at most 31 cycles. The page CRC takes each line in two 32-byte steps.
+
+Job control
+-----------
+
+A job is taken in the idle state and starts every unit in the next cycle.
+The job leaves the lane when the parser has reached the end with the output
+at the page size, the copy engine is empty and every burst has been handed
+over. The CRCs are then compared, the stream CRC first when the job supplies
+one, and the lane reports ``SUCCESS``, ``STREAM_CRC_ERR`` or ``CRC_ERR`` with
+the page size and ``{stream_crc, page_crc}`` as computed.
+
+An error (``RD_ERR`` with its response, ``ECC_ERR`` or ``DECODE_ERR`` with its
+cause) is reported on ``o_err`` in the cycle it is found, ranked by status
+code when several are found together, and the job drains. A stop for the held
+job drains it too and reports ``ABORTED`` unless an error came first. During a
+drain the lane issues no new request, drops the job's read data, flushes the
+parser, the queue and the copy engine, and sends the remaining beats of every
+burst already offered with ``WSTRB`` zero. It reports done once no read is
+outstanding and no burst is left, with size and CRCs zero.
+
+Every cycle that does not wait on memory either consumes an input byte or
+writes an output byte, so the job takes at most ``src_len`` plus the page
+size plus 96 such cycles. An assertion in the lane checks this bound.
+
+Latency and rate
+----------------
+
+Measured in the lane testbench with a fixed 80-cycle read latency and a
+write side that is always ready, from the first read data to the last write
+beat of a 4 KB page:
+
+===========================================  ============  ======
+Page                                         Input bytes   Cycles
+===========================================  ============  ======
+far-match page (pairs at offsets 256, 384)   2,044         282
+512 ascending 8-byte pointers                2,058         277
+text of short words                          2,023         354
+mixed literals and matches                   2,670         352
+===========================================  ============  ======
+
+Outside the lane a job spends about 346 cycles (four memory round trips of
+82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
+the far-match page comes to about 628 cycles from doorbell to the
+completion's B response, against 700. The top-level latency test, with the
+whole engine, measured 657 cycles for the worst of its six half-size pages.
+The parser decodes two sequences in 255 of the 256 busy cycles of the
+pointer page. On segments of one to four bytes the copy engine writes 4,096
+bytes in 469 cycles, because it takes at most four segments a cycle.
+
+Timing
+------
+
+The lane was synthesized alone at the slow corner (ASAP7 RVT, SS), with the
+2,353 ps clock and the port budget of the top-level constraints, and with the
+RAMs as boxes. It comes to about 143,000 cells and does not meet the clock
+yet.
+
+=========================================================  ===========
+Path group                                                 Slack (ps)
+=========================================================  ===========
+segment queue read pointer to copy layout output position  -287
+segment queue read pointer to line reservation             -224
+parser room register to next window                       -188
+copy engine resolve stage to compose stage                 -160
+segment queue read pointer to its count                    -125
+=========================================================  ===========
+
+The layout chain of the copy engine and the token step of the parser are
+loops over one cycle, so they need restructuring rather than another stage.
+
+Verification
+------------
+
+The testbenches are in ``dv/unit/dlane``. Expected values come from the
+reference model (``dv/model``), the lz4 library and zlib through a small
+DPI-C file, ``tmc_dlane_dpi.c``, linked with ``-llz4 -lz``.
+
+=================  ======================================================================
+Testbench          Checks
+=================  ======================================================================
+``tmc_dparse_tb``  library streams, corrupted streams, extension runs at the input and
+                   page boundaries and short token soups against the model's cause and
+                   output, with random input gaps and queue room
+``tmc_dcopy_tb``   random segment lists on 4 KB and 16 KB pages against a byte-by-byte
+                   copy, every mix of literal and match slots, chained short offsets,
+                   offsets around 16 and 128 and far ones, write stalls, single-bit and
+                   double-bit history errors
+``tmc_dlane_tb``   library streams of six page kinds, hand-made length and offset edges,
+                   every cause at its boundary, causes on the second sequence of a pair,
+                   bit flips, truncations and splices against the model, a decode error
+                   with all reads outstanding followed by a good page, read errors,
+                   stops, verify jobs, the latency pages
+=================  ======================================================================
+
+The lane testbench checks that no request reads past the beat of the last
+source byte and that no byte is written outside the page. Every testbench
+passed in the simulator on seeds 1 to 9 and in Verilator on seeds 1 to 3.
+Lint is Verilator ``-Wall`` and slang, both clean on the lane's files, and
+the synthesis check finds no latch, loop or undriven net.

@@ -1,0 +1,9 @@
+rtl/tmc_pkg.sv
+rtl/common/tmc_secded_pkg.sv
+rtl/tmc_dlane_pkg.sv
+rtl/common/tmc_ram_1r1w.sv
+rtl/common/tmc_secded_enc.sv
+rtl/common/tmc_secded_dec.sv
+rtl/tmc_dcopy.sv
+rtl/tmc_dobuf.sv
+dv/unit/dlane/tmc_dcopy_tb.sv

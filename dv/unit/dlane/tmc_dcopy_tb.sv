@@ -1,0 +1,380 @@
+module tmc_dcopy_tb;
+
+  import tmc_pkg::*;
+  import tmc_dlane_pkg::*;
+
+  localparam int unsigned PAGES = 60;
+
+  logic                       clk;
+  logic                       rst_n;
+  logic                       start;
+  logic                       flush;
+  logic  [        SIZE_W-1:0] page_size;
+  logic  [  SEGQ_COUNT_W-1:0] seg_count;
+  dseg_t                      seg         [     SLOTS];
+  logic  [  PUSH_COUNT_W-1:0] pop_count;
+  logic  [WLINES_COUNT_W-1:0] line_free;
+  logic                       rd_en       [FAR_COPIES];
+  logic  [   BANK_ADDR_W-1:0] rd_even_addr[FAR_COPIES];
+  logic  [   BANK_ADDR_W-1:0] rd_odd_addr [FAR_COPIES];
+  logic  [        PAIR_W-1:0] rd_data     [FAR_COPIES];
+  logic  [    PAIR_WORDS-1:0] rd_single   [FAR_COPIES];
+  logic  [    PAIR_WORDS-1:0] rd_double   [FAR_COPIES];
+  logic                       line_valid;
+  logic  [    LINE_IDX_W-1:0] line_idx;
+  logic  [        LINE_W-1:0] line_data;
+  logic                       ecc_corr;
+  logic                       ecc_err;
+  logic                       blocked;
+  logic                       idle;
+  logic  [        SIZE_W-1:0] op;
+
+  tmc_dcopy u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_start       (start),
+      .i_flush       (flush),
+      .i_page_size   (page_size),
+      .i_seg_count   (seg_count),
+      .i_seg         (seg),
+      .o_pop_count   (pop_count),
+      .i_line_free   (line_free),
+      .o_rd_en       (rd_en),
+      .o_rd_even_addr(rd_even_addr),
+      .o_rd_odd_addr (rd_odd_addr),
+      .i_rd_data     (rd_data),
+      .i_rd_single   (rd_single),
+      .i_rd_double   (rd_double),
+      .o_line_valid  (line_valid),
+      .o_line_idx    (line_idx),
+      .o_line_data   (line_data),
+      .o_ecc_corr    (ecc_corr),
+      .o_ecc_err     (ecc_err),
+      .o_blocked     (blocked),
+      .o_idle        (idle),
+      .o_op          (op)
+  );
+
+  tmc_dobuf u_obuf (
+      .i_clk         (clk),
+      .i_wr_en       (line_valid),
+      .i_wr_line     (line_idx),
+      .i_wr_data     (line_data),
+      .i_rd_en       (rd_en),
+      .i_rd_even_addr(rd_even_addr),
+      .i_rd_odd_addr (rd_odd_addr),
+      .o_rd_data     (rd_data),
+      .o_rd_single   (rd_single),
+      .o_rd_double   (rd_double)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned  errors;
+  int unsigned  checks;
+  int unsigned  corr_count;
+  int unsigned  err_count;
+  int unsigned  lines_seen;
+  int unsigned  held_lines;
+  int unsigned  drain_pct;
+  int unsigned  cycles;
+  int unsigned  combos     [      16];
+  int unsigned  chains;
+
+  byte unsigned ref_page   [PAGE_16K];
+  dseg_t        queue      [       $];
+
+  // the testbench stands in for the segment queue
+  // heads are presented from the falling edge, after the pops of the rising one
+  always @(negedge clk) begin
+    seg_count = (queue.size() > 16) ? SEGQ_COUNT_W'(16) : SEGQ_COUNT_W'(queue.size());
+    for (int s = 0; s < SLOTS; s++) begin
+      seg[s] = (s < queue.size()) ? queue[s] : '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < int'(pop_count); s++) begin
+        void'(queue.pop_front());
+      end
+    end
+  end
+
+  // segment mixes seen by the layout, by match flags of four slots
+  always @(posedge clk) begin
+    if (rst_n && u_dut.issue) begin
+      int unsigned mix;
+      int unsigned intra;
+      mix   = 0;
+      intra = 0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dut.lay[s].valid) begin
+          mix |= (u_dut.lay[s].is_match ? 1 : 0) << s;
+        end
+      end
+      if (u_dut.lay[3].valid) begin
+        combos[mix]++;
+      end
+      for (int s = 1; s < SLOTS; s++) begin
+        if (u_dut.lay[s].valid && u_dut.lay[s].is_match && u_dut.lay[s].offset <= 16'(u_dut.lay[s].kstart)
+            && u_dut.lay[s].offset < 16'(COPY_BYTES)) begin
+          intra++;
+        end
+      end
+      if (intra >= 3) begin
+        chains++;
+      end
+    end
+  end
+
+  // lines leave through a write side that drains at random
+  always @(posedge clk) begin
+    if (!rst_n || start) begin
+      held_lines <= 0;
+    end else begin
+      int unsigned next;
+      next = held_lines;
+      if (line_valid) begin
+        lines_seen++;
+        checks++;
+        // data behind an uncorrectable error is not checked
+        for (int b = 0; b < LINE_BYTES && err_count == 0; b++) begin
+          if (line_data[8*b+:8] != ref_page[64*int'(line_idx)+b]) begin
+            errors++;
+            $error("line %0d byte %0d is %h, expected %h", line_idx, b, line_data[8*b+:8],
+                   ref_page[64*int'(line_idx)+b]);
+            break;
+          end
+        end
+        next++;
+        if (next > WLINES) begin
+          errors++;
+          $error("line written without room");
+        end
+      end
+      if (next != 0 && $urandom_range(99) < drain_pct) begin
+        next--;
+      end
+      held_lines <= next;
+    end
+  end
+
+  assign line_free = WLINES_COUNT_W'(WLINES - held_lines);
+
+  always @(posedge clk) begin
+    if (rst_n && ecc_corr) corr_count++;
+    if (rst_n && ecc_err) err_count++;
+  end
+
+  function automatic dseg_t lit(input int unsigned count, input int unsigned at);
+    dseg_t s;
+    s = '0;
+    s.len = SIZE_W'(count);
+    for (int i = 0; i < int'(count); i++) begin
+      s.data[8*i+:8] = byte'($urandom_range(255));
+      ref_page[at+i] = s.data[8*i+:8];
+    end
+    return s;
+  endfunction
+
+  function automatic dseg_t match(input int unsigned offset, input int unsigned count,
+                                  input int unsigned at);
+    dseg_t s;
+    s = '0;
+    s.is_match = 1'b1;
+    s.far_match = (offset > WINDOW_BYTES);
+    s.len = SIZE_W'(count);
+    s.offset = OFFSET_W'(offset);
+    for (int i = 0; i < int'(count); i++) begin
+      ref_page[at+i] = ref_page[at+i-int'(offset)];
+    end
+    return s;
+  endfunction
+
+  // random segments covering the page exactly, with every slot mix, short
+  // runs of short offsets, offsets around the copy width and the window, and
+  // far ones
+  task automatic make_segments(input int unsigned size, input int unsigned style);
+    int unsigned at;
+    queue.delete();
+    at = 0;
+    while (at < size) begin
+      int unsigned left;
+      int unsigned count;
+      int unsigned offset;
+      left = size - at;
+      if (at == 0 || $urandom_range(1) == 0) begin
+        count = (style == 1) ? $urandom_range(1, 3) : $urandom_range(1, 16);
+        if (count > left) count = left;
+        queue.push_back(lit(count, at));
+      end else begin
+        case ($urandom_range(
+            5
+        ))
+          0: offset = $urandom_range(1, 16);
+          1: offset = $urandom_range(1, 4);
+          2: offset = $urandom_range(120, 136);
+          3: offset = $urandom_range(17, 127);
+          4: offset = $urandom_range(129, 400);
+          default: offset = $urandom_range(1, at);
+        endcase
+        if (style == 2 && offset <= 128) offset = $urandom_range(129, 1024);
+        if (offset > at) offset = at;
+        case ($urandom_range(
+            3
+        ))
+          0: count = $urandom_range(1, 4);
+          1: count = $urandom_range(4, 20);
+          2: count = $urandom_range(1, 7);
+          default: count = $urandom_range(20, 300);
+        endcase
+        if (style == 1) count = $urandom_range(1, 4);
+        if (count > left) count = left;
+        queue.push_back(match(offset, count, at));
+      end
+      at += count;
+    end
+  endtask
+
+  task automatic run_page(input int unsigned size, input int unsigned style);
+    int unsigned wait_cycles;
+    make_segments(size, style);
+    lines_seen = 0;
+    page_size  = SIZE_W'(size);
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    wait_cycles = 0;
+    while (!(queue.size() == 0 && idle && op == SIZE_W'(size))) begin
+      @(negedge clk);
+      wait_cycles++;
+      cycles++;
+      if (wait_cycles > 4 * size + 100) begin
+        errors++;
+        $error("page did not finish, op %0d", op);
+        break;
+      end
+    end
+    checks++;
+    if (lines_seen != size / LINE_BYTES) begin
+      errors++;
+      $error("%0d lines for a page of %0d", lines_seen, size);
+    end
+  endtask
+
+  // flip bits of a written line in every copy, for the next reads to find
+  task automatic flip_line(input int unsigned line, input int unsigned flips);
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      for (int f = 0; f < int'(flips); f++) begin
+        int bit_index;
+        bit_index = ECC_CODE_W * word + 5 + 11 * f;
+        if (line % 2 == 0) begin
+          u_obuf.g_copy[0].g_bank[0].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
+          u_obuf.g_copy[1].g_bank[0].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
+        end else begin
+          u_obuf.g_copy[0].g_bank[1].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
+          u_obuf.g_copy[1].g_bank[1].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // a page whose second half copies its first from far away, with the first
+  // half's lines damaged before they are read
+  task automatic ecc_page(input int unsigned flips);
+    int unsigned half;
+    half = PAGE_4K / 2;
+    queue.delete();
+    for (int at = 0; at < int'(half); at += 16) queue.push_back(lit(16, at));
+    page_size  = SIZE_W'(PAGE_4K);
+    lines_seen = 0;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(queue.size() == 0 && idle)) @(negedge clk);
+    for (int line = 0; line < int'(half / LINE_BYTES); line++) flip_line(line, flips);
+    queue.push_back(match(half, half, half));
+    while (!(queue.size() == 0 && idle) && err_count == 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    corr_count = 0;
+    err_count = 0;
+    cycles = 0;
+    chains = 0;
+    foreach (combos[i]) combos[i] = 0;
+    start = 1'b0;
+    flush = 1'b0;
+    page_size = SIZE_W'(PAGE_4K);
+    drain_pct = 100;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    for (int n = 0; n < PAGES; n++) begin
+      drain_pct = (n % 4 == 3) ? 15 : 100;
+      run_page((n % 10 == 9) ? PAGE_16K : PAGE_4K, n % 3);
+    end
+
+    // output rate on unbroken short segments
+    drain_pct = 100;
+    cycles = 0;
+    queue.delete();
+    run_page(PAGE_4K, 1);
+    $display("short segments: %0d cycles for 4096 bytes", cycles);
+
+    for (int mix = 0; mix < 16; mix++) begin
+      checks++;
+      if (combos[mix] == 0) begin
+        errors++;
+        $error("slot mix %b never seen", mix);
+      end
+    end
+    checks++;
+    if (chains == 0) begin
+      errors++;
+      $error("no cycle with three chained short offsets");
+    end
+
+    // corrected and uncorrectable history errors
+    corr_count = 0;
+    ecc_page(1);
+    checks++;
+    if (corr_count == 0 || err_count != 0) begin
+      errors++;
+      $error("single flips: %0d corrected, %0d uncorrectable", corr_count, err_count);
+    end
+    ecc_page(2);
+    checks++;
+    if (err_count == 0) begin
+      errors++;
+      $error("double flips were not reported");
+    end
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+
+    if (errors != 0 || checks == 0) begin
+      $fatal(1, "TEST FAILED tmc_dcopy_tb, %0d errors in %0d checks", errors, checks);
+    end
+    $display("TEST PASSED tmc_dcopy_tb, %0d checks, %0d cycles with three chained hops", checks,
+             chains);
+    $finish;
+  end
+
+endmodule

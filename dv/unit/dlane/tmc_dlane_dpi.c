@@ -1,0 +1,78 @@
+#include <lz4.h>
+#include <stdint.h>
+#include <string.h>
+#include <zlib.h>
+
+#include "tmc_model.h"
+
+static unsigned char page_buf[TMC_PAGE_16K];
+static unsigned char stream_buf[TMC_BOUND_MAX];
+static unsigned char lz4_page_buf[TMC_PAGE_16K];
+static unsigned char model_page_buf[TMC_PAGE_16K];
+
+static int in_range(int index, size_t size) { return index >= 0 && (size_t)index < size; }
+
+void dpi_page_set(int index, int value) {
+  if (in_range(index, sizeof(page_buf))) page_buf[index] = (unsigned char)value;
+}
+
+int dpi_page_get(int index) { return in_range(index, sizeof(page_buf)) ? page_buf[index] : 0; }
+
+void dpi_stream_set(int index, int value) {
+  if (in_range(index, sizeof(stream_buf))) stream_buf[index] = (unsigned char)value;
+}
+
+int dpi_stream_get(int index) {
+  return in_range(index, sizeof(stream_buf)) ? stream_buf[index] : 0;
+}
+
+int dpi_lz4_page_get(int index) {
+  return in_range(index, sizeof(lz4_page_buf)) ? lz4_page_buf[index] : 0;
+}
+
+int dpi_model_page_get(int index) {
+  return in_range(index, sizeof(model_page_buf)) ? model_page_buf[index] : 0;
+}
+
+/* page buffer to stream buffer with the library's default compressor */
+int dpi_lz4_compress(int page_size) {
+  return LZ4_compress_default((const char *)page_buf, (char *)stream_buf, page_size,
+                              (int)sizeof(stream_buf));
+}
+
+/* stream buffer to the library page buffer, returning the decoded size or a negative value */
+int dpi_lz4_decompress(int length, int page_size) {
+  return LZ4_decompress_safe((const char *)stream_buf, (char *)lz4_page_buf, length, page_size);
+}
+
+int dpi_page_crc32(int length) { return (int)crc32(0L, page_buf, (unsigned)length); }
+
+int dpi_stream_crc32(int length) { return (int)crc32(0L, stream_buf, (unsigned)length); }
+
+/* stream buffer through the reference model into the model page buffer */
+int dpi_model_decompress(int length, int page_size, int check_stream_crc,
+                         int expected_stream_crc, int expected_page_crc, int *status, int *cause,
+                         int *page_crc, int *stream_crc) {
+  struct tmc_decompress_result result;
+  if (tmc_decompress(stream_buf, (size_t)length, (size_t)page_size, check_stream_crc,
+                     (uint32_t)expected_stream_crc, (uint32_t)expected_page_crc, model_page_buf,
+                     &result)) {
+    return -1;
+  }
+  *status = result.status;
+  *cause = result.cause;
+  *page_crc = (int)result.page_crc;
+  *stream_crc = (int)result.stream_crc;
+  return (int)result.produced;
+}
+
+/* stream buffer through the model's decoder alone */
+int dpi_model_decode(int length, int page_size, int *cause, int *consumed) {
+  struct tmc_decode_result result;
+  if (tmc_decode(stream_buf, (size_t)length, (size_t)page_size, model_page_buf, &result)) {
+    return -1;
+  }
+  *cause = result.cause;
+  *consumed = (int)result.consumed;
+  return (int)result.produced;
+}

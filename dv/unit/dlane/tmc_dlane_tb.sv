@@ -1,0 +1,961 @@
+module tmc_dlane_tb;
+
+  import tmc_pkg::*;
+
+  localparam int unsigned MAXB = 16512;
+  localparam logic [47:0] SRC_BASE = 48'h0000_1000_0000;
+  localparam logic [47:0] DST_BASE = 48'h0000_2000_0000;
+  localparam int unsigned DST_SPAN = 3 * PAGE_16K;
+  localparam int unsigned SRC_SPAN = 20480;
+
+  import "DPI-C" function void dpi_page_set(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void dpi_stream_set(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int dpi_stream_get(input int index);
+  import "DPI-C" function int dpi_lz4_page_get(input int index);
+  import "DPI-C" function int dpi_model_page_get(input int index);
+  import "DPI-C" function int dpi_lz4_compress(input int page_size);
+  import "DPI-C" function int dpi_lz4_decompress(
+    input int length,
+    input int page_size
+  );
+  import "DPI-C" function int dpi_page_crc32(input int length);
+  import "DPI-C" function int dpi_stream_crc32(input int length);
+  import "DPI-C" function int dpi_model_decompress(
+    input  int length,
+    input  int page_size,
+    input  int check_stream_crc,
+    input  int expected_stream_crc,
+    input  int expected_page_crc,
+    output int status,
+    output int cause,
+    output int page_crc,
+    output int stream_crc
+  );
+
+  logic       clk;
+  logic       rst_n;
+  logic       job_valid;
+  djob_t      job;
+  logic       job_ready;
+  logic       idle;
+  logic       stop_valid;
+  job_id_t    stop_job;
+  logic       err_valid;
+  job_err_t   err;
+  logic       done_valid;
+  lane_done_t done;
+  logic       rd_req_valid;
+  rd_req_t    rd_req;
+  logic       rd_req_ready;
+  logic       rd_beat_valid;
+  rd_beat_t   rd_beat;
+  logic       aw_valid;
+  wr_req_t    aw;
+  logic       aw_ready;
+  logic       w_valid;
+  wr_beat_t   w;
+  logic       w_ready;
+  logic       ecc_corr;
+
+  tmc_dlane #(
+      .LANE(0)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_job_valid    (job_valid),
+      .i_job          (job),
+      .o_job_ready    (job_ready),
+      .o_idle         (idle),
+      .i_stop_valid   (stop_valid),
+      .i_stop_job     (stop_job),
+      .o_err_valid    (err_valid),
+      .o_err          (err),
+      .o_done_valid   (done_valid),
+      .o_done         (done),
+      .o_rd_req_valid (rd_req_valid),
+      .o_rd_req       (rd_req),
+      .i_rd_req_ready (rd_req_ready),
+      .i_rd_beat_valid(rd_beat_valid),
+      .i_rd_beat      (rd_beat),
+      .o_wr_aw_valid  (aw_valid),
+      .o_wr_aw        (aw),
+      .i_wr_aw_ready  (aw_ready),
+      .o_wr_w_valid   (w_valid),
+      .o_wr_w         (w),
+      .i_wr_w_ready   (w_ready),
+      .o_ecc_corr     (ecc_corr)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // test state
+  int unsigned            errors;
+  int unsigned            checks;
+  int unsigned            jobs_run;
+  longint unsigned        cycle;
+
+  byte unsigned           src_mem          [SRC_SPAN];
+  byte unsigned           dst_mem          [DST_SPAN];
+  byte unsigned           stream           [    MAXB];
+  byte unsigned           page             [PAGE_16K];
+  byte unsigned           model_page       [PAGE_16K];
+
+  // memory behaviour knobs
+  int unsigned            rd_latency;
+  int unsigned            rd_jitter;
+  int unsigned            rd_ready_pct;
+  int unsigned            aw_ready_pct;
+  int unsigned            w_ready_pct;
+  int                     err_beat;
+  axi_resp_e              err_resp;
+
+  // current job window
+  logic            [47:0] cur_src;
+  int unsigned            cur_len;
+  logic            [47:0] cur_dst;
+  int unsigned            cur_page;
+  int unsigned            beats_seen;
+  longint unsigned        first_data_cycle;
+  longint unsigned        last_w_cycle;
+  int unsigned            ecc_corr_count;
+  int unsigned            w_beats;
+  int unsigned            w_zero_beats;
+  int unsigned            err_pulses;
+  job_err_t               err_seen;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // read side
+  typedef struct {
+    longint unsigned due;
+    logic [47:0]     addr;
+    logic            last;
+    job_id_t         job;
+  } rbeat_t;
+
+  rbeat_t rq[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq.delete();
+      rd_req_ready  <= 1'b0;
+      rd_beat_valid <= 1'b0;
+    end else begin
+      rd_req_ready <= ($urandom_range(99) < rd_ready_pct);
+      if (rd_req_valid && rd_req_ready) begin
+        logic [47:0] first_beat;
+        logic [47:0] last_beat;
+        longint unsigned due;
+        first_beat = {cur_src[47:5], 5'd0};
+        last_beat  = {(cur_src + 48'(cur_len) - 1) >> 5, 5'd0};
+        checks++;
+        if (rd_req.addr[4:0] != 0 || rd_req.addr < first_beat
+            || rd_req.addr + (48'(rd_req.beats_m1) << 5) > last_beat
+            || (rd_req.addr[7:5] + 4'(rd_req.beats_m1)) > 4'd7) begin
+          errors++;
+          $error("read request outside the source: addr %h beats %0d", rd_req.addr,
+                 rd_req.beats_m1 + 1);
+        end
+        due = cycle + rd_latency;
+        if (rq.size() != 0 && rq[$].due >= due) begin
+          due = rq[$].due + 1;
+        end
+        for (int b = 0; b <= int'(rd_req.beats_m1); b++) begin
+          rbeat_t beat;
+          beat.due = due + longint'(b) + longint'($urandom_range(rd_jitter));
+          if (rq.size() != 0 && beat.due <= rq[$].due) begin
+            beat.due = rq[$].due + 1;
+          end
+          beat.addr = rd_req.addr + 48'(32 * b);
+          beat.last = (b == int'(rd_req.beats_m1));
+          beat.job  = rd_req.job;
+          rq.push_back(beat);
+        end
+      end
+      rd_beat_valid <= 1'b0;
+      if (rq.size() != 0 && rq[0].due <= cycle) begin
+        rbeat_t beat;
+        beat = rq.pop_front();
+        rd_beat_valid <= 1'b1;
+        rd_beat.job   <= beat.job;
+        rd_beat.last  <= beat.last;
+        rd_beat.resp  <= (err_beat >= 0 && beats_seen == err_beat) ? err_resp : RESP_OKAY;
+        for (int i = 0; i < 32; i++) begin
+          rd_beat.data[8*i+:8] <= src_mem[int'(beat.addr-SRC_BASE)+i];
+        end
+        if (beats_seen == 0) begin
+          first_data_cycle = cycle;
+        end
+        beats_seen++;
+      end
+    end
+  end
+
+  // write side, beats pulled in address order
+  typedef struct {
+    logic [47:0] addr;
+    int unsigned beat;
+  } wburst_t;
+
+  wburst_t wq[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wq.delete();
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+    end else begin
+      if (aw_valid && aw_ready) begin
+        wburst_t burst;
+        checks++;
+        if (aw.addr < cur_dst || aw.addr + 256 > cur_dst + 48'(cur_page) || aw.addr[7:0] != 0
+            || aw.beats_m1 != 3'd7) begin
+          errors++;
+          $error("write burst outside the page: %h", aw.addr);
+        end
+        burst.addr = aw.addr;
+        burst.beat = 0;
+        wq.push_back(burst);
+      end
+      if (w_valid && w_ready) begin
+        if (wq.size() == 0) begin
+          errors++;
+          $error("write beat without an accepted burst");
+        end else begin
+          logic [47:0] addr;
+          addr = wq[0].addr + 48'(32 * wq[0].beat);
+          if (w.last != (wq[0].beat == 7)) begin
+            errors++;
+            $error("wlast on beat %0d", wq[0].beat);
+          end
+          for (int i = 0; i < 32; i++) begin
+            if (w.strb[i]) begin
+              if (addr + 48'(i) < cur_dst || addr + 48'(i) >= cur_dst + 48'(cur_page)) begin
+                errors++;
+                $error("byte written outside the page at %h", addr + 48'(i));
+              end else begin
+                dst_mem[int'(addr-DST_BASE)+i] <= w.data[8*i+:8];
+              end
+            end
+          end
+          last_w_cycle = cycle;
+          w_beats++;
+          if (w.strb == '0) begin
+            w_zero_beats++;
+          end
+          wq[0].beat++;
+          if (wq[0].beat == 8) begin
+            void'(wq.pop_front());
+          end
+        end
+      end
+      aw_ready <= ($urandom_range(99) < aw_ready_pct);
+      w_ready  <= ($urandom_range(99) < w_ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && ecc_corr) begin
+      ecc_corr_count++;
+    end
+    if (rst_n && err_valid) begin
+      err_pulses++;
+      err_seen = err;
+    end
+  end
+
+  // stream building
+  int unsigned slen;
+
+  function automatic void stream_to_c(input int unsigned length);
+    for (int i = 0; i < int'(length); i++) dpi_stream_set(i, int'(stream[i]));
+  endfunction
+
+  function automatic void stream_from_c(input int unsigned length);
+    for (int i = 0; i < int'(length); i++) stream[i] = byte'(dpi_stream_get(i));
+  endfunction
+
+  function automatic void page_to_c(input int unsigned size);
+    for (int i = 0; i < int'(size); i++) dpi_page_set(i, int'(page[i]));
+  endfunction
+
+  // compress the page buffer with the lz4 library into the stream buffer
+  function automatic int compress_page(input int unsigned size);
+    int length;
+    page_to_c(size);
+    length = dpi_lz4_compress(int'(size));
+    stream_from_c(length);
+    return length;
+  endfunction
+
+  // model result for the stream buffer
+  function automatic int model_run(input int unsigned length, input int unsigned size,
+                                   input bit crc_en, input logic [31:0] exp_stream,
+                                   input logic [31:0] exp_page, output int status, output int cause,
+                                   output int page_crc, output int stream_crc);
+    int produced;
+    stream_to_c(length);
+    produced = dpi_model_decompress(
+        int'(length),
+        int'(size),
+        int'(crc_en),
+        int'(exp_stream),
+        int'(exp_page),
+        status,
+        cause,
+        page_crc,
+        stream_crc
+    );
+    for (int i = 0; i < int'(size); i++) model_page[i] = byte'(dpi_model_page_get(i));
+    return produced;
+  endfunction
+
+  task automatic put(input int unsigned value);
+    stream[slen] = byte'(value);
+    slen++;
+  endtask
+
+  task automatic put_len(input int unsigned value);
+    while (value >= 255) begin
+      put(255);
+      value -= 255;
+    end
+    put(value);
+  endtask
+
+  // one sequence, the last literal-only one when the offset is negative
+  task automatic put_seq(input int unsigned literals, input int offset, input int unsigned length);
+    int unsigned lit_nibble;
+    int unsigned match_nibble;
+    lit_nibble   = (literals >= 15) ? 15 : literals;
+    match_nibble = (offset < 0) ? 0 : ((length - 4 >= 15) ? 15 : length - 4);
+    put(lit_nibble << 4 | match_nibble);
+    if (lit_nibble == 15) begin
+      put_len(literals - 15);
+    end
+    for (int i = 0; i < int'(literals); i++) begin
+      put($urandom_range(255));
+    end
+    if (offset >= 0) begin
+      put(offset & 255);
+      put(offset >> 8);
+      if (match_nibble == 15) begin
+        put_len(length - 19);
+      end
+    end
+  endtask
+
+  // page contents for the compressor
+  task automatic make_page(input int unsigned kind, input int unsigned size);
+    case (kind)
+      0: begin
+        for (int i = 0; i < int'(size); i++) page[i] = byte'($urandom_range(255));
+      end
+      1: begin
+        longint unsigned base;
+        base = 64'h0000_7f3a_1c20_0000 + 64'($urandom_range(4095)) * 64;
+        for (int i = 0; i < int'(size) / 8; i++) begin
+          for (int b = 0; b < 8; b++) page[8*i+b] = byte'((base + 64'(8 * i)) >> (8 * b));
+        end
+      end
+      2: begin
+        string words[8] = '{"lane ", "page ", "queue ", "the ", "copy ", "match ", "of ", "a "};
+        int i;
+        i = 0;
+        while (i < int'(size)) begin
+          string word_text;
+          word_text = words[$urandom_range(7)];
+          for (int c = 0; c < word_text.len() && i < int'(size); c++) begin
+            page[i] = word_text[c];
+            i++;
+          end
+        end
+      end
+      3: begin
+        int unsigned period;
+        period = $urandom_range(1, 17);
+        for (int i = 0; i < int'(period); i++) page[i] = byte'($urandom_range(255));
+        for (int i = int'(period); i < int'(size); i++) page[i] = page[i-int'(period)];
+      end
+      4: begin
+        int i;
+        i = 0;
+        while (i < int'(size)) begin
+          int run;
+          run = $urandom_range(1, 40);
+          if (i > 0 && $urandom_range(1) == 1) begin
+            int distance;
+            distance = $urandom_range(1, (i < 600) ? i : 600);
+            for (int k = 0; k < run && i < int'(size); k++, i++) page[i] = page[i-distance];
+          end else begin
+            for (int k = 0; k < run && i < int'(size); k++, i++)
+            page[i] = byte'($urandom_range(255));
+          end
+        end
+      end
+      default: begin
+        for (int i = 0; i < int'(size); i++) begin
+          page[i] = ($urandom_range(15) == 0) ? byte'($urandom_range(255)) : 8'h00;
+        end
+      end
+    endcase
+  endtask
+
+  // hand-made stream with length edges and offsets around the copy width and window
+  task automatic make_edges(input int unsigned size);
+    int unsigned op;
+    int unsigned lit_edges[ 8] = '{0, 1, 14, 15, 16, 270, 271, 3};
+    int unsigned len_edges[10] = '{4, 5, 18, 19, 20, 273, 274, 7, 16, 33};
+    int          off_edges[14] = '{1, 2, 3, 5, 7, 8, 15, 16, 17, 127, 128, 129, 130, 256};
+    slen = 0;
+    op   = 0;
+    forever begin
+      int unsigned literals;
+      int          offset;
+      int unsigned length;
+      literals = lit_edges[$urandom_range(7)];
+      length   = len_edges[$urandom_range(9)];
+      if ($urandom_range(3) == 0) begin
+        offset = $urandom_range(1, 40);
+      end else begin
+        offset = off_edges[$urandom_range(13)];
+      end
+      if (op == 0 && literals == 0) literals = 1;
+      if (offset > int'(op + literals)) offset = op + literals;
+      if (op + literals > size - 12 || op + literals + length > size - 5) break;
+      put_seq(literals, offset, length);
+      op += literals + length;
+    end
+    put_seq(size - op, -1, 0);
+  endtask
+
+  // far-match page: both matches of every pair lie outside the window, in
+  // lines of the same parity
+  task automatic make_far_page();
+    slen = 0;
+    put_seq(384, 256, 7);
+    for (int i = 0; i < 411; i++) begin
+      put_seq(1, (i % 2 == 0) ? 384 : 256, 7);
+    end
+    put_seq(0, 256, PAGE_4K - 5 - (384 + 7 + 411 * 8));
+    put_seq(5, -1, 0);
+  endtask
+
+  // run one job and compare it with the model
+  task automatic run_job(input string name, input int unsigned len, input int unsigned size,
+                         input bit verify, input bit crc_en, input logic [31:0] exp_stream,
+                         input logic [31:0] exp_page, input int stop_after, input bit must_succeed,
+                         input bit print_cycles);
+    int              produced;
+    int              status;
+    int              cause;
+    int              model_page_crc;
+    int              model_stream_crc;
+    int unsigned     align;
+    longint unsigned start_cycle;
+    longint unsigned limit;
+    bit              stopped;
+    lane_done_t      result;
+
+    // model first
+    produced = model_run(len, size, crc_en, exp_stream, exp_page, status, cause, model_page_crc,
+                         model_stream_crc);
+
+    // place the stream and clear the destination
+    align = $urandom_range(31) + 32 * $urandom_range(3);
+    cur_src = SRC_BASE + 48'(align);
+    cur_len = len;
+    cur_page = size;
+    cur_dst = DST_BASE + 48'(size * $urandom_range(1));
+    for (int i = 0; i < SRC_SPAN; i++) src_mem[i] = byte'($urandom_range(255));
+    for (int i = 0; i < int'(len); i++) src_mem[align+i] = stream[i];
+    for (int i = 0; i < DST_SPAN; i++) dst_mem[i] = 8'hA5;
+    beats_seen = 0;
+    ecc_corr_count = 0;
+    err_pulses = 0;
+    first_data_cycle = 0;
+    last_w_cycle = 0;
+
+    if ($test$plusargs("trace")) begin
+      $display("%0t job %0d %s: length %0d, model status %0d cause %0d", $time, jobs_run, name,
+               len, status, cause);
+    end
+    @(negedge clk);
+    job_valid = 1'b1;
+    job.job = job_id_t'(jobs_run);
+    job.verify = verify;
+    job.page_16k = (size == PAGE_16K);
+    job.stream_crc_en = crc_en;
+    job.src_addr = cur_src;
+    job.src_len = LEN_W'(len);
+    job.dst_addr = cur_dst;
+    job.page_crc = exp_page;
+    job.stream_crc = exp_stream;
+    while (!job_ready) @(negedge clk);
+    @(negedge clk);
+    job_valid = 1'b0;
+    start_cycle = cycle;
+
+    stopped = 1'b0;
+    limit = longint'(len + size) + 4000 + 40 * longint'(rd_latency);
+    while (!done_valid) begin
+      stop_valid = 1'b0;
+      if (stop_after >= 0 && cycle - start_cycle == longint'(stop_after)) begin
+        stop_valid = 1'b1;
+        stop_job = job_id_t'(jobs_run);
+        stopped = 1'b1;
+      end
+      @(negedge clk);
+      if (cycle - start_cycle > limit) begin
+        errors++;
+        $error("%s: no completion after %0d cycles", name, limit);
+        return;
+      end
+    end
+    result = done;
+    stop_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    jobs_run++;
+    checks++;
+
+    // status, detail, size and crcs
+    if (stopped) begin
+      if (!(result.status inside {ST_ABORTED, ST_DECODE_ERR})) begin
+        errors++;
+        $error("%s: stopped job ended as %s", name, result.status.name());
+      end
+    end else if (err_beat >= 0 && err_beat < int'(beats_seen) && status != ST_DECODE_ERR) begin
+      if (result.status != ST_RD_ERR || result.detail != 4'(err_resp)) begin
+        errors++;
+        $error("%s: expected RD_ERR, got %s", name, result.status.name());
+      end
+    end else if (int'(result.status) != status) begin
+      errors++;
+      $error("%s: status %s, model %0d cause %0d", name, result.status.name(), status, cause);
+    end else if (status == ST_DECODE_ERR) begin
+      if (int'(result.detail) != cause || err_pulses != 1 || err_seen.status != ST_DECODE_ERR
+          || int'(err_seen.detail) != cause) begin
+        errors++;
+        $error("%s: cause %0d, model %0d, %0d error reports", name, result.detail, cause,
+               err_pulses);
+      end
+    end else begin
+      if (result.out_size != SIZE_W'(size) || result.result[31:0] != model_page_crc
+          || result.result[63:32] != model_stream_crc || err_pulses != 0) begin
+        errors++;
+        $error("%s: size %0d crcs %h, model %h %h", name, result.out_size, result.result,
+               model_stream_crc, model_page_crc);
+      end
+      if (!verify) begin
+        for (int i = 0; i < int'(size); i++) begin
+          if (dst_mem[int'(cur_dst-DST_BASE)+i] != model_page[i]) begin
+            errors++;
+            $error("%s: byte %0d is %h, model %h", name, i, dst_mem[int'(cur_dst-DST_BASE)+i],
+                   model_page[i]);
+            break;
+          end
+        end
+      end
+    end
+    if (must_succeed && result.status != ST_SUCCESS) begin
+      errors++;
+      $error("%s: expected SUCCESS, got %s", name, result.status.name());
+    end
+    if (verify) begin
+      for (int i = 0; i < DST_SPAN; i++) begin
+        if (dst_mem[i] != 8'hA5) begin
+          errors++;
+          $error("%s: verify job wrote byte %0d", name, i);
+          break;
+        end
+      end
+    end
+    if (print_cycles) begin
+      $display("%s: %0d input bytes, %0d cycles from first read data to last write beat", name,
+               len, last_w_cycle - first_data_cycle);
+    end
+  endtask
+
+  // compress a page with the lz4 library and decompress it on the lane
+  task automatic lz4_job(input string name, input int unsigned kind, input int unsigned size,
+                         input bit verify, input bit crc_en, input bit print_cycles);
+    int          length;
+    int          check;
+    logic [31:0] page_crc;
+    logic [31:0] stream_crc;
+    make_page(kind, size);
+    length = compress_page(size);
+    check  = dpi_lz4_decompress(length, int'(size));
+    checks++;
+    for (int i = 0; i < int'(size); i++) begin
+      if (byte'(dpi_lz4_page_get(i)) != page[i]) check = -1;
+    end
+    if (check != int'(size)) begin
+      errors++;
+      $error("%s: lz4 round trip failed", name);
+    end
+    page_crc   = dpi_page_crc32(int'(size));
+    stream_crc = dpi_stream_crc32(length);
+    run_job(name, length, size, verify, crc_en, stream_crc, page_crc, -1, 1'b1, print_cycles);
+    if (!verify) begin
+      for (int i = 0; i < int'(size); i++) begin
+        if (dst_mem[int'(cur_dst-DST_BASE)+i] != page[i]) begin
+          errors++;
+          $error("%s: byte %0d differs from the original page", name, i);
+          break;
+        end
+      end
+    end
+  endtask
+
+  // model-checked run of whatever is in the stream buffer
+  task automatic stream_job(input string name, input int unsigned size, input bit crc_en,
+                            input logic [31:0] exp_stream);
+    int status;
+    int cause;
+    int page_crc;
+    int stream_crc;
+    void'(model_run(slen, size, 1'b0, 0, 0, status, cause, page_crc, stream_crc));
+    run_job(name, slen, size, 1'b0, crc_en, exp_stream, page_crc, -1, 1'b0, 1'b0);
+  endtask
+
+  task automatic expect_cause(input string name, input int unsigned size, input cause_e cause);
+    int status;
+    int model_cause;
+    int page_crc;
+    int stream_crc;
+    void'(model_run(slen, size, 1'b0, 0, 0, status, model_cause, page_crc, stream_crc));
+    checks++;
+    if (model_cause != int'(cause)) begin
+      errors++;
+      $error("%s: rules give cause %0d, model %0d", name, cause, model_cause);
+    end
+    stream_job(name, size, 1'b0, 0);
+  endtask
+
+  task automatic memory_defaults();
+    rd_latency = 80;
+    rd_jitter = 0;
+    rd_ready_pct = 100;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    err_beat = -1;
+    err_resp = RESP_SLVERR;
+  endtask
+
+  task automatic memory_random();
+    rd_latency = $urandom_range(2, 60);
+    rd_jitter = $urandom_range(3);
+    rd_ready_pct = $urandom_range(30, 100);
+    aw_ready_pct = $urandom_range(20, 100);
+    w_ready_pct = $urandom_range(20, 100);
+    err_beat = -1;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    jobs_run = 0;
+    cycle = 0;
+    job_valid = 1'b0;
+    job = '0;
+    stop_valid = 1'b0;
+    stop_job = '0;
+    memory_defaults();
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // latency pages at 80-cycle memory
+    make_far_page();
+    stream_job("far-match page", PAGE_4K, 1'b0, 0);
+    $display("far-match page: %0d input bytes, %0d cycles from first read data to last write beat",
+             slen, last_w_cycle - first_data_cycle);
+    lz4_job("pointer page", 1, PAGE_4K, 1'b0, 1'b1, 1'b1);
+    lz4_job("text page", 2, PAGE_4K, 1'b0, 1'b1, 1'b1);
+    lz4_job("mixed page", 4, PAGE_4K, 1'b0, 1'b1, 1'b1);
+    if ($test$plusargs("quick")) begin
+      $display("quick run: %0d errors in %0d checks", errors, checks);
+      $finish;
+    end
+
+    // library streams, every page kind, random memory timing
+    for (int n = 0; n < 36; n++) begin
+      memory_random();
+      lz4_job($sformatf("lz4 kind %0d", n % 6), n % 6, (n % 9 == 8) ? PAGE_16K : PAGE_4K,
+              (n % 5 == 4), n[0], 1'b0);
+    end
+
+    // hand-made edges
+    for (int n = 0; n < 24; n++) begin
+      memory_random();
+      make_edges((n % 6 == 5) ? PAGE_16K : PAGE_4K);
+      stream_job($sformatf("edges %0d", n), (n % 6 == 5) ? PAGE_16K : PAGE_4K, 1'b0, 0);
+    end
+
+    // every cause at its boundary
+    memory_random();
+    slen = 0;
+    put(8'h10);
+    put(8'h41);
+    put(0);
+    put(0);
+    expect_cause("zero offset", PAGE_4K, CAUSE_ZERO_OFFSET);
+    slen = 0;
+    put_seq(4, 5, 4);
+    expect_cause("offset past start by one", PAGE_4K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(4, 4, 4);
+    put_seq(0, 9, 4);
+    expect_cause("offset past start after a match", PAGE_4K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put(8'hF0);
+    put_len(PAGE_4K + 1 - 15);
+    expect_cause("literals one past the page", PAGE_4K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(8, 1, PAGE_4K - 5 - 8 + 1);
+    put_seq(5, -1, 0);
+    expect_cause("match into the last five bytes", PAGE_4K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(8, 1, PAGE_4K - 5 - 8);
+    put_seq(5, -1, 0);
+    expect_cause("match ending at the last five bytes", PAGE_4K, CAUSE_NONE);
+    slen = 0;
+    put(8'h50);
+    put(1);
+    put(2);
+    put(3);
+    put(4);
+    expect_cause("literals one past the input", PAGE_4K, CAUSE_IN_OVERRUN);
+    slen = 0;
+    put(8'hF0);
+    expect_cause("input ends in literal extension", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put(8'hF0);
+    put(255);
+    expect_cause("input ends after a 255 extension", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(4, 1, 4);
+    slen--;
+    expect_cause("input ends inside the offset", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(4, 1, 19);
+    slen--;
+    expect_cause("input ends before match extension", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(4, 1, 30);
+    expect_cause("input ends after a match", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(8, 1, PAGE_4K - 12 - 8 + 1 - 4 + 4);
+    put_seq(0, 1, 4);
+    put_seq(5, -1, 0);
+    expect_cause("match starting past the limit", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(8, 1, 100);
+    put_seq(5, -1, 0);
+    expect_cause("output short at the end", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(PAGE_4K, -1, 0);
+    expect_cause("one literal run", PAGE_4K, CAUSE_NONE);
+
+    // the same rules on the second sequence of a pair, after a sequence with
+    // an extension byte so that the pair starts at the next token
+    slen = 0;
+    put_seq(8, 1, PAGE_4K - 28);
+    put_seq(1, 1, 4);
+    put_seq(4, 1, 6);
+    put_seq(5, -1, 0);
+    expect_cause("pair, second match starts past the limit", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(8, 1, PAGE_4K - 32);
+    put_seq(1, 1, 4);
+    put_seq(4, 1, 10);
+    put_seq(5, -1, 0);
+    expect_cause("pair, second match ends at the limit", PAGE_4K, CAUSE_NONE);
+    slen = 0;
+    put_seq(8, 1, PAGE_4K - 32);
+    put_seq(1, 1, 4);
+    put_seq(4, 1, 11);
+    put_seq(4, -1, 0);
+    expect_cause("pair, second match into the last five", PAGE_4K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(8, 1, 100);
+    put_seq(1, 1, 4);
+    put_seq(2, 116, 4);
+    put_seq(5, -1, 0);
+    expect_cause("pair, second offset past start", PAGE_4K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(8, 1, 100);
+    put_seq(1, 1, 4);
+    put_seq(2, 115, 4);
+    put_seq(5, 1, PAGE_4K - 5 - 124);
+    put_seq(5, -1, 0);
+    expect_cause("pair, second offset reaches start", PAGE_4K, CAUSE_NONE);
+    slen = 0;
+    put_seq(8, 1, 100);
+    put_seq(1, 1, 4);
+    put(8'h20);
+    put(1);
+    put(2);
+    put(0);
+    put(0);
+    expect_cause("pair, second offset zero", PAGE_4K, CAUSE_ZERO_OFFSET);
+    slen = 0;
+    put_seq(8, 1, 100);
+    put_seq(1, 1, 4);
+    put(8'h30);
+    put(1);
+    put(2);
+    put(3);
+    put(4);
+    expect_cause("pair, second truncated in offset", PAGE_4K, CAUSE_TRUNCATED);
+
+    // early decode error with every read outstanding, then a good page
+    memory_defaults();
+    slen = 0;
+    put(8'h40);
+    put(1);
+    put(2);
+    put(3);
+    put(4);
+    put(0);
+    put(0);
+    while (slen < 2000) put($urandom_range(255));
+    stream_job("zero offset at byte 6 of 2000", PAGE_4K, 1'b0, 0);
+    lz4_job("good page after an early error", 4, PAGE_4K, 1'b0, 1'b1, 1'b0);
+
+    // read errors and stops
+    memory_random();
+    err_beat = 5;
+    err_resp = RESP_DECERR;
+    lz4_job_expect_fail("decerr on beat 5");
+    err_beat = -1;
+    for (int n = 0; n < 6; n++) begin
+      int length;
+      memory_random();
+      make_page(4, PAGE_4K);
+      length = compress_page(PAGE_4K);
+      run_job($sformatf("stop %0d", n), length, PAGE_4K, 1'b0, 1'b0, 0, 0, 20 + 60 * n, 1'b0, 1'b0);
+    end
+    lz4_job("good page after stops", 1, PAGE_4K, 1'b0, 1'b1, 1'b0);
+
+    // a stop while a burst is offered and not yet taken, whose beats then go
+    // with their strobes off
+    memory_defaults();
+    aw_ready_pct = 0;
+    w_beats = 0;
+    w_zero_beats = 0;
+    fork
+      begin
+        int length;
+        make_page(4, PAGE_4K);
+        length = compress_page(PAGE_4K);
+        run_job("stop with a burst offered", length, PAGE_4K, 1'b0, 1'b0, 0, 0, 300, 1'b0, 1'b0);
+      end
+      begin
+        repeat (400) @(negedge clk);
+        aw_ready_pct = 100;
+      end
+    join
+    checks++;
+    if (done.status != ST_ABORTED || w_beats != 8 || w_zero_beats != 8) begin
+      errors++;
+      $error("stop with a burst offered: %s, %0d beats, %0d without strobes", done.status.name(),
+             w_beats, w_zero_beats);
+    end
+    for (int i = 0; i < DST_SPAN; i++) begin
+      if (dst_mem[i] != 8'hA5) begin
+        errors++;
+        $error("stop with a burst offered: byte %0d written", i);
+        break;
+      end
+    end
+
+    // reset in the middle of a job, then a good page
+    memory_random();
+    make_page(1, PAGE_4K);
+    slen = compress_page(PAGE_4K);
+    fork
+      begin
+        run_job("cut by reset", slen, PAGE_4K, 1'b0, 1'b0, 0, 0, -1, 1'b0, 1'b0);
+      end
+      begin
+        repeat (150) @(negedge clk);
+      end
+    join_any
+    disable fork;
+    rst_n = 1'b0;
+    job_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    checks++;
+    if (!idle) begin
+      errors++;
+      $error("lane not idle after reset");
+    end
+    lz4_job("good page after a reset", 2, PAGE_4K, 1'b0, 1'b1, 1'b0);
+
+    // bit flips, truncations and splices against the model
+    for (int n = 0; n < 90; n++) begin
+      int          length;
+      logic [31:0] stream_crc;
+      memory_random();
+      make_page(n % 6, PAGE_4K);
+      length = compress_page(PAGE_4K);
+      stream_crc = dpi_stream_crc32(length);
+      case (n % 3)
+        0: begin
+          int position;
+          position = $urandom_range(length - 1);
+          stream[position] = stream[position] ^ (8'h01 << $urandom_range(7));
+        end
+        1: length = $urandom_range(1, length - 1);
+        default: begin
+          int cut;
+          cut = $urandom_range(1, length - 1);
+          for (int i = cut; i < length; i++) stream[i] = byte'($urandom_range(255));
+        end
+      endcase
+      slen = length;
+      stream_job($sformatf("corrupt %0d", n), PAGE_4K, 1'b1, stream_crc);
+    end
+
+    repeat (10) @(posedge clk);
+    if (errors != 0 || checks == 0) begin
+      $fatal(1, "TEST FAILED tmc_dlane_tb, %0d errors in %0d checks, %0d jobs", errors, checks,
+             jobs_run);
+    end
+    $display("TEST PASSED tmc_dlane_tb, %0d checks, %0d jobs", checks, jobs_run);
+    $finish;
+  end
+
+  task automatic lz4_job_expect_fail(input string name);
+    int length;
+    make_page(4, PAGE_4K);
+    length = compress_page(PAGE_4K);
+    run_job(name, length, PAGE_4K, 1'b0, 1'b0, 0, 0, -1, 1'b0, 1'b0);
+    checks++;
+    if (done.status != ST_RD_ERR) begin
+      errors++;
+      $error("%s: ended as %s", name, done.status.name());
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,360 @@
+module tmc_dparse_tb;
+
+  import tmc_pkg::*;
+  import tmc_dlane_pkg::*;
+
+  localparam int unsigned MAXB = 16512;
+
+  import "DPI-C" function void dpi_page_set(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function void dpi_stream_set(
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int dpi_stream_get(input int index);
+  import "DPI-C" function int dpi_model_page_get(input int index);
+  import "DPI-C" function int dpi_lz4_compress(input int page_size);
+  import "DPI-C" function int dpi_model_decode(
+    input  int length,
+    input  int page_size,
+    output int cause,
+    output int consumed
+  );
+
+  logic                           clk;
+  logic                           rst_n;
+  logic                           start;
+  logic                           halt;
+  logic        [  BEAT_OFS_W-1:0] head;
+  logic        [       LEN_W-1:0] src_len;
+  logic        [      SIZE_W-1:0] page_size;
+  logic                           beat_valid;
+  logic        [      DATA_W-1:0] beat_data;
+  logic                           beat_ready;
+  logic                           seg_room;
+  logic        [PUSH_COUNT_W-1:0] push_count;
+  dseg_t                          push_seg   [SLOTS];
+  logic                           done;
+  logic                           err_valid;
+  cause_e                         err_cause;
+  logic                           starved;
+  logic        [       LEN_W-1:0] ip;
+  logic                           retract;
+  int unsigned                    held_count;
+  dseg_t                          held_seg   [SLOTS];
+
+  tmc_dparse u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_start     (start),
+      .i_halt      (halt),
+      .i_head      (head),
+      .i_src_len   (src_len),
+      .i_page_size (page_size),
+      .i_beat_valid(beat_valid),
+      .i_beat_data (beat_data),
+      .o_beat_ready(beat_ready),
+      .i_seg_room  (seg_room),
+      .o_push_count(push_count),
+      .o_push_seg  (push_seg),
+      .o_done      (done),
+      .o_err_valid (err_valid),
+      .o_err_cause (err_cause),
+      .o_starved   (starved),
+      .o_ip        (ip),
+      .o_retract   (retract)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  int unsigned  errors;
+  int unsigned  checks;
+  byte unsigned stream      [    MAXB];
+  byte unsigned page        [PAGE_16K];
+  byte unsigned out         [PAGE_16K];
+  int unsigned  out_len;
+  int unsigned  slen;
+  int unsigned  beat_pct;
+  int unsigned  room_pct;
+  int unsigned  beat_next;
+  int unsigned  beats_total;
+  int unsigned  errs_seen;
+  cause_e       cause_seen;
+  int unsigned  pair_cycles;
+  int unsigned  busy_cycles;
+
+  // beats of the stream, beat 0 holding the first byte at head
+  always @(negedge clk) begin
+    if (beat_next < beats_total && $urandom_range(99) < beat_pct) begin
+      beat_valid = 1'b1;
+      for (int i = 0; i < BEAT_BYTES; i++) begin
+        int position;
+        position = 32 * int'(beat_next) + i - int'(head);
+        beat_data[8*i+:8] = (position >= 0 && position < int'(slen)) ? stream[position]
+                                                                       : byte'($urandom_range(255));
+      end
+    end else begin
+      beat_valid = 1'b0;
+    end
+    seg_room = ($urandom_range(99) < room_pct);
+  end
+
+  // segments applied to a page as the copy engine would
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (beat_valid && beat_ready) begin
+        beat_next++;
+      end
+      // pushes land a cycle later, unless the parser takes them back then
+      if (!retract) begin
+        for (int s = 0; s < int'(held_count); s++) begin
+          if (!held_seg[s].is_match) begin
+            for (int i = 0; i < int'(held_seg[s].len); i++) begin
+              out[out_len] = held_seg[s].data[8*i+:8];
+              out_len++;
+            end
+          end else begin
+            for (int i = 0; i < int'(held_seg[s].len); i++) begin
+              out[out_len] = out[out_len-int'(held_seg[s].offset)];
+              out_len++;
+            end
+          end
+        end
+      end
+      held_count = int'(push_count);
+      held_seg   = push_seg;
+      if (push_count != 0) begin
+        busy_cycles++;
+      end
+      if (push_count >= 3'd3) begin
+        pair_cycles++;
+      end
+      if (err_valid) begin
+        errs_seen++;
+        cause_seen = err_cause;
+      end
+    end
+  end
+
+  task automatic put(input int unsigned value);
+    stream[slen] = byte'(value);
+    slen++;
+  endtask
+
+  localparam int unsigned EXT_RUNS[6] = '{0, 1, 200, 254, 255, 258};
+
+  task automatic put_ext(input int unsigned value);
+    while (value >= 255) begin
+      put(255);
+      value -= 255;
+    end
+    put(value);
+  endtask
+
+  task automatic run(input string name, input int unsigned size);
+    int produced;
+    int cause;
+    int consumed;
+    int unsigned wait_cycles;
+    for (int i = 0; i < int'(slen); i++) dpi_stream_set(i, int'(stream[i]));
+    produced = dpi_model_decode(int'(slen), int'(size), cause, consumed);
+    head = BEAT_OFS_W'($urandom_range(31));
+    src_len = LEN_W'(slen);
+    page_size = SIZE_W'(size);
+    beats_total = (int'(head) + slen + 31) / 32;
+    beat_next = 0;
+    out_len = 0;
+    held_count = 0;
+    errs_seen = 0;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    wait_cycles = 0;
+    while (!done && errs_seen == 0) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 100 * (slen + size)) begin
+        errors++;
+        $error("%s: parser hung at input byte %0d", name, ip);
+        break;
+      end
+    end
+    repeat (2) @(negedge clk);
+    checks++;
+    if (cause == 0) begin
+      if (!done || errs_seen != 0 || ip != LEN_W'(slen) || out_len != size) begin
+        errors++;
+        $error("%s: done %0d, %0d errors, ip %0d of %0d, %0d bytes", name, done, errs_seen, ip,
+               slen, out_len);
+      end
+    end else if (errs_seen != 1 || int'(cause_seen) != cause) begin
+      errors++;
+      $error("%s: cause %0d, model %0d", name, cause_seen, cause);
+    end
+    if (int'(out_len) > produced) begin
+      errors++;
+      $error("%s: %0d bytes out, model %0d", name, out_len, produced);
+    end
+    for (int i = 0; i < int'(out_len) && i < produced; i++) begin
+      if (out[i] != byte'(dpi_model_page_get(i))) begin
+        errors++;
+        $error("%s: byte %0d is %h, model %h", name, i, out[i], dpi_model_page_get(i));
+        break;
+      end
+    end
+    halt = 1'b1;
+    @(negedge clk);
+    halt = 1'b0;
+  endtask
+
+  task automatic lz4_stream(input int unsigned kind, input int unsigned size);
+    case (kind)
+      0: for (int i = 0; i < int'(size); i++) page[i] = byte'($urandom_range(255));
+      1:
+      for (int i = 0; i < int'(size) / 8; i++) begin
+        for (int b = 0; b < 8; b++)
+        page[8*i+b] = byte'((64'h7f00_1234_0000 + 64'(8 * i)) >> (8 * b));
+      end
+      2:
+      for (int i = 0; i < int'(size); i++)
+        page[i] = byte'(($urandom_range(3) == 0) ? $urandom_range(255) : i % 5);
+      default:
+      for (int i = 0; i < int'(size); i++)
+        page[i] = byte'((i % 97 < 40) ? $urandom_range(7) : i % 13);
+    endcase
+    for (int i = 0; i < int'(size); i++) dpi_page_set(i, int'(page[i]));
+    slen = dpi_lz4_compress(int'(size));
+    for (int i = 0; i < int'(slen); i++) stream[i] = byte'(dpi_stream_get(i));
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    errors = 0;
+    checks = 0;
+    start = 1'b0;
+    halt = 1'b0;
+    head = '0;
+    src_len = '0;
+    page_size = SIZE_W'(PAGE_4K);
+    beat_valid = 1'b0;
+    beat_data = '0;
+    seg_room = 1'b1;
+    beat_pct = 100;
+    room_pct = 100;
+    beat_next = 0;
+    beats_total = 0;
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // sequences a cycle on the pointer page
+    lz4_stream(1, PAGE_4K);
+    pair_cycles = 0;
+    busy_cycles = 0;
+    run("pointer page", PAGE_4K);
+    checks++;
+    if (pair_cycles * 2 < busy_cycles) begin
+      errors++;
+      $error("pointer page: %0d of %0d cycles carried two sequences", pair_cycles, busy_cycles);
+    end
+    $display("pointer page: %0d input bytes, %0d cycles pushed, %0d with two sequences", slen,
+             busy_cycles, pair_cycles);
+
+    // library streams and random corruption, input and room at random
+    for (int n = 0; n < 400; n++) begin
+      beat_pct = $urandom_range(20, 100);
+      room_pct = $urandom_range(20, 100);
+      lz4_stream(n % 4, (n % 10 == 9) ? PAGE_16K : PAGE_4K);
+      case (n % 5)
+        0: begin
+        end
+        1: stream[$urandom_range(slen-1)] ^= 8'h01 << $urandom_range(7);
+        2: slen = $urandom_range(1, slen);
+        3:
+        for (int i = $urandom_range(slen - 1); i < int'(slen); i++)
+        stream[i] = byte'($urandom_range(255));
+        default: begin
+          for (int k = 0; k < 4; k++) stream[$urandom_range(slen-1)] = byte'($urandom_range(255));
+        end
+      endcase
+      run($sformatf("stream %0d", n), (n % 10 == 9) ? PAGE_16K : PAGE_4K);
+    end
+
+    // length extensions at the input and page boundaries
+    foreach (EXT_RUNS[r]) begin
+      for (int delta = -2; delta <= 2; delta++) begin
+        int unsigned literals;
+        literals = 15 + EXT_RUNS[r];
+        slen = 0;
+        put(8'hF1);
+        put_ext(EXT_RUNS[r]);
+        for (int i = 0; i < int'(literals); i++) put($urandom_range(255));
+        put(1);
+        put(0);
+        slen = slen - 2 + delta;
+        run($sformatf("literal run %0d, input %0d", literals, delta), PAGE_4K);
+
+        slen = 0;
+        put(8'h2F);
+        put(7);
+        put(9);
+        put(2);
+        put(0);
+        put_ext(EXT_RUNS[r]);
+        for (int i = 0; i < 5; i++) put($urandom_range(255));
+        slen = slen - 5 + 2 + delta;
+        run($sformatf("match run %0d, input %0d", 19 + EXT_RUNS[r], delta), PAGE_4K);
+      end
+    end
+    for (int delta = -2; delta <= 2; delta++) begin
+      slen = 0;
+      put(8'hF0);
+      put_ext(PAGE_4K - 15 + delta);
+      for (int i = 0; i < int'(PAGE_4K) + delta; i++) put($urandom_range(255));
+      run($sformatf("page-long literal run %0d", delta), PAGE_4K);
+
+      slen = 0;
+      put(8'h4F);
+      for (int i = 0; i < 4; i++) put($urandom_range(255));
+      put(4);
+      put(0);
+      put_ext(PAGE_4K - 5 - 4 - 19 + delta);
+      put(8'h50);
+      for (int i = 0; i < 5; i++) put($urandom_range(255));
+      run($sformatf("page-long match %0d", delta), PAGE_4K);
+    end
+
+    // short random token soup, where every rule fires near its boundary
+    for (int n = 0; n < 400; n++) begin
+      slen = $urandom_range(1, 24);
+      for (int i = 0; i < int'(slen); i++) begin
+        case ($urandom_range(
+            5
+        ))
+          0: stream[i] = 8'hff;
+          1: stream[i] = 8'h00;
+          2: stream[i] = byte'($urandom_range(15)) << 4 | byte'($urandom_range(15));
+          default: stream[i] = byte'($urandom_range(255));
+        endcase
+      end
+      run($sformatf("soup %0d", n), PAGE_4K);
+    end
+
+    if (errors != 0 || checks == 0) begin
+      $fatal(1, "TEST FAILED tmc_dparse_tb, %0d errors in %0d checks", errors, checks);
+    end
+    $display("TEST PASSED tmc_dparse_tb, %0d checks", checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,75 @@
+package tmc_dlane_pkg;
+
+  import tmc_pkg::*;
+
+  // copy engine
+  localparam int unsigned COPY_BYTES = 16;
+  localparam int unsigned COPY_IDX_W = 4;
+  localparam int unsigned COPY_COUNT_W = 5;
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned FAR_COPIES = 2;
+  localparam int unsigned WINDOW_BYTES = 128;
+  localparam int unsigned WINDOW_IDX_W = 7;
+
+  // segments from the parser
+  localparam int unsigned LIT_BYTES = 16;
+  localparam int unsigned OFFSET_W = 16;
+  localparam int unsigned SEGQ_DEPTH = 16;
+  localparam int unsigned SEGQ_COUNT_W = 5;
+  localparam int unsigned PUSH_COUNT_W = 3;
+
+  // output history, 64-byte lines in an even and an odd bank
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_W = 8 * LINE_BYTES;
+  localparam int unsigned LINE_IDX_W = 8;
+  localparam int unsigned LINE_WORDS = LINE_BYTES / 8;
+  localparam int unsigned BANK_DEPTH = PAGE_MAX / LINE_BYTES / 2;
+  localparam int unsigned BANK_ADDR_W = 7;
+  localparam int unsigned BANK_W = LINE_WORDS * ECC_CODE_W;
+  localparam int unsigned PAIR_W = 2 * LINE_W;
+  localparam int unsigned PAIR_WORDS = 2 * LINE_WORDS;
+
+  // write side holds two bursts of lines
+  localparam int unsigned WLINES = 8;
+  localparam int unsigned WLINES_COUNT_W = 4;
+  localparam int unsigned LINES_PER_BURST = BURST_BYTES / LINE_BYTES;
+
+  // input buffer, 2 KB of beats
+  localparam int unsigned IBUF_BEATS = 64;
+  localparam int unsigned IBUF_IDX_W = 6;
+  localparam int unsigned IBUF_COUNT_W = 7;
+  localparam int unsigned RD_BEATS_W = 10;
+  localparam int unsigned MAX_RD_BURSTS = 8;
+
+  // parser window of two beats
+  localparam int unsigned WIN_BYTES = 2 * BEAT_BYTES;
+  localparam int unsigned WIN_IDX_W = 6;
+  localparam int unsigned PEEK_BYTES = 36;
+
+  // saturating run-length accumulators
+  localparam int unsigned RUN_W = 17;
+
+  // cycles beyond input length plus page size that a job may take
+  localparam int unsigned LANE_DEPTH = 96;
+
+  typedef enum logic [1:0] {
+    SRC_LANE = 2'd0,
+    SRC_WIN  = 2'd1,
+    SRC_FAR0 = 2'd2,
+    SRC_FAR1 = 2'd3
+  } src_e;
+
+  typedef struct packed {
+    logic                   is_match;
+    logic                   far_match;
+    logic [SIZE_W-1:0]      len;
+    logic [OFFSET_W-1:0]    offset;
+    logic [8*LIT_BYTES-1:0] data;
+  } dseg_t;
+
+  typedef struct packed {
+    src_e                    src;
+    logic [WINDOW_IDX_W-1:0] idx;
+  } dsrc_t;
+
+endpackage

@@ -1,0 +1,59 @@
+module tmc_dobuf
+  import tmc_pkg::*;
+  import tmc_dlane_pkg::*;
+(
+    input logic i_clk,
+
+    input logic                  i_wr_en,
+    input logic [LINE_IDX_W-1:0] i_wr_line,
+    input logic [    LINE_W-1:0] i_wr_data,
+
+    input  logic                   i_rd_en       [FAR_COPIES],
+    input  logic [BANK_ADDR_W-1:0] i_rd_even_addr[FAR_COPIES],
+    input  logic [BANK_ADDR_W-1:0] i_rd_odd_addr [FAR_COPIES],
+    output logic [     PAIR_W-1:0] o_rd_data     [FAR_COPIES],
+    output logic [ PAIR_WORDS-1:0] o_rd_single   [FAR_COPIES],
+    output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_COPIES]
+);
+
+  logic [BANK_W-1:0] wr_code;
+  logic [BANK_W-1:0] rd_code [FAR_COPIES][2];
+
+  // encode
+  for (genvar word = 0; word < LINE_WORDS; word++) begin : g_enc
+    tmc_secded_enc u_enc (
+        .i_data(i_wr_data[ECC_DATA_W*word+:ECC_DATA_W]),
+        .o_code(wr_code[ECC_CODE_W*word+:ECC_CODE_W])
+    );
+  end
+
+  // Every line is written to both copies so that two far matches can read in
+  // the same cycle. Each copy is split by line parity, so a 16-byte source
+  // range that crosses a line boundary is one read of each bank.
+  for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_copy
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      tmc_ram_1r1w #(
+          .WIDTH(BANK_W),
+          .DEPTH(BANK_DEPTH)
+      ) u_ram (
+          .i_clk    (i_clk),
+          .i_wr_en  (i_wr_en && (i_wr_line[0] == 1'(bank))),
+          .i_wr_addr(i_wr_line[LINE_IDX_W-1:1]),
+          .i_wr_data(wr_code),
+          .i_rd_en  (i_rd_en[copy]),
+          .i_rd_addr((bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy]),
+          .o_rd_data(rd_code[copy][bank])
+      );
+
+      for (genvar word = 0; word < LINE_WORDS; word++) begin : g_dec
+        tmc_secded_dec u_dec (
+            .i_code      (rd_code[copy][bank][ECC_CODE_W*word+:ECC_CODE_W]),
+            .o_data      (o_rd_data[copy][LINE_W*bank+ECC_DATA_W*word+:ECC_DATA_W]),
+            .o_single_err(o_rd_single[copy][LINE_WORDS*bank+word]),
+            .o_double_err(o_rd_double[copy][LINE_WORDS*bank+word])
+        );
+      end
+    end
+  end
+
+endmodule
