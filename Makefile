@@ -41,7 +41,11 @@ $(BUILD)/regs/libtmc_regs_header.so: dv/regs/tmc_regs_header.c include/tmc_regs.
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -fPIC -shared -Iinclude -o $@ $<
 
-test: refmodel $(BUILD)/regs/libtmc_regs_header.so
+$(BUILD)/dlane/libtmc_dlane_dpi.so: dv/unit/dlane/tmc_dlane_dpi.c dv/model/tmc_model.c dv/model/tmc_model.h
+	@mkdir -p $(dir $@)
+	$(CC) -O2 -fPIC -shared -Idv/model -o $@ dv/unit/dlane/tmc_dlane_dpi.c dv/model/tmc_model.c -llz4 -lz
+
+test: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so
 	python3 dv/regress.py --sim $(SIM_RUN) --build $(BUILD)/test --jobs $(JOBS) --only '$(ONLY)'
 
 mutants: refmodel
