@@ -1,0 +1,315 @@
+Compression lane
+================
+
+A compression lane (``tmc_clane``) reads a source page over the read engine,
+fills the match finder's page buffer, classifies the page and computes its
+CRC on the way in, turns the finder's sequences into LZ4 bytes and writes them
+to the destination through the write engine. It holds at most two 4 KB jobs,
+one in each page slot, or one 16 KB job. Its ports are those of ``u_clane``
+in ``tmc_top.sv``.
+
+=====================  =======================  ===============================================
+Module                 File                     Holds
+=====================  =======================  ===============================================
+``tmc_clane``          ``tmc_clane.sv``         slot state, read requests, stage control, error
+                                                and done reports
+``tmc_clane_fillq``    ``tmc_clane_fillq.sv``   fill queue, a FIFO over ``tmc_ram_1r1w`` with a
+                                                two-entry output stage
+``tmc_classify``       ``tmc_classify.sv``      page CRC, first word, pattern flag
+``tmc_cmf``            ``tmc_cmf.sv``           page buffer, hash table, scan and selector
+``tmc_cenc``           ``tmc_cenc.sv``          sequence decode, literal reads, byte emitter
+``tmc_clane_pack``     ``tmc_clane_pack.sv``    output limit, stream CRC, beat packing, output
+                                                queue and write bursts
+``tmc_clane_crc``      ``tmc_clane_crc.sv``     CRC-32 step of a parameter width, in matrix
+                                                form
+=====================  =======================  ===============================================
+
+Ports
+-----
+
+===================  ====  ===============  ==================================================
+Port                 Dir   Type             Meaning
+===================  ====  ===============  ==================================================
+``i_job_valid``      in    1                job offered
+``i_job``            in    ``cjob_t``       job, source page and destination
+``o_job_ready``      out   1                a 4 KB slot is free
+``o_idle``           out   1                no job held
+``i_stop_valid``     in    1                drain the job named by ``i_stop_job`` if held
+``i_stop_job``       in    ``job_id_t``     job to drain
+``o_err_valid``      out   1                first error found for a job, one cycle
+``o_err``            out   ``job_err_t``    job, status and detail
+``o_done_valid``     out   1                the job has left the lane, one cycle
+``o_done``           out   ``lane_done_t``  final result
+``o_rd_req_*``       out   ``rd_req_t``     read bursts, valid and ready
+``i_rd_beat_*``      in    ``rd_beat_t``    read data, never stalled
+``o_wr_aw_*``        out   ``wr_req_t``     write bursts, valid and ready
+``o_wr_w_*``         out   ``wr_beat_t``    write beats in burst order, valid and ready
+``o_ecc_corr``       out   1                corrected page buffer word
+``o_parity_err``     out   1                hash entry parity error
+===================  ====  ===============  ==================================================
+
+Every valid output is low during reset, and ``o_job_ready`` stays low in the
+first cycle after reset as well. A job offered in that cycle is taken in the
+next one.
+
+Slots and stages
+----------------
+
+Slot 0 is bytes 0 to 4095 of the page buffer and slot 1 bytes 4096 to 8191.
+A 4 KB job takes slot 0 when it is free and slot 1 otherwise. A 16 KB job
+uses the whole buffer, is recorded in slot 0 and may be offered only while
+``o_idle`` is high. ``o_job_ready`` is low while both slots are held or a
+16 KB job is held. A slot is released only when its job reports done, so a
+slot is never refilled while the encoder can still read its literals.
+
+A job passes through three stages, each held by one job at a time:
+
+1. Loading. Reads are issued for the older job first, and the younger job's
+   reads start once every burst of the older one has been issued.
+2. Encoding. The finder and the encoder work on one page. The older job that
+   has not been encoded yet enters first. The stage is left when the encoder
+   hands the last byte of the page to the packer.
+3. Output. The packer holds the job from its first byte until its last write
+   beat has been handed over. The next job can already be encoding, but its
+   bytes wait at the packer's input.
+
+A job reports done once every read it issued has returned, its fill beats
+have left the fill queue, its classifier result is in, and it holds neither
+the encoding nor the output stage. Two jobs that become ready in the same
+cycle report in successive cycles, the older first.
+
+Fill
+----
+
+Reads are 256-byte bursts in page order (16 for a 4 KB page, 64 for a 16 KB
+page). Every beat is registered once on arrival, goes to the classifier and,
+unless the job has stopped filling, into the fill queue that feeds the
+finder's page buffer. The fill queue holds 24 beats (``FILL_DEPTH``) in a
+1R1W RAM, because 24 beats of 266 bits are past the flop limit. A burst is
+offered only while the beats in flight, the registered beat, the queued beats
+and the new burst together fit in the queue. Every returned beat therefore
+has a place, and at most three bursts of one lane are in flight, which
+carries at most about 9 bytes a cycle per lane with an 80-cycle memory.
+
+The page buffer writes whole 64-byte lines from two consecutive beats. An odd
+beat is therefore queued and written exactly when its even partner was, even
+if the job stops between them, and a beat that has been offered to the
+buffer stays offered until it is taken. Beats of a job that has stopped are
+otherwise dropped at either end of the queue.
+
+Classifier and page CRC
+-----------------------
+
+``tmc_classify`` takes one beat a cycle and cannot stall. It compares every
+64-bit word of the beat with the first word of the page and computes the
+CRC-32 of the page (reflected polynomial ``0xEDB88320``, initial value
+``0xFFFFFFFF``, final inversion). The CRC is in matrix form. The data term of
+the 256-bit beat is an XOR tree per output bit and is registered one stage
+ahead, so the state loop is one XOR of at most 32 state bits and the data
+term. The masks are built at elaboration by the function in
+``tmc_clane_crc``.
+
+The classifier reports the first differing word of a page once and the page
+result (pattern flag, first word, CRC) two cycles after the last beat. Beats
+of one job never interleave with another's, so a single state is reset by
+each page's first beat.
+
+Encoder
+-------
+
+``tmc_cenc`` turns each ``cmf_seq_t`` into the token, the literal length
+extension, the literals, the 2-byte offset and the match length extension,
+and the last sequence into its token, extension and literals. It keeps the
+anchor itself.
+
+================  ==========================================================
+Stage             Work
+================  ==========================================================
+decode 1          token, literal position, ``(length - 14) + ((length - 14)
+                  >> 8)`` for both lengths
+decode 2          number of 255 bytes and the final extension byte, header and
+                  tail lengths, literal beats
+request           one literal beat read a cycle, sequence to the emitter queue
+emit              takes up to 32 bytes a cycle from the header, the literal
+                  window and the tail of one sequence
+assemble          byte lanes built from the header and tail rules and the
+                  rotated literal window
+output            registered chunk of 1 to 32 bytes
+================  ==========================================================
+
+The number of 255 bytes, ``(length - 15) / 255``, is the upper byte of the
+decode 1 sum. This holds for every length below 40,000 and needs no divider.
+
+Literal beats are read from the page buffer in request order into a 16-beat
+queue (``LIT_DEPTH``). A read is issued only while the queue and the reads in
+flight leave room for its answer. The emitter sees the two oldest beats as a
+64-byte window. A beat that the previous sequence of the page already read
+is not read again, and it stays at the head of the queue until the emitter
+moves past it. A long literal run is emitted at 32 bytes a cycle, and a short
+sequence takes one cycle.
+
+On a flush every stage is cleared. A literal read already offered stays
+offered until the finder takes it, and the answers to every read in flight at
+the flush are dropped.
+
+Packer and output
+-----------------
+
+``tmc_clane_pack`` adds each chunk to the running output size before it
+takes it. A chunk that would make the size larger than the descriptor's limit
+is dropped and the job is marked over the limit, so no byte at or past the
+limit reaches the write engine. A stream whose size equals the limit is a
+success.
+
+Accepted bytes go to two 64-byte accumulators. The first places them at the
+destination's byte offset and pushes a 32-byte beat with its strobes into the
+output queue whenever one is full, and the partial last beat at the end. The
+second places them from offset 0 and feeds full beats to the stream CRC,
+which uses the same matrix step as the classifier. The 0 to 31 bytes left at
+the end of the stream are processed as pieces of 16, 8, 4, 2 and 1 bytes, one
+piece a cycle.
+
+The output queue holds 16 beats (``OUT_DEPTH``). A burst covers the beats
+from the next unsent one to the end of its 256-byte block, or to the last
+beat of the stream, and is offered only when all its beats are queued and
+the classifier has seen two different words on the page. Until then the
+queue holds the output, which for a pattern page is well below the queue's
+512 bytes. W beats are sent from an output register in burst order.
+
+Results
+-------
+
+===================  =========  ==============================  ================
+Status               Size       ``result``                      When
+===================  =========  ==============================  ================
+``SUCCESS``          stream     ``{stream CRC, page CRC}``      last beat handed
+                                                                over
+``PATTERN``          0          the 64-bit word                 page classified
+``INCOMPRESSIBLE``   0          ``{0, page CRC}``               whole page read
+``ABORTED``          0          0                               stopped, drained
+``RD_ERR``           0          0                               drained
+``ECC_ERR``          0          0                               drained
+===================  =========  ==============================  ================
+
+Without an error or a stop, ``PATTERN`` takes precedence over
+``INCOMPRESSIBLE``, which takes precedence over ``SUCCESS``. ``RD_ERR``
+carries the AXI response in ``detail``.
+
+Errors and drain
+----------------
+
+==============================  ======================================================
+Event                           Effect on the job
+==============================  ======================================================
+read beat with SLVERR or        ``RD_ERR`` reported, no further reads, remaining beats
+DECERR                          dropped
+uncorrectable page buffer       ``ECC_ERR`` reported for the page being encoded
+read (finder or literal)
+stop request                    no error report, done as ``ABORTED``
+output over the limit           no further bytes, reads continue to the end of the page
+page classified as a pattern    output dropped, nothing written
+==============================  ======================================================
+
+Each of these events stops the finder (``i_abort``) and flushes the encoder
+if the job is being encoded. If the job holds the packer, bytes not yet in an
+offered burst are dropped, and the remaining beats of offered bursts are sent
+with ``WSTRB`` all zero. The job reports
+done once its reads have returned, the finder is idle, no literal read is in
+flight and its last offered burst has been handed over. The other slot's job
+carries on. Errors found for one job in the same cycle are ranked by status
+code, and a stop in that cycle wins. A job over the limit still reads its
+whole page, so it ends as ``INCOMPRESSIBLE`` with the CRC of the whole page,
+or as ``RD_ERR`` if a read failed.
+
+Parameters
+----------
+
+================  =======  ======================================================
+Parameter         Default  Meaning
+================  =======  ======================================================
+``LANE``          0        lane number, unused inside the lane
+``FILL_DEPTH``    24       fill queue beats, sets the bursts in flight
+``OUT_DEPTH``     16       output queue beats, a power of two
+``LIT_DEPTH``     16       literal queue beats (``tmc_cenc``)
+``SEQ_DEPTH``     8        decoded sequences waiting for the emitter
+================  =======  ======================================================
+
+Verification
+------------
+
+The lane testbench (``dv/unit/clane``) drives the lane's job, read and write
+ports with random latency, gaps and backpressure. Expected values come from
+the reference model through DPI-C. For every ``SUCCESS`` the written bytes
+must equal the model's stream, their zlib CRC must equal the reported stream
+CRC, and the lz4 library's safe decoder must return the page. Every write
+strobe is checked against the destination range, and every sequence handed
+to the encoder is checked against the model's.
+
+It covers both modes and both page sizes, pages of the team's synthetic
+corpus, random pages and pages of pointers, small integers and text, literal
+lengths 14, 15, 270 and 271 and match lengths 18, 19, 274 and 275, zero and
+same-filled pages, a pattern-like page whose last byte differs, output on the
+limit and one byte over, a zero page over a 3-byte limit (``PATTERN`` wins), a
+16 KB page over its limit, unaligned destinations, SLVERR on the loading slot
+while the other slot encodes and on the page being encoded, a literal and a
+finder ECC error, stops at random points of both slots and of a 16 KB page,
+reset in mid-traffic with a job offered in the first cycle after it, and
+``INCOMPRESSIBLE`` with the full page CRC under a 150 to 400 cycle memory.
+The run fails if a length edge, a result kind or a stop was never produced.
+
+Two file lists run the same testbench. ``tmc_clane_tb.f`` uses a stand-in
+finder that replays the model's sequences with random delays and stalls.
+``tmc_clane_cmf_tb.f`` uses ``tmc_cmf`` and leaves out the two ECC cases,
+which need the stand-in's hooks.
+
+=======================  ==========================================================
+Run                      Result
+=======================  ==========================================================
+stand-in, simulator      passes, seeds 1 to 5 and 11 to 16, and from a random
+                         two-state start with seeds 3 and 7
+stand-in, Verilator      passes, seeds 1 to 100 with random reset values
+``tmc_cmf``, Verilator   passes, seeds 1 to 5
+``tmc_cmf``, simulator   every job and every sequence matches the model (seeds 1
+                         to 5), but the run exits 1 on the finder's own assertion
+                         ``a_seq_known``: the last sequence carries an unknown
+                         offset, which the encoder does not use
+=======================  ==========================================================
+
+The rates below were measured on one lane with an 80-cycle memory and no
+backpressure, four 4 KB pages of each kind. The encoder rate counts the
+cycles from a page's first output chunk to its last, with the stand-in, which
+waits for the whole page before it hands over sequences. The lane rate counts
+every cycle from the first job to the last done, with ``tmc_cmf``.
+
+=============================  =====================  =====================
+Page                           Encoder, input bytes   Lane, input bytes a
+                               a cycle                cycle
+=============================  =====================  =====================
+random, byte mode              30.1                   3.4
+pointers, word mode            14.0 to 23.0           7.4 to 7.6
+text, byte mode                6.8 to 7.1             2.3
+=============================  =====================  =====================
+
+The ranges cover seeds 1 to 100 for the encoder and 1 to 5 for the lane.
+With ``tmc_cmf`` (seed 1) the encoder held up the finder for 5 cycles in the
+four pointer pages and never in the others.
+
+Timing
+------
+
+Each unit was synthesized alone, and the lane as a whole with ``tmc_cmf``,
+for the 2,353 ps clock at the slow ASAP7 corner with the project's
+constraints (20% of the cycle on each side for ports). No place and route has
+been run.
+
+===================  =======  ===========  ==========================================
+Unit                 Cells    Slack (ps)   Worst path
+===================  =======  ===========  ==========================================
+``tmc_clane``        146,366  111          inside ``tmc_cmf``, to a page buffer
+                                           address
+``tmc_cenc``         29,037   426          literal window shift to the output chunk
+``tmc_clane_pack``   31,016   42           accumulator fill point to the accumulator
+``tmc_classify``     2,496    939          beat data to the CRC data term
+``tmc_clane_fillq``  1,974    1,325        clock to the RAM wrapper, a box in
+                                           synthesis
+===================  =======  ===========  ==========================================

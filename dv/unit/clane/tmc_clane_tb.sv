@@ -1,0 +1,1092 @@
+module tmc_clane_tb;
+  import tmc_pkg::*;
+  import tmc_model_pkg::*;
+
+  localparam longint SRC_BASE = 64'h0000_1000_0000;
+  localparam longint DST_BASE = 64'h0000_8000_0000;
+  localparam longint JOB_SPAN = 64'h1_0000;
+  localparam int WIN = 20000;
+
+  typedef enum int {
+    EXP_MODEL,
+    EXP_RD_ERR,
+    EXP_STOP,
+    EXP_ECC
+  } expect_e;
+
+  typedef struct {
+    bit      busy;
+    bit      word;
+    bit      big;
+    int      size;
+    longint  dst;
+    int      limit;
+    expect_e kind;
+    int      status;
+    int      stream_size;
+    int      page_crc;
+    int      stream_crc;
+    longint  pattern;
+    int      rd_err_burst;
+    int      stop_delay;
+    longint  accepted_at;
+    longint  stopped_at;
+    bit      aw_open_at_stop;
+    bit      err_seen;
+    int      err_status;
+    int      err_detail;
+    int      bytes_written;
+    int      high_written;
+    string   name;
+  } job_t;
+
+  logic i_clk = 1'b0;
+  logic i_rst_n = 1'b0;
+
+  logic       job_valid;
+  cjob_t      job_in;
+  logic       job_ready;
+  logic       lane_idle;
+  logic       stop_valid;
+  job_id_t    stop_job;
+  logic       err_valid;
+  job_err_t   err;
+  logic       done_valid;
+  lane_done_t done;
+  logic       rd_req_valid;
+  rd_req_t    rd_req;
+  logic       rd_req_ready;
+  logic       rd_beat_valid;
+  rd_beat_t   rd_beat;
+  logic       aw_valid;
+  wr_req_t    aw;
+  logic       aw_ready;
+  logic       w_valid;
+  wr_beat_t   w;
+  logic       w_ready;
+  logic       ecc_corr;
+  logic       parity_err;
+
+  tmc_clane #(
+    .LANE (0)
+  ) u_dut (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_job_valid     (job_valid),
+    .i_job           (job_in),
+    .o_job_ready     (job_ready),
+    .o_idle          (lane_idle),
+    .i_stop_valid    (stop_valid),
+    .i_stop_job      (stop_job),
+    .o_err_valid     (err_valid),
+    .o_err           (err),
+    .o_done_valid    (done_valid),
+    .o_done          (done),
+    .o_rd_req_valid  (rd_req_valid),
+    .o_rd_req        (rd_req),
+    .i_rd_req_ready  (rd_req_ready),
+    .i_rd_beat_valid (rd_beat_valid),
+    .i_rd_beat       (rd_beat),
+    .o_wr_aw_valid   (aw_valid),
+    .o_wr_aw         (aw),
+    .i_wr_aw_ready   (aw_ready),
+    .o_wr_w_valid    (w_valid),
+    .o_wr_w          (w),
+    .i_wr_w_ready    (w_ready),
+    .o_ecc_corr      (ecc_corr),
+    .o_parity_err    (parity_err)
+  );
+
+  always #5 i_clk = !i_clk;
+
+  job_t jobs[NUM_JOBS];
+  bit written[NUM_JOBS][WIN];
+  string kinds_list[6] = '{"random", "pointers", "ints", "text", "zero", "fill"};
+  string rate_kinds[3] = '{"random", "pointers", "text"};
+  model_buffer_t pages[NUM_JOBS];
+  model_buffer_t streams[NUM_JOBS];
+  model_buffer_t written_data[NUM_JOBS];
+  model_buffer_t decoded;
+  int seq_lit[NUM_JOBS][$];
+  int seq_match[NUM_JOBS][$];
+  int seq_offset[NUM_JOBS][$];
+  int errors = 0;
+  int checked = 0;
+  longint cycle = 0;
+
+  // memory behaviour
+  int rd_lat_min = 10;
+  int rd_lat_max = 60;
+  int rd_ready_pct = 70;
+  int rd_gap_pct = 10;
+  int aw_ready_pct = 70;
+  int w_ready_pct = 70;
+
+  // edge coverage from the model's sequences
+  int lit_edge_seen[4];
+  int match_edge_seen[4];
+  int pattern_seen = 0;
+  int incompressible_seen = 0;
+  int success_seen = 0;
+  int on_limit_seen = 0;
+  int stops_seen = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("%0t: %s", $time, msg);
+  endfunction
+
+  always @(posedge i_clk) begin
+    cycle <= cycle + 1;
+  end
+
+  // page generators
+  function automatic void page_random(int id, int size);
+    for (int i = 0; i < size; i++) begin
+      pages[id][i] = 8'($urandom);
+    end
+  endfunction
+
+  function automatic void page_pointers(int id, int size);
+    longint base;
+    longint value;
+    base = 64'h0000_7F3A_1000_0000 + longint'($urandom_range(4095)) * 4096;
+    for (int i = 0; i < size / 8; i++) begin
+      value = base + longint'(i) * 8 + (($urandom_range(9) == 0) ? longint'($urandom_range(255)) : 0);
+      for (int b = 0; b < 8; b++) begin
+        pages[id][8*i+b] = 8'(value >> (8 * b));
+      end
+    end
+  endfunction
+
+  function automatic void page_ints(int id, int size);
+    int value;
+    for (int i = 0; i < size / 4; i++) begin
+      value = ($urandom_range(3) == 0) ? 0 : $urandom_range(300);
+      for (int b = 0; b < 4; b++) begin
+        pages[id][4*i+b] = 8'(value >> (8 * b));
+      end
+    end
+  endfunction
+
+  function automatic void page_text(int id, int size);
+    string words[8];
+    string word;
+    int pos;
+    words = '{"alpha ", "kernel ", "page ", "cold ", "tier ", "struct ", "return ", "0x7f3a "};
+    pos = 0;
+    while (pos < size) begin
+      word = words[$urandom_range(7)];
+      for (int c = 0; c < word.len() && pos < size; c++) begin
+        pages[id][pos] = word[c];
+        pos++;
+      end
+      if ($urandom_range(15) == 0 && pos < size) begin
+        pages[id][pos] = 8'($urandom);
+        pos++;
+      end
+    end
+  endfunction
+
+  function automatic void page_fill(int id, int size, longint word);
+    for (int i = 0; i < size; i++) begin
+      pages[id][i] = 8'(word >> (8 * (i % 8)));
+    end
+  endfunction
+
+  // x r x r ... where x repeats and each r is fresh random data
+  function automatic void page_edges(int id, int size, int lit_len, int match_len);
+    logic [7:0] x[];
+    int pos;
+    x = new[match_len];
+    for (int i = 0; i < match_len; i++) begin
+      x[i] = 8'($urandom);
+    end
+    pos = 0;
+    while (pos < size) begin
+      for (int i = 0; i < match_len && pos < size; i++) begin
+        pages[id][pos] = x[i];
+        pos++;
+      end
+      for (int i = 0; i < lit_len && pos < size; i++) begin
+        pages[id][pos] = 8'($urandom);
+        pos++;
+      end
+    end
+  endfunction
+
+  // job setup: model expectations come from the reference model
+  function automatic void job_setup(int id, string name, bit word, bit big, int dst_ofs,
+                                    int limit);
+    int size;
+    int pattern_low;
+    int pattern_high;
+    size = big ? PAGE_16K : PAGE_4K;
+    jobs[id].busy = 1'b1;
+    jobs[id].name = name;
+    jobs[id].word = word;
+    jobs[id].big = big;
+    jobs[id].size = size;
+    jobs[id].dst = DST_BASE + longint'(id) * JOB_SPAN + longint'(dst_ofs);
+    jobs[id].kind = EXP_MODEL;
+    jobs[id].rd_err_burst = -1;
+    jobs[id].stop_delay = -1;
+    jobs[id].stopped_at = -1;
+    jobs[id].err_seen = 1'b0;
+    jobs[id].bytes_written = 0;
+    jobs[id].high_written = 0;
+    jobs[id].status = tmc_dpi_compress(pages[id], size, int'(word), 65535, streams[id],
+                                       jobs[id].stream_size, jobs[id].page_crc,
+                                       jobs[id].stream_crc, pattern_low, pattern_high);
+    if (jobs[id].status < 0) begin
+      fail($sformatf("model refused job %0d", id));
+    end
+    if (limit < 0) begin
+      limit = jobs[id].stream_size + limit + 1;
+    end else if (limit == 0) begin
+      limit = big ? int'(BOUND_16K) : int'(BOUND_4K);
+    end
+    jobs[id].limit = limit;
+    jobs[id].status = tmc_dpi_compress(pages[id], size, int'(word), limit, streams[id],
+                                       jobs[id].stream_size, jobs[id].page_crc,
+                                       jobs[id].stream_crc, pattern_low, pattern_high);
+    jobs[id].pattern = {32'(pattern_high), 32'(pattern_low)};
+    if (jobs[id].page_crc != tmc_dpi_crc32(pages[id], size)) begin
+      fail($sformatf("model page crc differs from zlib for job %0d", id));
+    end
+    for (int i = 0; i < WIN; i++) begin
+      written[id][i] = 1'b0;
+    end
+    split_stream(id);
+    for (int s = 0; s < seq_lit[id].size(); s++) begin
+      int lit;
+      int match;
+      lit = seq_lit[id][s];
+      match = seq_match[id][s];
+      if (lit == 14) lit_edge_seen[0]++;
+      if (lit == 15) lit_edge_seen[1]++;
+      if (lit == 270) lit_edge_seen[2]++;
+      if (lit == 271) lit_edge_seen[3]++;
+      if (match == 18) match_edge_seen[0]++;
+      if (match == 19) match_edge_seen[1]++;
+      if (match == 274) match_edge_seen[2]++;
+      if (match == 275) match_edge_seen[3]++;
+    end
+  endfunction
+
+  // the model's stream split back into sequences, for the finder stand-in
+  function automatic int stream_length(int id, ref int position);
+    int value;
+    int step;
+    value = 0;
+    do begin
+      step = int'(streams[id][position]);
+      position++;
+      value += step;
+    end while (step == 255);
+    return value;
+  endfunction
+
+  function automatic void split_stream(int id);
+    int position;
+    int token;
+    int lit;
+    int match;
+    int offset;
+    seq_lit[id].delete();
+    seq_match[id].delete();
+    seq_offset[id].delete();
+    position = 0;
+    while (position < jobs[id].stream_size) begin
+      token = int'(streams[id][position]);
+      position++;
+      lit = token >> 4;
+      if (lit == 15) begin
+        lit += stream_length(id, position);
+      end
+      position += lit;
+      match = 0;
+      offset = 0;
+      if (position < jobs[id].stream_size) begin
+        offset = int'(streams[id][position]) | (int'(streams[id][position+1]) << 8);
+        position += 2;
+        match = (token & 15) + 4;
+        if ((token & 15) == 15) begin
+          match += stream_length(id, position);
+        end
+      end
+      seq_lit[id].push_back(lit);
+      seq_match[id].push_back(match);
+      seq_offset[id].push_back(offset);
+    end
+    if (position != jobs[id].stream_size) begin
+      fail($sformatf("model stream of job %0d does not split into sequences", id));
+    end
+  endfunction
+
+  // job submission
+  int submit_queue[$];
+
+  initial begin
+    job_valid = 1'b0;
+    job_in = '0;
+  end
+
+  bit present_at_release = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      job_valid <= 1'b0;
+      if (present_at_release && submit_queue.size() != 0) begin
+        load_job(submit_queue[0]);
+      end
+    end else begin
+      if (job_valid && job_ready) begin
+        jobs[int'(job_in.job)].accepted_at = cycle;
+        job_valid <= 1'b0;
+        void'(submit_queue.pop_front());
+      end
+      if ((!job_valid || job_ready) && submit_queue.size() != 0) begin
+        int id;
+        id = submit_queue[0];
+        if (!jobs[id].big || (lane_idle && !(job_valid && job_ready))) begin
+          load_job(id);
+        end
+      end
+    end
+  end
+
+  task automatic load_job(int id);
+    job_valid <= 1'b1;
+    job_in.job <= job_id_t'(id);
+    job_in.word_mode <= jobs[id].word;
+    job_in.page_16k <= jobs[id].big;
+    job_in.src_addr <= addr_t'(SRC_BASE + longint'(id) * JOB_SPAN);
+    job_in.dst_addr <= addr_t'(jobs[id].dst);
+    job_in.limit <= LEN_W'(jobs[id].limit);
+  endtask
+
+  // stop requests
+  always @(posedge i_clk) begin
+    stop_valid <= 1'b0;
+    for (int id = 0; id < NUM_JOBS; id++) begin
+      if (jobs[id].busy && jobs[id].kind == EXP_STOP && jobs[id].stopped_at < 0 &&
+          jobs[id].accepted_at >= 0 && cycle == jobs[id].accepted_at + jobs[id].stop_delay) begin
+        stop_valid <= 1'b1;
+        stop_job <= job_id_t'(id);
+        jobs[id].stopped_at = cycle + 1;
+        jobs[id].aw_open_at_stop = 1'b1;
+      end
+    end
+  end
+
+  // read responder: in order for the lane's one id, with latency and gaps
+  typedef struct {
+    longint addr;
+    int     beats;
+    int     job;
+    longint due;
+  } rd_burst_t;
+
+  rd_burst_t rd_queue[$];
+  int rd_beat_index = 0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_ready <= 1'b0;
+      rd_beat_valid <= 1'b0;
+      rd_queue.delete();
+      rd_beat_index = 0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        rd_burst_t burst;
+        burst.addr = longint'(rd_req.addr);
+        burst.beats = int'(rd_req.beats_m1) + 1;
+        burst.job = int'(rd_req.job);
+        burst.due = cycle + longint'($urandom_range(rd_lat_max, rd_lat_min));
+        rd_queue.push_back(burst);
+        if (longint'(rd_req.addr) < SRC_BASE + longint'(rd_req.job) * JOB_SPAN ||
+            longint'(rd_req.addr) + 32 * burst.beats >
+            SRC_BASE + longint'(rd_req.job) * JOB_SPAN + jobs[int'(rd_req.job)].size) begin
+          fail($sformatf("read outside the page of job %0d at %h", rd_req.job, rd_req.addr));
+        end
+      end
+      rd_req_ready <= ($urandom_range(99) < rd_ready_pct);
+      rd_beat_valid <= 1'b0;
+      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle &&
+          $urandom_range(99) >= rd_gap_pct) begin
+        int id;
+        int offset;
+        id = rd_queue[0].job;
+        offset = int'(rd_queue[0].addr - SRC_BASE - longint'(id) * JOB_SPAN) + 32 * rd_beat_index;
+        rd_beat_valid <= 1'b1;
+        rd_beat.job <= job_id_t'(id);
+        rd_beat.last <= (rd_beat_index == rd_queue[0].beats - 1);
+        rd_beat.resp <= (jobs[id].rd_err_burst == offset / 256) ? RESP_SLVERR : RESP_OKAY;
+        for (int b = 0; b < 32; b++) begin
+          rd_beat.data[8*b+:8] <= pages[id][offset+b];
+        end
+        rd_beat_index++;
+        if (rd_beat_index == rd_queue[0].beats) begin
+          rd_beat_index = 0;
+          void'(rd_queue.pop_front());
+        end
+      end
+    end
+  end
+
+  // write responder: bursts in order, every strobe checked against the job's range
+  typedef struct {
+    longint addr;
+    int     beats;
+    int     job;
+    int     index;
+  } wr_burst_t;
+
+  wr_burst_t wr_queue[$];
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_ready <= 1'b0;
+      w_ready <= 1'b0;
+      wr_queue.delete();
+    end else begin
+      if (aw_valid && aw_ready) begin
+        wr_burst_t burst;
+        burst.addr = longint'(aw.addr);
+        burst.beats = int'(aw.beats_m1) + 1;
+        burst.job = int'(aw.job);
+        burst.index = 0;
+        if (aw.addr[4:0] != 0 || int'(aw.addr[7:5]) + burst.beats > 8) begin
+          fail($sformatf("burst at %h of %0d beats breaks the burst rules", aw.addr, burst.beats));
+        end
+        // one burst may have been offered before the stop reached the lane
+        if (jobs[burst.job].stopped_at >= 0 && cycle > jobs[burst.job].stopped_at) begin
+          if (!jobs[burst.job].aw_open_at_stop) begin
+            fail($sformatf("job %0d offered a burst after its stop", burst.job));
+          end
+          jobs[burst.job].aw_open_at_stop = 1'b0;
+        end
+        wr_queue.push_back(burst);
+      end
+      if (w_valid && w_ready) begin
+        if (wr_queue.size() == 0) begin
+          fail("write beat with no burst");
+        end else begin
+          int id;
+          longint beat_addr;
+          id = wr_queue[0].job;
+          beat_addr = wr_queue[0].addr + 32 * wr_queue[0].index;
+          if (w.last != (wr_queue[0].index == wr_queue[0].beats - 1)) begin
+            fail($sformatf("wlast wrong on job %0d beat %0d", id, wr_queue[0].index));
+          end
+          for (int b = 0; b < 32; b++) begin
+            if (w.strb[b]) begin
+              longint byte_addr;
+              longint rel;
+              byte_addr = beat_addr + b;
+              rel = byte_addr - jobs[id].dst;
+              if (rel < 0 || rel >= jobs[id].limit) begin
+                fail($sformatf("job %0d wrote byte %0d outside [dst, dst+limit)", id, rel));
+              end else begin
+                written_data[id][rel] = w.data[8*b+:8];
+                if (!written[id][rel]) begin
+                  jobs[id].bytes_written++;
+                end
+                written[id][rel] = 1'b1;
+                if (int'(rel) + 1 > jobs[id].high_written) begin
+                  jobs[id].high_written = int'(rel) + 1;
+                end
+              end
+            end
+          end
+          wr_queue[0].index++;
+          if (wr_queue[0].index == wr_queue[0].beats) begin
+            void'(wr_queue.pop_front());
+          end
+        end
+      end
+      aw_ready <= ($urandom_range(99) < aw_ready_pct);
+      w_ready <= ($urandom_range(99) < w_ready_pct);
+    end
+  end
+
+  // errors and results
+  always @(posedge i_clk) begin
+    if (i_rst_n && err_valid) begin
+      int id;
+      id = int'(err.job);
+      if (!jobs[id].busy) begin
+        fail($sformatf("error for job %0d, which the lane does not hold", id));
+      end else if (jobs[id].err_seen) begin
+        fail($sformatf("second error for job %0d", id));
+      end
+      jobs[id].err_seen = 1'b1;
+      jobs[id].err_status = int'(err.status);
+      jobs[id].err_detail = int'(err.detail);
+    end
+    if (i_rst_n && done_valid) begin
+      check_done(int'(done.job));
+    end
+  end
+
+  task automatic check_done(int id);
+    string tag;
+    tag = $sformatf("job %0d (%s)", id, jobs[id].name);
+    if (!jobs[id].busy) begin
+      fail($sformatf("done for %s, which is not held", tag));
+      return;
+    end
+    checked++;
+    case (jobs[id].kind)
+      EXP_RD_ERR: begin
+        if (done.status != ST_RD_ERR || done.detail != 4'(RESP_SLVERR)) begin
+          fail($sformatf("%s: status %0d detail %0d, expected RD_ERR", tag, done.status,
+                         done.detail));
+        end
+        if (!jobs[id].err_seen || jobs[id].err_status != int'(ST_RD_ERR)) begin
+          fail($sformatf("%s: no RD_ERR report before done", tag));
+        end
+      end
+      EXP_ECC: begin
+        if (done.status != ST_ECC_ERR || !jobs[id].err_seen ||
+            jobs[id].err_status != int'(ST_ECC_ERR)) begin
+          fail($sformatf("%s: status %0d, expected ECC_ERR with a report", tag, done.status));
+        end
+      end
+      EXP_STOP: begin
+        // a job that left the lane before its stop arrived keeps its own result
+        if (jobs[id].stopped_at < 0 || cycle <= jobs[id].stopped_at + 1) begin
+          check_model_result(id, tag);
+        end else begin
+          if (done.status != ST_ABORTED) begin
+            fail($sformatf("%s: status %0d, expected ABORTED", tag, done.status));
+          end
+          if (jobs[id].err_seen) begin
+            fail($sformatf("%s: error reported for a stopped job", tag));
+          end
+          stops_seen++;
+        end
+      end
+      default: begin
+        check_model_result(id, tag);
+      end
+    endcase
+    jobs[id].busy = 1'b0;
+  endtask
+
+  task automatic check_model_result(int id, string tag);
+    if (jobs[id].err_seen) begin
+      fail($sformatf("%s: unexpected error %0d", tag, jobs[id].err_status));
+    end
+    if (int'(done.status) != jobs[id].status) begin
+      fail($sformatf("%s: status %0d, model %0d", tag, done.status, jobs[id].status));
+      return;
+    end
+    case (jobs[id].status)
+      int'(ST_PATTERN): begin
+        pattern_seen++;
+        if (done.result != jobs[id].pattern || done.out_size != 0) begin
+          fail($sformatf("%s: pattern %h size %0d, model %h", tag, done.result, done.out_size,
+                         jobs[id].pattern));
+        end
+        if (jobs[id].bytes_written != 0) begin
+          fail($sformatf("%s: pattern page wrote %0d bytes", tag, jobs[id].bytes_written));
+        end
+      end
+      int'(ST_INCOMPRESSIBLE): begin
+        incompressible_seen++;
+        if (done.result != {32'h0, 32'(jobs[id].page_crc)} || done.out_size != 0) begin
+          fail($sformatf("%s: incompressible result %h size %0d", tag, done.result,
+                         done.out_size));
+        end
+        if (jobs[id].high_written > jobs[id].limit) begin
+          fail($sformatf("%s: wrote past the limit", tag));
+        end
+      end
+      default: begin
+        success_seen++;
+        if (jobs[id].stream_size == jobs[id].limit) begin
+          on_limit_seen++;
+        end
+        if (int'(done.out_size) != jobs[id].stream_size) begin
+          fail($sformatf("%s: size %0d, model %0d", tag, done.out_size, jobs[id].stream_size));
+        end
+        if (done.result[31:0] != 32'(jobs[id].page_crc) ||
+            done.result[63:32] != 32'(jobs[id].stream_crc)) begin
+          fail($sformatf("%s: crcs %h, model %h %h", tag, done.result, jobs[id].stream_crc,
+                         jobs[id].page_crc));
+        end
+        if (jobs[id].bytes_written != jobs[id].stream_size ||
+            jobs[id].high_written != jobs[id].stream_size) begin
+          fail($sformatf("%s: wrote %0d bytes up to %0d, stream has %0d", tag,
+                         jobs[id].bytes_written, jobs[id].high_written, jobs[id].stream_size));
+        end else begin
+          for (int i = 0; i < jobs[id].stream_size; i++) begin
+            if (!written[id][i]) begin
+              fail($sformatf("%s: byte %0d never written", tag, i));
+              break;
+            end
+          end
+          for (int i = 0; i < jobs[id].stream_size; i++) begin
+            if (written_data[id][i] != streams[id][i]) begin
+              fail($sformatf("%s: output byte %0d is %h, model %h", tag, i, written_data[id][i],
+                             streams[id][i]));
+              break;
+            end
+          end
+          if (tmc_dpi_crc32(written_data[id], jobs[id].stream_size) != jobs[id].stream_crc) begin
+            fail($sformatf("%s: zlib crc of the output differs from the stream crc", tag));
+          end
+          if (tmc_dpi_lz4_decompress(written_data[id], jobs[id].stream_size, decoded,
+                                     jobs[id].size) != jobs[id].size) begin
+            fail($sformatf("%s: lz4 library does not decode the output", tag));
+          end else begin
+            for (int i = 0; i < jobs[id].size; i++) begin
+              if (decoded[i] != pages[id][i]) begin
+                fail($sformatf("%s: lz4 library decodes byte %0d differently", tag, i));
+                break;
+              end
+            end
+          end
+        end
+      end
+    endcase
+  endtask
+
+  // scenario helpers
+  task automatic run_jobs(int max_cycles);
+    longint start;
+    start = cycle;
+    while (1) begin
+      bit any;
+      @(posedge i_clk);
+      any = (submit_queue.size() != 0) || job_valid;
+      for (int id = 0; id < NUM_JOBS; id++) begin
+        any |= jobs[id].busy;
+      end
+      if (!any && lane_idle) begin
+        break;
+      end
+      if (cycle - start > max_cycles) begin
+        fail("timeout: jobs still held");
+        for (int id = 0; id < NUM_JOBS; id++) begin
+          if (jobs[id].busy) begin
+            $display("  still held: job %0d (%s)", id, jobs[id].name);
+          end
+        end
+        break;
+      end
+    end
+  endtask
+
+  task automatic submit(int id);
+    jobs[id].accepted_at = -1;
+    submit_queue.push_back(id);
+  endtask
+
+  int next_id = 0;
+
+  function automatic int new_id();
+    int id;
+    id = next_id;
+    next_id = (next_id + 1) % NUM_JOBS;
+    return id;
+  endfunction
+
+  task automatic corpus_job(string kind, bit word, bit big, int limit);
+    int id;
+    int size;
+    id = new_id();
+    size = big ? PAGE_16K : PAGE_4K;
+    case (kind)
+      "random": page_random(id, size);
+      "pointers": page_pointers(id, size);
+      "ints": page_ints(id, size);
+      "text": page_text(id, size);
+      "zero": page_fill(id, size, 0);
+      default: page_fill(id, size, {$urandom, $urandom});
+    endcase
+    job_setup(id, kind, word, big, $urandom_range(95), limit);
+    submit(id);
+  endtask
+
+  initial begin
+    int id;
+    int seed;
+    stop_valid = 1'b0;
+    stop_job = '0;
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      jobs[i].busy = 1'b0;
+      jobs[i].stopped_at = -1;
+      jobs[i].accepted_at = -1;
+    end
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    repeat (5) @(posedge i_clk);
+    i_rst_n <= 1'b1;
+
+    // both modes on corpus-like pages, both page sizes
+    foreach (kinds_list[k]) begin
+      corpus_job(kinds_list[k], 1'b0, 1'b0, 0);
+      corpus_job(kinds_list[k], 1'b1, 1'b0, 0);
+    end
+    corpus_job("pointers", 1'b0, 1'b1, 0);
+    corpus_job("text", 1'b1, 1'b1, 0);
+    corpus_job("zero", 1'b0, 1'b1, 0);
+    run_jobs(400000);
+    $display("phase corpus done, %0d jobs checked", checked);
+
+    // pages of the team's synthetic corpus, both modes
+    for (int i = 0; i < 8; i++) begin
+      id = new_id();
+      void'(tmc_dpi_corpus_page(seed, i, PAGE_4K, pages[id]));
+      job_setup(id, $sformatf("corpus page %0d", i), 1'(i % 2), 1'b0, $urandom_range(31), 0);
+      submit(id);
+    end
+    run_jobs(200000);
+    $display("phase team corpus done, %0d jobs checked", checked);
+
+    // literal and match length edges
+    edge_job(14, 18);
+    edge_job(15, 19);
+    edge_job(270, 274);
+    edge_job(271, 275);
+    edge_job(14, 275);
+    run_jobs(200000);
+    $display("phase edges done, %0d jobs checked", checked);
+
+    // a pattern-like page whose last word differs, and a filled one
+    id = new_id();
+    page_fill(id, PAGE_4K, 64'h0123_4567_89AB_CDEF);
+    pages[id][PAGE_4K-1] = 8'h00;
+    job_setup(id, "last word differs", 1'b0, 1'b0, 7, 0);
+    submit(id);
+    id = new_id();
+    page_fill(id, PAGE_4K, 64'h0123_4567_89AB_CDEF);
+    job_setup(id, "same-filled", 1'b1, 1'b0, 0, 0);
+    submit(id);
+    run_jobs(100000);
+
+    // output exactly on the limit, and one byte over it
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "on the limit", 1'b0, 1'b0, 13, -1);
+    submit(id);
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "one over the limit", 1'b0, 1'b0, 29, -2);
+    submit(id);
+    id = new_id();
+    page_pointers(id, PAGE_4K);
+    job_setup(id, "on the limit, word mode", 1'b1, 1'b0, 1, -1);
+    submit(id);
+    id = new_id();
+    page_fill(id, PAGE_4K, 0);
+    job_setup(id, "zero page over a tiny limit", 1'b0, 1'b0, 3, 3);
+    submit(id);
+    id = new_id();
+    page_random(id, PAGE_16K);
+    job_setup(id, "16 KB over the limit", 1'b1, 1'b1, 6, 2000);
+    submit(id);
+    run_jobs(100000);
+    $display("phase limits done, %0d jobs checked", checked);
+
+    // read error on the loading slot while the other slot encodes
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "encodes beside a read error", 1'b0, 1'b0, 5, 0);
+    submit(id);
+    id = new_id();
+    page_pointers(id, PAGE_4K);
+    job_setup(id, "read error", 1'b0, 1'b0, 5, 0);
+    jobs[id].kind = EXP_RD_ERR;
+    jobs[id].rd_err_burst = 9;
+    submit(id);
+    id = new_id();
+    page_ints(id, PAGE_4K);
+    job_setup(id, "after a read error", 1'b1, 1'b0, 3, 0);
+    submit(id);
+    run_jobs(100000);
+
+    // stop in mid-page, then a good page on the same lane
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "stopped", 1'b0, 1'b0, 17, 0);
+    jobs[id].kind = EXP_STOP;
+    jobs[id].stop_delay = 300;
+    submit(id);
+    id = new_id();
+    page_pointers(id, PAGE_4K);
+    job_setup(id, "after a stop", 1'b0, 1'b0, 2, 0);
+    submit(id);
+    run_jobs(100000);
+
+`ifdef CLANE_STANDIN
+    // uncorrectable literal read
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "literal ecc error", 1'b0, 1'b0, 0, 0);
+    jobs[id].kind = EXP_ECC;
+    u_dut.u_cmf.lit_ecc_countdown = 6;
+    submit(id);
+    run_jobs(100000);
+`endif
+    $display("phase errors done, %0d jobs checked", checked);
+
+`ifdef CLANE_STANDIN
+    // uncorrectable error in a finder read
+    id = new_id();
+    page_pointers(id, PAGE_4K);
+    job_setup(id, "finder ecc error", 1'b1, 1'b0, 0, 0);
+    jobs[id].kind = EXP_ECC;
+    submit(id);
+    fork
+      begin
+        wait (jobs[id].accepted_at >= 0);
+        repeat (120) @(posedge i_clk);
+        u_dut.u_cmf.ecc_err_request = 1'b1;
+      end
+    join_none
+    run_jobs(100000);
+`endif
+
+    // read error on the last burst of the page being encoded, slow memory
+    rd_lat_min = 100;
+    rd_lat_max = 200;
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "read error while encoding", 1'b0, 1'b0, 21, 0);
+    jobs[id].kind = EXP_RD_ERR;
+    jobs[id].rd_err_burst = 15;
+    submit(id);
+    id = new_id();
+    page_ints(id, PAGE_4K);
+    job_setup(id, "behind a read error", 1'b0, 1'b0, 22, 0);
+    submit(id);
+    run_jobs(100000);
+    rd_lat_min = 10;
+    rd_lat_max = 60;
+
+    // stops at random points of both slots and of a 16 KB page
+    for (int i = 0; i < 8; i++) begin
+      id = new_id();
+      case (i % 3)
+        0: page_text(id, (i == 6) ? PAGE_16K : PAGE_4K);
+        1: page_pointers(id, PAGE_4K);
+        default: page_ints(id, PAGE_4K);
+      endcase
+      job_setup(id, "stopped at random", 1'(i % 2), i == 6, $urandom_range(63), 0);
+      jobs[id].kind = EXP_STOP;
+      jobs[id].stop_delay = $urandom_range(20, (i == 6) ? 3000 : 900);
+      submit(id);
+    end
+    run_jobs(200000);
+    $display("phase stops done, %0d jobs checked, %0d stopped", checked, stops_seen);
+
+    // incompressible under slow memory
+    rd_lat_min = 150;
+    rd_lat_max = 400;
+    rd_gap_pct = 40;
+    for (int i = 0; i < 2; i++) begin
+      id = new_id();
+      page_random(id, PAGE_4K);
+      job_setup(id, "incompressible, slow memory", 1'(i), 1'b0, 11, 600);
+      submit(id);
+    end
+    run_jobs(200000);
+    rd_lat_min = 10;
+    rd_lat_max = 60;
+    rd_gap_pct = 10;
+
+    // reset in mid-traffic, then a job offered in the first cycle after it
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "cut by reset", 1'b0, 1'b0, 9, 0);
+    submit(id);
+    id = new_id();
+    page_pointers(id, PAGE_4K);
+    job_setup(id, "cut by reset", 1'b1, 1'b0, 9, 0);
+    submit(id);
+    repeat (150) @(posedge i_clk);
+    i_rst_n <= 1'b0;
+    repeat (4) @(posedge i_clk);
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      jobs[i].busy = 1'b0;
+    end
+    submit_queue.delete();
+    id = new_id();
+    page_ints(id, PAGE_4K);
+    job_setup(id, "first after reset", 1'b0, 1'b0, 30, 0);
+    submit(id);
+    present_at_release = 1'b1;
+    @(posedge i_clk);
+    i_rst_n <= 1'b1;
+    @(posedge i_clk);
+    present_at_release = 1'b0;
+    if (!job_valid) begin
+      fail("job not offered in the first cycle after reset");
+    end
+    run_jobs(100000);
+    $display("phase reset done, %0d jobs checked", checked);
+
+    // encoder rate with a fast finder, fixed 80-cycle memory and no backpressure
+    measure_rate();
+
+    // random mix of pages, modes, destinations and limits
+    for (int i = 0; i < 12; i++) begin
+      corpus_job(kinds_list[$urandom_range(5)], 1'($urandom), 1'b0,
+                 ($urandom_range(3) == 0) ? 1500 : 0);
+    end
+    run_jobs(400000);
+
+    $display("lit edges 14/15/270/271: %0d %0d %0d %0d", lit_edge_seen[0], lit_edge_seen[1],
+             lit_edge_seen[2], lit_edge_seen[3]);
+    $display("match edges 18/19/274/275: %0d %0d %0d %0d", match_edge_seen[0],
+             match_edge_seen[1], match_edge_seen[2], match_edge_seen[3]);
+    $display("results: %0d success (%0d on the limit), %0d pattern, %0d incompressible",
+             success_seen, on_limit_seen, pattern_seen, incompressible_seen);
+    if (lit_edge_seen[0] == 0 || lit_edge_seen[1] == 0 || lit_edge_seen[2] == 0 ||
+        lit_edge_seen[3] == 0 || match_edge_seen[0] == 0 || match_edge_seen[1] == 0 ||
+        match_edge_seen[2] == 0 || match_edge_seen[3] == 0) begin
+      fail("a length edge was never produced");
+    end
+    if (on_limit_seen == 0 || pattern_seen == 0 || incompressible_seen == 0 || stops_seen == 0) begin
+      fail("a result kind was never seen");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED: %0d jobs checked in %0d cycles", checked, cycle);
+    end else begin
+      $display("TEST FAILED: %0d errors, %0d jobs checked", errors, checked);
+    end
+    $finish;
+  end
+
+  // every sequence the finder hands over is checked against the model's
+  int seq_index = 0;
+  int seq_mismatches = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_dut.enc_start) begin
+      seq_index = 0;
+    end else if (i_rst_n && u_dut.cmf_seq_valid && u_dut.enc_alive && u_dut.cenc_seq_ready) begin
+      int id;
+      id = int'(u_dut.job_r[u_dut.enc_slot_r].job);
+      if (seq_index >= seq_lit[id].size() ||
+          int'(u_dut.cmf_seq.lit_len) != seq_lit[id][seq_index] ||
+          int'(u_dut.cmf_seq.match_len) != seq_match[id][seq_index] ||
+          (seq_match[id][seq_index] != 0 &&
+           int'(u_dut.cmf_seq.offset) != seq_offset[id][seq_index]) ||
+          u_dut.cmf_seq.last != (seq_index == seq_lit[id].size() - 1)) begin
+        if (seq_mismatches < 5) begin
+          fail($sformatf("job %0d sequence %0d from the finder: %0d/%0d/%0d/%0d, model %0d/%0d/%0d",
+                         id, seq_index, u_dut.cmf_seq.lit_len, u_dut.cmf_seq.match_len,
+                         u_dut.cmf_seq.offset, u_dut.cmf_seq.last,
+                         (seq_index < seq_lit[id].size()) ? seq_lit[id][seq_index] : -1,
+                         (seq_index < seq_lit[id].size()) ? seq_match[id][seq_index] : -1,
+                         (seq_index < seq_lit[id].size()) ? seq_offset[id][seq_index] : -1));
+        end
+        seq_mismatches++;
+      end
+      seq_index++;
+    end
+  end
+
+  // encoder bytes and cycles per page, from its first chunk to its last
+  longint rate_first = -1;
+  longint rate_cycles = 0;
+  longint rate_bytes = 0;
+  bit rate_on = 1'b0;
+
+  longint rate_seq_waits = 0;
+  longint rate_lit_waits = 0;
+
+  always @(posedge i_clk) begin
+    if (rate_on && u_dut.cmf_seq_valid && !u_dut.cenc_seq_ready) begin
+      rate_seq_waits++;
+    end
+    if (rate_on && u_dut.lit_valid && !u_dut.lit_ready) begin
+      rate_lit_waits++;
+    end
+    if (rate_on && u_dut.chunk_valid && u_dut.chunk_ready) begin
+      if (rate_first < 0) begin
+        rate_first = cycle;
+      end
+      rate_bytes += longint'(u_dut.chunk_count);
+      if (u_dut.chunk_end) begin
+        rate_cycles += cycle - rate_first + 1;
+        rate_first = -1;
+      end
+    end
+  end
+
+  task automatic measure_rate();
+    int id;
+    int saved[6];
+    longint start;
+    saved = '{rd_lat_min, rd_lat_max, rd_ready_pct, rd_gap_pct, aw_ready_pct, w_ready_pct};
+    rd_lat_min = 80;
+    rd_lat_max = 80;
+    rd_ready_pct = 100;
+    rd_gap_pct = 0;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+`ifdef CLANE_STANDIN
+    u_dut.u_cmf.fill_stall_pct = 0;
+    u_dut.u_cmf.lit_stall_pct = 0;
+    u_dut.u_cmf.seq_stall_pct = 0;
+    u_dut.u_cmf.wait_full = 1'b1;
+`endif
+    foreach (rate_kinds[k]) begin
+      rate_cycles = 0;
+      rate_bytes = 0;
+      rate_seq_waits = 0;
+      rate_lit_waits = 0;
+      rate_on = 1'b1;
+      start = cycle;
+      for (int i = 0; i < 4; i++) begin
+        id = new_id();
+        case (k)
+          0: page_random(id, PAGE_4K);
+          1: page_pointers(id, PAGE_4K);
+          default: page_text(id, PAGE_4K);
+        endcase
+        job_setup(id, rate_kinds[k], 1'(k == 1), 1'b0, 0, 0);
+        submit(id);
+      end
+      run_jobs(100000);
+      rate_on = 1'b0;
+      $display("FIGURE clane %s: lane %0.2f input bytes a cycle", rate_kinds[k],
+               real'(4 * PAGE_4K) / real'(cycle - start));
+      $display("FIGURE clane %s: encoder %0.2f input and %0.2f output bytes a cycle",
+               rate_kinds[k], real'(4 * PAGE_4K) / real'(rate_cycles),
+               real'(rate_bytes) / real'(rate_cycles));
+      $display("FIGURE clane %s: %0d cycles a sequence waited on the encoder, %0d a literal read",
+               rate_kinds[k], rate_seq_waits, rate_lit_waits);
+    end
+    rd_lat_min = saved[0];
+    rd_lat_max = saved[1];
+    rd_ready_pct = saved[2];
+    rd_gap_pct = saved[3];
+    aw_ready_pct = saved[4];
+    w_ready_pct = saved[5];
+`ifdef CLANE_STANDIN
+    u_dut.u_cmf.fill_stall_pct = 10;
+    u_dut.u_cmf.lit_stall_pct = 20;
+    u_dut.u_cmf.seq_stall_pct = 20;
+    u_dut.u_cmf.wait_full = 1'b0;
+`endif
+  endtask
+
+  task automatic edge_job(int lit_len, int match_len);
+    int id;
+    id = new_id();
+    page_edges(id, PAGE_4K, lit_len, match_len);
+    job_setup(id, $sformatf("edges %0d/%0d", lit_len, match_len), 1'b0, 1'b0,
+              $urandom_range(31), 0);
+    submit(id);
+  endtask
+
+endmodule

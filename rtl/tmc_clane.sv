@@ -1,0 +1,807 @@
+module tmc_clane
+  import tmc_pkg::*;
+#(
+  // verilator lint_off UNUSEDPARAM
+  // the lane number only tells the instances apart
+  parameter int unsigned LANE = 0,
+  // verilator lint_on UNUSEDPARAM
+  parameter int unsigned FILL_DEPTH = 24,
+  parameter int unsigned OUT_DEPTH = 16
+) (
+  input  logic       i_clk,
+  input  logic       i_rst_n,
+
+  // jobs
+  input  logic       i_job_valid,
+  input  cjob_t      i_job,
+  output logic       o_job_ready,
+  output logic       o_idle,
+  input  logic       i_stop_valid,
+  input  job_id_t    i_stop_job,
+  output logic       o_err_valid,
+  output job_err_t   o_err,
+  output logic       o_done_valid,
+  output lane_done_t o_done,
+
+  // reads
+  output logic       o_rd_req_valid,
+  output rd_req_t    o_rd_req,
+  input  logic       i_rd_req_ready,
+  input  logic       i_rd_beat_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  // beats are counted per page, so the burst's last flag is not needed
+  input  rd_beat_t   i_rd_beat,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // writes
+  output logic       o_wr_aw_valid,
+  output wr_req_t    o_wr_aw,
+  input  logic       i_wr_aw_ready,
+  output logic       o_wr_w_valid,
+  output wr_beat_t   o_wr_w,
+  input  logic       i_wr_w_ready,
+
+  // ras events
+  output logic       o_ecc_corr,
+  output logic       o_parity_err
+);
+
+  localparam int unsigned SLOTS = 2;
+  localparam int unsigned BEAT_IDX_W = 9;
+  localparam int unsigned BEAT_CNT_W = 10;
+  localparam int unsigned BURST_IDX_W = 7;
+  localparam int unsigned RD_OUT_W = 7;
+  localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 4);
+  localparam logic [BEAT_IDX_W-1:0] SLOT_BEATS = BEAT_IDX_W'(PAGE_4K / BEAT_BYTES);
+
+  typedef struct packed {
+    logic                  slot;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic [DATA_W-1:0]     data;
+  } fill_t;
+
+  // slot state
+  logic [SLOTS-1:0]      used_r;
+  logic [SLOTS-1:0]      big_r;
+  cjob_t                 job_r[SLOTS];
+  logic [BURST_IDX_W-1:0] rd_next_r[SLOTS];
+  logic [RD_OUT_W-1:0]   rd_out_r[SLOTS];
+  logic [BEAT_CNT_W-1:0] rx_r[SLOTS];
+  logic [BEAT_CNT_W-1:0] filled_r[SLOTS];
+  logic [FILL_CNT_W-1:0] in_fill_r[SLOTS];
+  logic [SLOTS-1:0]      kill_r;
+  logic [SLOTS-1:0]      stop_r;
+  logic [SLOTS-1:0]      over_r;
+  logic [SLOTS-1:0]      err_r;
+  logic [SLOTS-1:0]      err_sent_r;
+  status_e               err_status_r[SLOTS];
+  logic [3:0]            err_detail_r[SLOTS];
+  logic [SLOTS-1:0]      differ_r;
+  logic [SLOTS-1:0]      class_done_r;
+  logic [SLOTS-1:0]      pattern_r;
+  logic [63:0]           word_r[SLOTS];
+  logic [31:0]           page_crc_r[SLOTS];
+  logic [SLOTS-1:0]      enc_started_r;
+  logic [SLOTS-1:0]      out_done_r;
+  logic [SIZE_W-1:0]     out_size_r[SLOTS];
+  logic [31:0]           stream_crc_r[SLOTS];
+  logic                  older_r;
+
+  // slot helpers
+  logic [SLOTS-1:0]      halt;
+  logic [BURST_IDX_W-1:0] page_bursts[SLOTS];
+  logic [BEAT_CNT_W-1:0] page_beats[SLOTS];
+  logic [BEAT_IDX_W-1:0] slot_base[SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      halt[slot] = kill_r[slot] || over_r[slot] || (class_done_r[slot] && pattern_r[slot]);
+      page_bursts[slot] = big_r[slot] ? BURST_IDX_W'(PAGE_16K / BURST_BYTES) :
+                                        BURST_IDX_W'(PAGE_4K / BURST_BYTES);
+      page_beats[slot] = big_r[slot] ? BEAT_CNT_W'(PAGE_16K / BEAT_BYTES) :
+                                       BEAT_CNT_W'(PAGE_4K / BEAT_BYTES);
+      slot_base[slot] = (slot == 1 && !big_r[slot]) ? SLOT_BEATS : '0;
+    end
+  end
+
+  // job intake
+  logic job_fire;
+  logic job_slot;
+
+  // no job is taken in reset or in the first cycle after it
+  logic live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= 1'b0;
+    end else begin
+      live_r <= 1'b1;
+    end
+  end
+
+  assign o_job_ready = live_r && !(used_r[0] && used_r[1]) && !(used_r[0] && big_r[0]);
+  assign o_idle = (used_r == '0);
+  assign job_fire = i_job_valid && o_job_ready;
+  assign job_slot = !i_job.page_16k && used_r[0];
+
+  // read requests in page order, one job after the other
+  logic                  rdq_valid_r;
+  rd_req_t               rdq_r;
+  logic                  rdq_slot_r;
+  logic [SLOTS-1:0]      rd_pending;
+  logic                  rd_pick_valid;
+  logic                  rd_pick;
+  logic                  rd_room;
+  logic                  rd_load;
+  logic [FILL_CNT_W-1:0] fill_count;
+  logic                  beat_valid_r;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      rd_pending[slot] = used_r[slot] && !kill_r[slot] && (rd_next_r[slot] != page_bursts[slot]);
+    end
+    rd_pick = older_r;
+    rd_pick_valid = rd_pending[older_r];
+    if (!rd_pending[older_r] && rd_pending[!older_r] &&
+        (!used_r[older_r] || kill_r[older_r] || rd_next_r[older_r] == page_bursts[older_r])) begin
+      rd_pick = !older_r;
+      rd_pick_valid = 1'b1;
+    end
+  end
+
+  // every beat in flight has a place in the fill queue
+  assign rd_room = (32'(rd_out_r[0]) + 32'(rd_out_r[1]) + 32'(beat_valid_r) + 32'(fill_count) +
+                    MAX_BURST_BEATS) <= FILL_DEPTH;
+  assign rd_load = rd_pick_valid && rd_room && (!rdq_valid_r || i_rd_req_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdq_valid_r <= 1'b0;
+      rdq_r <= '0;
+      rdq_slot_r <= 1'b0;
+    end else if (rd_load) begin
+      rdq_valid_r <= 1'b1;
+      rdq_slot_r <= rd_pick;
+      rdq_r.job <= job_r[rd_pick].job;
+      rdq_r.addr <= job_r[rd_pick].src_addr | (ADDR_W'(rd_next_r[rd_pick]) << 8);
+      rdq_r.beats_m1 <= BURST_BEATS_W'(MAX_BURST_BEATS - 1);
+    end else if (i_rd_req_ready) begin
+      rdq_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_rd_req_valid = rdq_valid_r;
+  assign o_rd_req = rdq_r;
+
+  // read beats, registered once
+  logic [DATA_W-1:0] beat_data_r;
+  axi_resp_e beat_resp_r;
+  logic     beat_slot_r;
+  logic     beat_slot;
+  logic     beat_bad;
+  logic     beat_keep;
+  logic     beat_first;
+  logic     beat_last;
+  logic     beat_fill;
+
+  assign beat_slot = !(used_r[0] && i_rd_beat.job == job_r[0].job);
+  assign beat_bad = (beat_resp_r == RESP_SLVERR) || (beat_resp_r == RESP_DECERR);
+  assign beat_keep = beat_valid_r && !kill_r[beat_slot_r] && !beat_bad;
+  assign beat_first = (rx_r[beat_slot_r] == '0);
+  assign beat_last = (rx_r[beat_slot_r] == page_beats[beat_slot_r] - 1'b1);
+  // The page buffer takes whole 64-byte lines, so an odd beat follows its
+  // even partner into the fill queue whatever happened to the job between them.
+  logic even_pushed_r;
+
+  assign beat_fill = beat_valid_r && (rx_r[beat_slot_r][0] ? even_pushed_r :
+                                      (beat_keep && !halt[beat_slot_r]));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      even_pushed_r <= 1'b0;
+    end else if (beat_valid_r && !rx_r[beat_slot_r][0]) begin
+      even_pushed_r <= beat_fill;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= 1'b0;
+      beat_data_r <= '0;
+      beat_resp_r <= RESP_OKAY;
+      beat_slot_r <= 1'b0;
+    end else begin
+      beat_valid_r <= i_rd_beat_valid;
+      if (i_rd_beat_valid) begin
+        beat_data_r <= i_rd_beat.data;
+        beat_resp_r <= i_rd_beat.resp;
+        beat_slot_r <= beat_slot;
+      end
+    end
+  end
+
+  // classifier and page crc
+  logic        differ_valid;
+  logic        differ_slot;
+  logic        class_valid;
+  logic        class_slot;
+  logic        class_pattern;
+  logic [63:0] class_word;
+  logic [31:0] class_crc;
+  logic [1:0]  class_busy_r;
+
+  tmc_classify u_classify (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_beat_valid   (beat_keep),
+    .i_beat_first   (beat_first),
+    .i_beat_last    (beat_last),
+    .i_beat_slot    (beat_slot_r),
+    .i_beat_data    (beat_data_r),
+    .o_differ_valid (differ_valid),
+    .o_differ_slot  (differ_slot),
+    .o_done_valid   (class_valid),
+    .o_done_slot    (class_slot),
+    .o_done_pattern (class_pattern),
+    .o_done_word    (class_word),
+    .o_done_crc     (class_crc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      class_busy_r <= '0;
+    end else begin
+      class_busy_r <= {class_busy_r[0], beat_keep};
+    end
+  end
+
+  // fill queue into the page buffer
+  fill_t fill_in;
+  fill_t fill_head;
+  logic  fill_out_valid;
+  logic  fill_out_ready;
+  logic  fill_drop;
+  logic  fill_write;
+  logic  cmf_fill_ready;
+
+  assign fill_in.slot = beat_slot_r;
+  assign fill_in.beat = slot_base[beat_slot_r] + BEAT_IDX_W'(rx_r[beat_slot_r]);
+  assign fill_in.data = beat_data_r;
+  // the same pairing on the way out, and a beat once offered stays offered
+  logic fill_offered_r;
+  logic even_written_r;
+  logic fill_take;
+
+  assign fill_take = fill_head.beat[0] ? even_written_r :
+                     (!halt[fill_head.slot] || fill_offered_r);
+  assign fill_drop = fill_out_valid && !fill_take;
+  assign fill_write = fill_out_valid && fill_take;
+  assign fill_out_ready = fill_drop || cmf_fill_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_offered_r <= 1'b0;
+      even_written_r <= 1'b0;
+    end else begin
+      fill_offered_r <= fill_write && !cmf_fill_ready;
+      if (fill_out_valid && fill_out_ready && !fill_head.beat[0]) begin
+        even_written_r <= fill_write;
+      end
+    end
+  end
+
+  tmc_clane_fillq #(
+    .WIDTH ($bits(fill_t)),
+    .DEPTH (FILL_DEPTH)
+  ) u_fill_queue (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .i_in_valid  (beat_fill),
+    .i_in_data   (fill_in),
+    .o_out_valid (fill_out_valid),
+    .i_out_ready (fill_out_ready),
+    .o_out_data  (fill_head),
+    .o_count     (fill_count)
+  );
+
+  // encode stage: one page in the finder and the encoder at a time
+  logic       enc_active_r;
+  logic       enc_slot_r;
+  logic       enc_kill_r;
+  logic       enc_packed_r;
+  logic       page_valid_r;
+  logic       page_sent_r;
+  logic       abort_pending_r;
+  logic       seq_last_seen_r;
+  logic       enc_pick_valid;
+  logic       enc_pick;
+  logic       enc_start;
+  logic       enc_halt;
+  logic       enc_flush;
+  logic       cmf_abort;
+  logic       cmf_page_ready;
+  logic       enc_finish;
+  logic [SLOTS-1:0] enc_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      enc_ready[slot] = used_r[slot] && !enc_started_r[slot] && !halt[slot];
+    end
+    enc_pick = older_r;
+    enc_pick_valid = enc_ready[older_r];
+    if (!enc_ready[older_r] && enc_ready[!older_r] &&
+        (!used_r[older_r] || enc_started_r[older_r] || halt[older_r])) begin
+      enc_pick = !older_r;
+      enc_pick_valid = 1'b1;
+    end
+  end
+
+  assign enc_start = !enc_active_r && enc_pick_valid;
+  assign enc_halt = enc_active_r && !enc_kill_r && halt[enc_slot_r];
+  assign enc_flush = enc_halt;
+  assign cmf_abort = abort_pending_r && page_sent_r && !page_valid_r;
+
+  // sequences
+  logic     cmf_seq_valid;
+  cmf_seq_t cmf_seq;
+  logic     cenc_seq_ready;
+  logic     enc_alive;
+
+  assign enc_alive = enc_active_r && !enc_kill_r && !enc_halt;
+
+  // literal port
+  logic                  lit_valid;
+  logic                  lit_ready;
+  logic [BEAT_IDX_W-1:0] lit_beat;
+  logic                  lit_rsp_valid;
+  logic [DATA_W-1:0]     lit_rsp_data;
+  logic                  lit_rsp_ecc_err;
+  logic                  cmf_ecc_err;
+
+  tmc_cmf u_cmf (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_fill_valid      (fill_write),
+    .o_fill_ready      (cmf_fill_ready),
+    .i_fill_beat       (fill_head.beat),
+    .i_fill_data       (fill_head.data),
+    .i_page_valid      (page_valid_r),
+    .o_page_ready      (cmf_page_ready),
+    .i_page_slot       (enc_slot_r),
+    .i_page_16k        (big_r[enc_slot_r]),
+    .i_page_word_mode  (job_r[enc_slot_r].word_mode),
+    .i_fill_beats      (filled_r[enc_slot_r]),
+    .i_abort           (cmf_abort),
+    .o_seq_valid       (cmf_seq_valid),
+    .i_seq_ready       (enc_alive ? cenc_seq_ready : 1'b1),
+    .o_seq             (cmf_seq),
+    .i_lit_valid       (lit_valid),
+    .o_lit_ready       (lit_ready),
+    .i_lit_beat        (lit_beat),
+    .o_lit_rsp_valid   (lit_rsp_valid),
+    .o_lit_rsp_data    (lit_rsp_data),
+    .o_lit_rsp_ecc_err (lit_rsp_ecc_err),
+    .o_ecc_corr        (o_ecc_corr),
+    .o_ecc_err         (cmf_ecc_err),
+    .o_parity_err      (o_parity_err)
+  );
+
+  // sequence encoder
+  logic                  chunk_valid;
+  logic                  chunk_ready;
+  logic [DATA_W-1:0]     chunk_data;
+  logic [BEAT_OFS_W:0]   chunk_count;
+  logic                  chunk_end;
+  logic                  cenc_ecc_err;
+  logic                  cenc_idle;
+  logic                  pack_ready;
+  logic                  pack_owns_enc;
+
+  tmc_cenc u_cenc (
+    .i_clk             (i_clk),
+    .i_rst_n           (i_rst_n),
+    .i_flush           (enc_flush),
+    .i_base_beat       (slot_base[enc_slot_r]),
+    .i_seq_valid       (cmf_seq_valid && enc_alive),
+    .o_seq_ready       (cenc_seq_ready),
+    .i_seq             (cmf_seq),
+    .o_lit_valid       (lit_valid),
+    .i_lit_ready       (lit_ready),
+    .o_lit_beat        (lit_beat),
+    .i_lit_rsp_valid   (lit_rsp_valid),
+    .i_lit_rsp_data    (lit_rsp_data),
+    .i_lit_rsp_ecc_err (lit_rsp_ecc_err),
+    .o_chunk_valid     (chunk_valid),
+    .i_chunk_ready     (chunk_ready),
+    .o_chunk_data      (chunk_data),
+    .o_chunk_count     (chunk_count),
+    .o_chunk_end       (chunk_end),
+    .o_ecc_err         (cenc_ecc_err),
+    .o_idle            (cenc_idle)
+  );
+
+  // output packer, owned by one job from its first chunk to its last burst
+  logic pack_active_r;
+  logic pack_slot_r;
+  logic pack_killed_r;
+  logic pack_start;
+  logic pack_halt;
+  logic pack_over;
+  logic pack_stream_done;
+  logic pack_empty;
+  logic pack_finish;
+  logic [SIZE_W-1:0] pack_size;
+  logic [31:0] pack_stream_crc;
+
+  assign pack_owns_enc = pack_active_r && (pack_slot_r == enc_slot_r) && enc_alive;
+  assign chunk_ready = pack_owns_enc && pack_ready;
+  assign pack_start = !pack_active_r && enc_active_r && !enc_kill_r && !enc_packed_r &&
+                      !halt[enc_slot_r];
+  assign pack_halt = pack_active_r && !pack_killed_r && halt[pack_slot_r];
+  assign pack_finish = pack_active_r && pack_empty &&
+                       (pack_killed_r || (pack_stream_done && class_done_r[pack_slot_r]));
+  assign enc_finish = enc_active_r && !enc_kill_r && chunk_valid && chunk_ready && chunk_end;
+
+  tmc_clane_pack #(
+    .QUEUE_DEPTH (OUT_DEPTH)
+  ) u_pack (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_start        (pack_start),
+    .i_job          (job_r[enc_slot_r].job),
+    .i_dst          (job_r[enc_slot_r].dst_addr),
+    .i_limit        (job_r[enc_slot_r].limit),
+    .i_release      (differ_r[pack_slot_r]),
+    .i_kill         (pack_halt),
+    .i_chunk_valid  (chunk_valid && pack_owns_enc),
+    .o_chunk_ready  (pack_ready),
+    .i_chunk_data   (chunk_data),
+    .i_chunk_count  (chunk_count),
+    .i_chunk_end    (chunk_end),
+    .o_over         (pack_over),
+    .o_stream_done  (pack_stream_done),
+    .o_size         (pack_size),
+    .o_stream_crc   (pack_stream_crc),
+    .o_empty        (pack_empty),
+    .o_wr_aw_valid  (o_wr_aw_valid),
+    .i_wr_aw_ready  (i_wr_aw_ready),
+    .o_wr_aw        (o_wr_aw),
+    .o_wr_w_valid   (o_wr_w_valid),
+    .i_wr_w_ready   (i_wr_w_ready),
+    .o_wr_w         (o_wr_w)
+  );
+
+  // encode and pack stage control
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enc_active_r <= 1'b0;
+      enc_slot_r <= 1'b0;
+      enc_kill_r <= 1'b0;
+      enc_packed_r <= 1'b0;
+      page_valid_r <= 1'b0;
+      page_sent_r <= 1'b0;
+      abort_pending_r <= 1'b0;
+      seq_last_seen_r <= 1'b0;
+      pack_active_r <= 1'b0;
+      pack_slot_r <= 1'b0;
+      pack_killed_r <= 1'b0;
+    end else begin
+      if (enc_start) begin
+        enc_active_r <= 1'b1;
+        enc_slot_r <= enc_pick;
+        enc_kill_r <= 1'b0;
+        enc_packed_r <= 1'b0;
+        page_valid_r <= 1'b1;
+        page_sent_r <= 1'b0;
+        abort_pending_r <= 1'b0;
+        seq_last_seen_r <= 1'b0;
+      end else if (enc_active_r) begin
+        if (page_valid_r && cmf_page_ready) begin
+          page_valid_r <= 1'b0;
+          page_sent_r <= 1'b1;
+        end
+        if (cmf_seq_valid && enc_alive && cenc_seq_ready && cmf_seq.last) begin
+          seq_last_seen_r <= 1'b1;
+        end
+        if (pack_start) begin
+          enc_packed_r <= 1'b1;
+        end
+        if (enc_halt) begin
+          enc_kill_r <= 1'b1;
+          abort_pending_r <= !seq_last_seen_r;
+        end else if (cmf_abort) begin
+          abort_pending_r <= 1'b0;
+        end
+        if (enc_finish) begin
+          enc_active_r <= 1'b0;
+        end else if (enc_kill_r && !abort_pending_r && !page_valid_r && cmf_page_ready &&
+                     cenc_idle) begin
+          enc_active_r <= 1'b0;
+        end
+      end
+
+      if (pack_start) begin
+        pack_active_r <= 1'b1;
+        pack_slot_r <= enc_slot_r;
+        pack_killed_r <= 1'b0;
+      end else if (pack_finish) begin
+        pack_active_r <= 1'b0;
+      end else if (pack_halt) begin
+        pack_killed_r <= 1'b1;
+      end
+    end
+  end
+
+  // errors found in this cycle, lowest code first
+  logic [SLOTS-1:0] rd_err_now;
+  logic [SLOTS-1:0] ecc_err_now;
+  logic [SLOTS-1:0] stop_now;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      rd_err_now[slot] = beat_valid_r && beat_bad && (beat_slot_r == 1'(slot)) &&
+                         !kill_r[slot] && used_r[slot];
+      ecc_err_now[slot] = enc_alive && (enc_slot_r == 1'(slot)) && (cmf_ecc_err || cenc_ecc_err);
+      stop_now[slot] = i_stop_valid && used_r[slot] && (job_r[slot].job == i_stop_job) &&
+                       !kill_r[slot];
+    end
+  end
+
+  // completion
+  logic [SLOTS-1:0] slot_done;
+  logic             done_pick;
+  logic             done_fire;
+  logic             err_pick;
+  logic             err_fire;
+  logic             done_valid_r;
+  lane_done_t       done_r;
+  logic             err_valid_r;
+  job_err_t         err_out_r;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_done[slot] = used_r[slot] && (!err_r[slot] || err_sent_r[slot]) &&
+                        rd_out_r[slot] == '0 && in_fill_r[slot] == '0 && class_busy_r == '0 &&
+                        !(rdq_valid_r && rdq_slot_r == 1'(slot)) &&
+                        !(enc_active_r && enc_slot_r == 1'(slot)) &&
+                        !(pack_active_r && pack_slot_r == 1'(slot)) &&
+                        (kill_r[slot] ||
+                         (class_done_r[slot] && (pattern_r[slot] || over_r[slot] ||
+                                                 out_done_r[slot])));
+    end
+  end
+
+  assign done_pick = !slot_done[older_r] ? !older_r : older_r;
+  assign done_fire = slot_done[done_pick];
+  assign err_pick = (err_r[0] && !err_sent_r[0]) ? 1'b0 : 1'b1;
+  assign err_fire = err_r[err_pick] && !err_sent_r[err_pick];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+      done_r <= '0;
+      err_valid_r <= 1'b0;
+      err_out_r <= '0;
+    end else begin
+      done_valid_r <= done_fire;
+      if (done_fire) begin
+        done_r.job <= job_r[done_pick].job;
+        done_r.detail <= '0;
+        done_r.out_size <= '0;
+        done_r.result <= '0;
+        if (err_r[done_pick]) begin
+          done_r.status <= err_status_r[done_pick];
+          done_r.detail <= err_detail_r[done_pick];
+        end else if (stop_r[done_pick]) begin
+          done_r.status <= ST_ABORTED;
+        end else if (pattern_r[done_pick]) begin
+          done_r.status <= ST_PATTERN;
+          done_r.result <= word_r[done_pick];
+        end else if (over_r[done_pick]) begin
+          done_r.status <= ST_INCOMPRESSIBLE;
+          done_r.result <= {32'h0, page_crc_r[done_pick]};
+        end else begin
+          done_r.status <= ST_SUCCESS;
+          done_r.out_size <= out_size_r[done_pick];
+          done_r.result <= {stream_crc_r[done_pick], page_crc_r[done_pick]};
+        end
+      end
+      err_valid_r <= err_fire;
+      if (err_fire) begin
+        err_out_r.job <= job_r[err_pick].job;
+        err_out_r.status <= err_status_r[err_pick];
+        err_out_r.detail <= err_detail_r[err_pick];
+      end
+    end
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done = done_r;
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_out_r;
+
+  // slot state updates
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      used_r <= '0;
+      big_r <= '0;
+      kill_r <= '0;
+      stop_r <= '0;
+      over_r <= '0;
+      err_r <= '0;
+      err_sent_r <= '0;
+      differ_r <= '0;
+      class_done_r <= '0;
+      pattern_r <= '0;
+      enc_started_r <= '0;
+      out_done_r <= '0;
+      older_r <= 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        job_r[slot] <= '0;
+        rd_next_r[slot] <= '0;
+        rd_out_r[slot] <= '0;
+        rx_r[slot] <= '0;
+        filled_r[slot] <= '0;
+        in_fill_r[slot] <= '0;
+        err_status_r[slot] <= ST_SUCCESS;
+        err_detail_r[slot] <= '0;
+        word_r[slot] <= '0;
+        page_crc_r[slot] <= '0;
+        out_size_r[slot] <= '0;
+        stream_crc_r[slot] <= '0;
+      end
+    end else begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        // read accounting
+        rd_out_r[slot] <= rd_out_r[slot] +
+                          ((rd_load && rd_pick == 1'(slot)) ? RD_OUT_W'(MAX_BURST_BEATS) : '0) -
+                          RD_OUT_W'(beat_valid_r && beat_slot_r == 1'(slot));
+        if (rd_load && rd_pick == 1'(slot)) begin
+          rd_next_r[slot] <= rd_next_r[slot] + 1'b1;
+        end
+        if (beat_valid_r && beat_slot_r == 1'(slot)) begin
+          rx_r[slot] <= rx_r[slot] + 1'b1;
+        end
+        in_fill_r[slot] <= in_fill_r[slot] + FILL_CNT_W'(beat_fill && beat_slot_r == 1'(slot)) -
+                           FILL_CNT_W'(fill_out_valid && fill_out_ready &&
+                                       fill_head.slot == 1'(slot));
+        if (fill_write && cmf_fill_ready && fill_head.slot == 1'(slot)) begin
+          filled_r[slot] <= filled_r[slot] + 1'b1;
+        end
+
+        // classifier results
+        if (differ_valid && differ_slot == 1'(slot)) begin
+          differ_r[slot] <= 1'b1;
+        end
+        if (class_valid && class_slot == 1'(slot) && !kill_r[slot]) begin
+          class_done_r[slot] <= 1'b1;
+          pattern_r[slot] <= class_pattern;
+          word_r[slot] <= class_word;
+          page_crc_r[slot] <= class_crc;
+        end
+
+        // errors, stop and the output limit
+        if (!kill_r[slot] && (rd_err_now[slot] || ecc_err_now[slot] || stop_now[slot])) begin
+          kill_r[slot] <= 1'b1;
+        end
+        if (!kill_r[slot] && !err_r[slot]) begin
+          if (stop_now[slot]) begin
+            stop_r[slot] <= 1'b1;
+          end else if (rd_err_now[slot]) begin
+            err_r[slot] <= 1'b1;
+            err_status_r[slot] <= ST_RD_ERR;
+            err_detail_r[slot] <= 4'(beat_resp_r);
+          end else if (ecc_err_now[slot]) begin
+            err_r[slot] <= 1'b1;
+            err_status_r[slot] <= ST_ECC_ERR;
+            err_detail_r[slot] <= '0;
+          end
+        end
+        if (err_fire && err_pick == 1'(slot)) begin
+          err_sent_r[slot] <= 1'b1;
+        end
+        if (pack_active_r && pack_slot_r == 1'(slot) && pack_over) begin
+          over_r[slot] <= 1'b1;
+        end
+
+        // encode and output progress
+        if (enc_start && enc_pick == 1'(slot)) begin
+          enc_started_r[slot] <= 1'b1;
+        end
+        if (pack_finish && pack_slot_r == 1'(slot) && !pack_killed_r) begin
+          out_done_r[slot] <= 1'b1;
+          out_size_r[slot] <= pack_size;
+          stream_crc_r[slot] <= pack_stream_crc;
+        end
+
+        // release and intake
+        if (done_fire && done_pick == 1'(slot)) begin
+          used_r[slot] <= 1'b0;
+        end
+        if (job_fire && job_slot == 1'(slot)) begin
+          used_r[slot] <= 1'b1;
+          big_r[slot] <= i_job.page_16k;
+          job_r[slot] <= i_job;
+          rd_next_r[slot] <= '0;
+          rx_r[slot] <= '0;
+          filled_r[slot] <= '0;
+          kill_r[slot] <= 1'b0;
+          stop_r[slot] <= 1'b0;
+          over_r[slot] <= 1'b0;
+          err_r[slot] <= 1'b0;
+          err_sent_r[slot] <= 1'b0;
+          differ_r[slot] <= 1'b0;
+          class_done_r[slot] <= 1'b0;
+          pattern_r[slot] <= 1'b0;
+          enc_started_r[slot] <= 1'b0;
+          out_done_r[slot] <= 1'b0;
+        end
+      end
+
+      if (job_fire && !(used_r[!job_slot] && !(done_fire && done_pick == !job_slot))) begin
+        older_r <= job_slot;
+      end else if (done_fire && done_pick == older_r) begin
+        older_r <= !older_r;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_rd_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(o_rd_req));
+
+  a_rd_inside_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid |-> o_rd_req.addr[4:0] == '0 &&
+    32'(o_rd_req.addr[7:5]) + 32'(o_rd_req.beats_m1) < MAX_BURST_BEATS);
+
+  // the burst address is formed with an or, which needs a page-aligned source
+  a_source_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_fire |-> i_job.src_addr[11:0] == '0 && (!i_job.page_16k || i_job.src_addr[13:12] == '0));
+
+  a_rd_inside_page :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_load |-> rd_next_r[rd_pick] < page_bursts[rd_pick] && used_r[rd_pick]);
+
+  a_beat_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> rd_out_r[beat_slot_r] != '0 && used_r[beat_slot_r]);
+
+  a_beat_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rd_beat_valid |-> (used_r[0] && i_rd_beat.job == job_r[0].job) ||
+                        (used_r[1] && !big_r[0] && i_rd_beat.job == job_r[1].job));
+
+  a_fill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_fill |-> 32'(fill_count) < FILL_DEPTH);
+
+  a_job_into_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_fire |-> !used_r[job_slot] && (!i_job.page_16k || used_r == '0));
+
+  a_job_ids_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_fire && !i_job.page_16k && used_r[!job_slot] |-> job_r[!job_slot].job != i_job.job);
+
+  a_page_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    page_valid_r && !cmf_page_ready |=> page_valid_r && $stable(enc_slot_r));
+
+  a_done_once_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_fire |=> !used_r[$past(done_pick)] || $past(job_fire));
+
+  a_done_after_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_fire |-> rd_out_r[done_pick] == '0);
+
+  a_handover_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_fire && !kill_r[done_pick] && !pattern_r[done_pick] && !over_r[done_pick] |->
+    out_done_r[done_pick]);
+`endif
+
+endmodule
