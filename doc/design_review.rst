@@ -4,8 +4,9 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and a second time later in the same way.
 Each finding below is a concrete case that broke the plan, the fix that was
-made, and the test or run that covers it. A covering test marked "planned" is
-in the test plan (``verification.rst``) but does not exist yet.
+made, and the test that covers it, by its name in ``dv/tests.txt`` or
+``dv/tests/top_tests.txt``. Findings R2-1 to R2-4 come from the second
+review.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +26,7 @@ in the test plan (``verification.rst``) but does not exist yet.
      - Per-queue fetch index and in-flight count apart from SQ head; slots and
        CQ credits reserved for the whole burst at AR issue; unaccepted
        descriptors return their reservations.
-     - ctl_unit
+     - ``ctl_unit``
    * - DR-2
      - Abort written while a 4-descriptor read is in flight reported done at
        once, and the four descriptors were then accepted into a reclaimed
@@ -35,7 +36,7 @@ in the test plan (``verification.rst``) but does not exist yet.
      - Done, drained and halted reported only with no read in flight; returning
        descriptors of an aborted or halted queue are discarded and their
        reservations returned; fetch index reset to SQ head.
-     - ctl_unit
+     - ``ctl_unit``, ``top_abort``, ``top_drain``
    * - DR-3
      - A read error on the job loading into one page slot drained the whole
        lane and cost the other slot's job its output; a write error on a job
@@ -44,28 +45,29 @@ in the test plan (``verification.rst``) but does not exist yet.
      - Drain is per job; both AXI engines charge every beat and response to a
        job through per-ID job FIFOs; a job that has left its lane never
        affects the lane.
-     - sched_unit, clane_unit, axi_rd_unit, axi_wr_unit
+     - ``sched_unit``, ``clane_unit``, ``axi_rd_unit``, ``axi_wr_unit``,
+       ``top_axi_err``
    * - DR-4
      - A decode error after one beat left seven bursts outstanding, and the
        next job on the lane received about 60 stale beats.
      - high
      - A job holds its lane until every read it issued has returned; its
        remaining beats are dropped by job ID.
-     - dlane_unit
+     - ``dlane_unit``
    * - DR-5
      - A 16 KB compression job at a queue head waited forever behind a stream
        of 4 KB jobs that refilled every freed page slot.
      - high
      - One compression lane is reserved for a 16 KB head that cannot start and
        takes no new 4 KB job until it does.
-     - sched_unit
+     - ``sched_unit``
    * - DR-6
      - Fixed AR and AW priority let three busy decompression lanes starve the
        compression lanes until their jobs timed out.
      - medium
      - The fetcher and completion writer first, then round-robin over all
        eight lanes on both channels.
-     - axi_rd_unit, axi_wr_unit
+     - ``axi_rd_unit``, ``axi_wr_unit``
    * - DR-7
      - An epoch-tagged hash entry survived until its tag wrapped, hit with a
        candidate above the position and produced an offset the lz4 decoder
@@ -73,7 +75,7 @@ in the test plan (``verification.rst``) but does not exist yet.
      - high
      - Valid bits in flops cleared in one cycle at page start, forwarding path
        included; a hit needs its candidate below the position.
-     - cmf_unit
+     - ``cmf_unit``
    * - DR-8
      - A six-cycle restart after every match gave 4.6 bytes a cycle per lane
        in word mode and 3.56 in byte mode on heap data.
@@ -81,14 +83,14 @@ in the test plan (``verification.rst``) but does not exist yet.
      - The scan issues one aligned group a cycle and never waits on matches;
        every claimed position is inserted; a separate selector accepts a new
        match every second cycle.
-     - cmf_unit, throughput target (planned)
+     - ``cmf_unit``, ``top_throughput``
    * - DR-9
      - 512 ascending pointers decode in 510 short sequences; one sequence a
        cycle gives 859 cycles against 700.
      - high
      - Two sequences a cycle in the parser; 16 bytes a cycle from up to four
        segments in the copy engine; even and odd output line banks.
-     - dlane_unit, latency target (planned)
+     - ``dlane_unit``, ``top_latency``
    * - DR-10
      - About 9% of single-bit flips on a pointer page change an offset to one
        that points at identical data, so the page decodes and passes its CRC.
@@ -96,21 +98,20 @@ in the test plan (``verification.rst``) but does not exist yet.
      - The compressor reports a CRC-32 of its compressed bytes; the
        decompression descriptor can carry it and the lane checks it over the
        stated length.
-     - model_selftest (detection campaign on the model), detection target
-       (planned)
+     - ``model_selftest``, ``top_detect``
    * - DR-11
      - Byte mode compressed 20 stack-like pages 11% worse than the lz4
        library.
      - medium
      - Every claimed position is inserted, including those inside matches;
        backward extension recovers starts lost to bank conflicts.
-     - model_selftest (ratio on the corpus), ratio target (planned)
+     - ``model_selftest``, ``top_ratio``
    * - DR-12
      - A candidate window spanning two lines needed two accesses on one port,
        and fill-first arbitration took every other cycle during a burst.
      - medium
-     - Even-line and odd-line banks; a flop FIFO of one burst on the fill.
-     - cmf_unit
+     - Even-line and odd-line banks; a fill queue upstream of the buffer.
+     - ``cmf_unit``
    * - R2-1
      - Aborting a queue whose 16 KB head held the lane reservation left the
        lane reserved with no job, so a quarter of compression capacity was
@@ -119,20 +120,22 @@ in the test plan (``verification.rst``) but does not exist yet.
      - high
      - The reservation is released whenever its job leaves the prefetch slot
        for any reason or its lane is taken out of service.
-     - sched_unit
+     - ``sched_unit``
    * - R2-2
      - Far matches at offsets 256 and 384 need the same single-port history
        bank every cycle, so a half-size page takes about 828 cycles against
        700.
      - high
-     - See ``dlane.rst`` for the output history structure chosen.
-     - dlane_unit
+     - Two copies of the output history, each in even-line and odd-line 1R1W
+       banks, so two far reads and a line write proceed every cycle.
+     - ``dlane_unit``, ``top_latency``
    * - R2-3
      - With the candidate read and compare inside the selector loop, a short
        match is accepted every third cycle, below the throughput targets.
      - high
-     - See ``cmf.rst``: candidates are read and measured ahead of selection.
-     - cmf_unit
+     - Candidates are read and their backward and forward lengths measured
+       ahead of selection; the loop keeps only the anchor compare and update.
+     - ``cmf_unit``, ``top_throughput``
    * - R2-4
      - When the limit is passed early, a drain that stops the page reads
        leaves the page CRC partial and makes the status depend on memory
@@ -141,4 +144,4 @@ in the test plan (``verification.rst``) but does not exist yet.
      - Only the finder, encoder and output stop; the whole page is still read
        through the classifier, then INCOMPRESSIBLE with the full page CRC, or
        RD_ERR if a read failed.
-     - clane_unit
+     - ``clane_unit``
