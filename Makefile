@@ -6,8 +6,11 @@ BUILD    := build
 JOBS     ?= $(shell nproc)
 ONLY     ?=
 
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 include tools/synth.mk
+include dv/tests.mk
 
 .PHONY: all ci lint elab test refmodel refmodel-test refmodel-smoke mutants clean
 

@@ -1,0 +1,263 @@
+Verification
+============
+
+The top-level testbench holds two ``tmc_top`` instances that share one AXI4
+memory model, as two instances of a CPU share the fabric. Each instance has
+its own reset, APB driver, host driver and interrupt sink, and both run from
+one 425 MHz clock. Every expected value comes from the reference model
+(``dv/model``), the lz4 library or zlib, called through DPI-C. The RTL's own
+outputs never serve as a reference.
+
+The testbench runs in the simulator and in Verilator 5.052 from the same
+sources. Classes sit in packages and use no UVM. ``randomize()`` is not used,
+so every random choice comes from ``$urandom`` on the test's seed.
+
+Testbench
+---------
+
+==================  ========================  ================================================
+Component           Source                    Role
+==================  ========================  ================================================
+Top level           ``dv/tb/tb_top.sv``       clock, two instances, run watchdog, test choice
+Interfaces          ``tb_ctl_if.sv``,         APB, reset and interrupt signals with the APB4
+                    ``tb_axi_if.sv``          rules; AXI signals with the AXI rules
+Memory              ``tb_memory.svh``         sparse 48-bit memory, allowed regions, error
+                                              injection rules
+AXI port            ``tb_axi_port.svh``       one subordinate port per instance
+APB driver          ``tb_apb_driver.svh``     APB4 transfers, access in the first cycle
+                                              after reset
+Host driver         ``tb_host.svh``           rings, descriptors, doorbells, polling,
+                                              queue control, reset
+Scoreboard          ``tb_scoreboard.svh``     record and data checks, exactly-once
+Interrupt sink      ``tb_irq_sink.svh``       coalescing model and check
+Reference bridge    ``tb_ref.svh``            model, lz4 library, zlib and corpus calls
+Coverage            ``tb_coverage.svh``       cover points of this plan
+==================  ========================  ================================================
+
+Every component drives at the falling edge of the clock and samples a quarter
+period later, so the values seen are those that the next rising edge
+transfers. The watchdog in ``tb_top`` fails a run that passes 2,000,000 cycles,
+and every wait inside a test carries its own cycle limit.
+
+Memory model
+~~~~~~~~~~~~
+
+Each port answers with a latency drawn per burst between two limits (fixed at
+80 cycles for the target measurements). It drops ``AWREADY``, ``WREADY`` and
+``ARREADY`` at random and inserts gaps into R and B at the percentages a test
+sets. Read data of different IDs is interleaved beat by beat, and bursts of
+one ID answer in order. Write data becomes visible when its B response is
+given, and a burst answered with an error writes nothing.
+
+An error rule names an instance, reads or writes, an address range, a number
+of matches to skip and a number to answer. A read rule answers per beat, and
+a write rule answers the B response of every burst that touches the range.
+
+The port reports these as errors:
+
+* a burst longer than 8 beats, not 32-byte aligned, crossing a 256-byte
+  boundary, or with an ID above 8;
+* ``WLAST`` on any beat but the last of its burst, or missing on the last;
+* more than 32 reads or 32 writes outstanding, or more than 8 on one ID;
+* a read beat holding no byte of a readable region, or a strobed write byte
+  outside every writable region of that instance.
+
+The assertions in ``tb_axi_if`` check handshake stability on all five
+channels, ``AxSIZE`` 5, INCR, ``AxCACHE`` ``0011``, ``AxPROT`` ``010``,
+``AxLOCK`` and ``AxQOS`` 0, ``RREADY`` and ``BREADY`` held high outside reset,
+and every valid and ready output low from the second cycle of reset.
+
+The host driver registers the regions. The SQ is readable and the CQ writable
+while the queue is set up. A job adds its source (readable) and its
+destination (writable, and readable for verify) when it is posted, and the
+scoreboard removes them when the record arrives. A descriptor that the model
+refuses registers nothing, so any access for it is reported.
+
+Host driver and interrupt sink
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The host driver writes descriptors into the SQ by back door, rings
+``SQ_TAIL`` and keeps at most ``min(SQ size, CQ size) - 1`` jobs in flight
+per queue. It polls the CQ for records whose phase bit matches the pass,
+hands each to the scoreboard, and writes ``CQ_HEAD`` no further than the
+``CQ_TAIL`` that it reads back. Setting up or enabling a queue clears its CQ
+memory first.
+
+The interrupt sink counts the B responses of record writes per queue and
+predicts each raise from ``IRQ_COUNT`` and ``IRQ_TIME``. Because ``CQ_TAIL``
+moves a few cycles after the B response, a raise is accepted from 2 cycles
+before to 12 cycles after the predicted cycle. A raise with no prediction in
+that window, or a predicted raise that does not come while the line is low,
+is an error. The sink clears ``IRQ_STATUS`` as soon as it sees the line high.
+
+Scoreboard
+~~~~~~~~~~
+
+The record of every accepted descriptor is predicted by the model when the
+descriptor is posted, from the memory it will read. Each record is matched by
+queue, SQ index and tag. The tag is needed because an SQ slot is reused as
+soon as its descriptor is accepted, so two jobs of one queue can hold the same
+index. A second record for one descriptor, or a record for a descriptor that
+was never posted, is an error, and so is a posted descriptor without a record
+at the end.
+
+==================  ===========================================================
+Status              Further checks
+==================  ===========================================================
+compress SUCCESS    destination bytes equal the model's; ``LZ4_decompress_safe``
+                    gives back the page; zlib's CRC-32 of the page and of the
+                    stream equal the record's
+decompress SUCCESS  destination page equals the model's and the original;
+                    zlib's CRC-32 of the page and of the input equal the
+                    record's
+PATTERN             the 64-bit word equals the page's first word, and the
+                    destination still holds its fill value
+INCOMPRESSIBLE      zlib's CRC-32 of the page equals the record's; nothing at
+                    or past the limit was written (region check)
+injected errors     status and detail as the injection sets, with size and CRC
+                    fields 0, except ``VERIFY_ERR``, which carries the
+                    model's ``SUCCESS`` fields
+==================  ===========================================================
+
+Test plan
+---------
+
+The tests and what each checks are listed in ``dv/tests/README.rst``. The
+table maps the features of the specification to them.
+
+================================================  ==========================================
+Feature                                           Tests
+================================================  ==========================================
+register reset values and APB access rules        ``regs``, ``reset``, ``rand_init``
+queue setup, enable, doorbell limits              ``regs``, every traffic test
+byte-mode and word-mode compression               ``smoke``, ``corpus``, ``corners``,
+                                                  ``throughput``, ``ratio``
+decompression of any conforming encoder           ``lz4_decomp``, ``corners``
+decode causes and CRC checks                      ``detect``
+pattern pages and the output limit                ``corners``, ``corpus``
+descriptor checks                                 ``desc_err``
+AXI error responses                               ``axi_err``, ``verify``
+watchdog                                          ``watchdog``
+abort and drain                                   ``abort``, ``drain``, ``regs``
+verify mode                                       ``verify``, ``dual``
+weighted round-robin                              ``wrr``
+interrupt coalescing                              ``irq``, and the sink in every test
+error log, ``ERR_STATUS``, ``o_irq_err``          ``axi_err``, ``watchdog``
+reset under traffic, access after reset           ``reset``
+random initial state                              ``rand_init``
+two instances on one fabric                       ``dual``, ``reset``, ``detect``
+lanes out of service                              ``lanes``
+================================================  ==========================================
+
+Hash table parity errors and SECDED errors are not driven by any top-level
+test, because the ports give no way to inject them.
+
+Cover points
+~~~~~~~~~~~~
+
+The covergroups of ``tb_coverage`` are sampled in every test. Verilator
+writes them to ``coverage.dat`` with ``--coverage-user``.
+
+========================  ===================================================
+Cover point               Bins
+========================  ===================================================
+record status             every code 0 to 12, crossed with the opcode
+record detail             0 to 6, crossed with the status
+job kind                  byte or word mode crossed with 4 KB or 16 KB, verify
+burst                     length 1 to 8 beats for reads and for writes, every
+                          requester ID
+outstanding               1, 2 to 8, 9 to 16, 17 to 31 and 32, for reads and
+                          for writes
+events                    read error, write error, interleaved read data,
+                          partial write strobe, CQ wrap, interrupt raise,
+                          raise while pending
+========================  ===================================================
+
+Target measurements
+-------------------
+
+Each target test prints its figures on ``FIGURE`` lines and fails when the
+target is missed. All run at a fixed memory latency of 80 cycles with no
+backpressure, on corpus seed 1.
+
+=================  ==============  ============================================
+Target             Test            Measurement
+=================  ==============  ============================================
+throughput         ``throughput``  512 corpus pages of 4 KB over four queues,
+                                   first in byte mode, then in word mode. Input
+                                   bytes divided by the cycles from the first
+                                   SQ doorbell to the last record seen (at least
+                                   12 in byte mode and 26 in word mode).
+latency            ``latency``     One corpus page of each kind whose byte-mode
+                                   stream is within 10% of 2,048 bytes, one at
+                                   a time on an idle instance, from the cycle
+                                   the ``SQ_TAIL`` write starts to the B
+                                   response of the record. The start is up to
+                                   two cycles early, which can only overstate.
+                                   The worst page must take at most 700 cycles.
+ratio              ``ratio``       The same 512 pages in byte mode with the limit
+                                   at the page size against
+                                   ``LZ4_compress_default``. Pattern pages are
+                                   left out and an incompressible page counts
+                                   as 4,096 bytes on both sides. The engine's
+                                   total must be at most 1.08 times the
+                                   library's.
+detection          ``detect``      20,000 corrupted streams of 64 corpus pages
+                                   (single and multiple bit flips, truncations,
+                                   splices of two streams) decompressed on both
+                                   instances with the original stream CRC and
+                                   page CRC. Each is counted by what flagged it
+                                   (parser, stream CRC, page CRC), and every
+                                   miss is printed. At least 99.9% must be
+                                   flagged.
+=================  ==============  ============================================
+
+Running the tests
+-----------------
+
+``dv/tests/top_tests.txt`` lists every top-level test with its seed, in the
+format of ``dv/tests.txt``. ``make test-top`` runs it in the simulator through
+``dv/regress.py``, and ``make test-top-verilator`` builds the testbench once
+in Verilator and runs the same rows. Both print one line per test and a
+total. A row with ``random-init:N`` starts both instances from a random state
+(``+verilator+rand+reset+2`` in Verilator).
+
+The target tests are long in the simulator, which runs this testbench about
+eight times slower than Verilator. In Verilator, ``throughput`` takes about
+80 s, ``ratio`` about 50 s and ``detect`` about 400 s, and every other test
+under 15 s. A Verilator build of both instances takes about 10 minutes.
+
+Results
+-------
+
+These results are from the RTL and model as they stood when this section was
+written, with every testbench check enabled. The functional tests,
+``tb_env_check`` and ``latency`` ran in the simulator and in Verilator 5.052
+with the same outcome, and ``throughput``, ``ratio`` and ``detect`` ran in
+Verilator only. The ``latency`` row is the simulator's.
+
+========================  ==============================================  ==========
+Test                      Result                                          Verdict
+========================  ==============================================  ==========
+``tb_env_check``          2,137 checks of the memory model and APB        pass
+                          driver
+``regs``, ``lz4_decomp``  every check                                     pass
+other functional tests    every record, data, region and interrupt        see below
+                          check of the 15 remaining tests
+``throughput``            byte mode 13.45, word mode 29.27 input bytes a  see below
+                          cycle; up to 16 reads and 19 writes
+                          outstanding
+``ratio``                 1,056,695 bytes against 991,143 (1.066), 30     see below
+                          pattern pages left out
+``latency``               worst 660 cycles over 6 pages (623 to 660)      pass
+``detect``                20,000 of 20,000 flagged: parser 13,995,        pass
+                          stream CRC 6,005, page CRC 0, no miss
+========================  ==============================================  ==========
+
+Every test that compresses fails on the write engine's own assertion
+``a_w_ready_when_pulled``, which fires for each compression lane, although
+the records and data of those runs match the model. In the simulator the
+``abort`` and ``lanes`` runs also fire ``a_seq_known`` in a compression lane,
+which Verilator, having no unknown values, cannot show. The runs therefore exit
+non-zero, and the targets of ``throughput`` and ``ratio`` count as not yet
+met.

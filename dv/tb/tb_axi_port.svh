@@ -1,0 +1,401 @@
+typedef struct {
+  int              serial;
+  int              id;
+  longint unsigned addr;
+  int              len;
+  longint unsigned due;
+  int              beat;
+  int              resp;
+  bit [DATA_W-1:0] data[MAX_BURST_BEATS];
+  bit [STRB_W-1:0] strb[MAX_BURST_BEATS];
+} tb_burst_t;
+
+typedef struct {
+  bit [DATA_W-1:0] data;
+  bit [STRB_W-1:0] strb;
+  bit              last;
+} tb_wbeat_t;
+
+class tb_b_listener;
+  virtual function void write_done(int instance_id, int id, longint unsigned addr, int resp,
+                                   longint unsigned cycle);
+  endfunction
+endclass
+
+class tb_axi_port;
+  virtual tb_axi_if vif;
+  tb_memory mem;
+  int instance_id;
+  tb_b_listener listeners[$];
+
+  // timing and backpressure
+  int latency_min = 80;
+  int latency_max = 80;
+  int ar_ready_pct = 100;
+  int aw_ready_pct = 100;
+  int w_ready_pct = 100;
+  int r_valid_pct = 100;
+  int b_valid_pct = 100;
+  bit interleave = 1;
+
+  longint unsigned cycle;
+  int serial;
+  tb_burst_t reads[$];
+  tb_burst_t writes[$];
+  tb_burst_t answers[$];
+  tb_wbeat_t early_beats[$];
+  bit r_offered;
+  int r_serial;
+  bit b_offered;
+  int b_serial;
+
+  // statistics
+  int rd_out_total;
+  int wr_out_total;
+  int rd_out_id[16];
+  int wr_out_id[16];
+  int rd_out_max;
+  int wr_out_max;
+  longint unsigned id_switches;
+  int last_rid = -1;
+  bit last_rlast = 1;
+
+  function new(virtual tb_axi_if vif, tb_memory mem, int instance_id);
+    this.vif = vif;
+    this.mem = mem;
+    this.instance_id = instance_id;
+  endfunction
+
+  function void set_latency(int low, int high);
+    latency_min = low;
+    latency_max = high;
+  endfunction
+
+  function void set_backpressure(int ready_pct, int valid_pct);
+    ar_ready_pct = ready_pct;
+    aw_ready_pct = ready_pct;
+    w_ready_pct = ready_pct;
+    r_valid_pct = valid_pct;
+    b_valid_pct = valid_pct;
+  endfunction
+
+  function void clear_stats();
+    rd_out_max = rd_out_total;
+    wr_out_max = wr_out_total;
+    id_switches = 0;
+  endfunction
+
+  function string tag();
+    return $sformatf("axi%0d", instance_id);
+  endfunction
+
+  function int latency();
+    if (latency_max <= latency_min) begin
+      return latency_min;
+    end
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  function bit chance(int pct);
+    return pct >= 100 || int'($urandom_range(99, 0)) < pct;
+  endfunction
+
+  function void reset_state();
+    reads.delete();
+    writes.delete();
+    answers.delete();
+    early_beats.delete();
+    r_offered = 0;
+    b_offered = 0;
+    rd_out_total = 0;
+    wr_out_total = 0;
+    foreach (rd_out_id[i]) begin
+      rd_out_id[i] = 0;
+      wr_out_id[i] = 0;
+    end
+    last_rlast = 1;
+  endfunction
+
+  function void drive_idle();
+    vif.arready = 1'b0;
+    vif.awready = 1'b0;
+    vif.wready = 1'b0;
+    vif.rvalid = 1'b0;
+    vif.rid = '0;
+    vif.rdata = '0;
+    vif.rresp = '0;
+    vif.rlast = 1'b0;
+    vif.bvalid = 1'b0;
+    vif.bid = '0;
+    vif.bresp = '0;
+  endfunction
+
+  task run();
+    drive_idle();
+    forever begin
+      @(negedge vif.clk);
+      cycle++;
+      if (vif.rst_n !== 1'b1) begin
+        reset_state();
+        drive_idle();
+      end else begin
+        drive();
+        #(SAMPLE_DELAY);
+        sample();
+      end
+    end
+  endtask
+
+  // the oldest burst of each id may answer once it is due
+  function int pick(ref tb_burst_t list[$]);
+    int seen[16];
+    int eligible[$];
+    foreach (list[i]) begin
+      if (seen[list[i].id] == 0) begin
+        seen[list[i].id] = 1;
+        if (list[i].due <= cycle) begin
+          eligible.push_back(i);
+        end
+      end
+    end
+    if (eligible.size() == 0) begin
+      return -1;
+    end
+    if (!interleave) begin
+      return eligible[0];
+    end
+    return eligible[$urandom_range(eligible.size() - 1, 0)];
+  endfunction
+
+  function int find(ref tb_burst_t list[$], int wanted);
+    foreach (list[i]) begin
+      if (list[i].serial == wanted) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  function void drive();
+    int index;
+    longint unsigned beat_addr;
+    vif.arready = chance(ar_ready_pct);
+    vif.awready = chance(aw_ready_pct);
+    vif.wready = chance(w_ready_pct);
+
+    // read data
+    if (!r_offered) begin
+      index = -1;
+      if (interleave || last_rlast) begin
+        index = pick(reads);
+      end else begin
+        index = find(reads, r_serial);
+      end
+      if (index >= 0 && chance(r_valid_pct)) begin
+        beat_addr = reads[index].addr + 64'(BEAT_BYTES * reads[index].beat);
+        r_offered = 1;
+        r_serial = reads[index].serial;
+        vif.rvalid = 1'b1;
+        vif.rid = AXI_ID_W'(reads[index].id);
+        vif.rresp = 2'(mem.response(instance_id, 0, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1));
+        vif.rdata = vif.rresp == 2'd3 ? '0 : mem.read_beat(beat_addr >> 5);
+        vif.rlast = reads[index].beat == reads[index].len;
+      end else begin
+        vif.rvalid = 1'b0;
+      end
+    end
+
+    // write responses
+    if (!b_offered) begin
+      index = pick(answers);
+      if (index >= 0 && chance(b_valid_pct)) begin
+        b_offered = 1;
+        b_serial = answers[index].serial;
+        vif.bvalid = 1'b1;
+        vif.bid = AXI_ID_W'(answers[index].id);
+        vif.bresp = 2'(answers[index].resp);
+      end else begin
+        vif.bvalid = 1'b0;
+      end
+    end
+  endfunction
+
+  function void check_request(string channel, int id, longint unsigned addr, int len);
+    if (id > 8) begin
+      tb_report::error($sformatf("%s %s id %0d is not assigned", tag(), channel, id));
+    end
+    if (len > 7 || addr[4:0] != 0 || int'(addr[7:5]) + len > 7) begin
+      tb_report::error($sformatf("%s %s burst 0x%0h len %0d breaks the burst rules", tag(),
+                                 channel, addr, len));
+    end
+  endfunction
+
+  function void accept_ar();
+    tb_burst_t burst;
+    burst.serial = ++serial;
+    burst.id = int'(vif.arid);
+    burst.addr = 64'(vif.araddr);
+    burst.len = int'(vif.arlen);
+    burst.beat = 0;
+    burst.due = cycle + 64'(latency());
+    check_request("AR", burst.id, burst.addr, burst.len);
+    for (int i = 0; i <= burst.len && i < MAX_BURST_BEATS; i++) begin
+      if (!mem.read_allowed(instance_id, burst.addr + 64'(BEAT_BYTES * i))) begin
+        tb_report::error($sformatf("%s read of beat 0x%0h (id %0d) outside every region",
+                                   tag(), burst.addr + 64'(BEAT_BYTES * i), burst.id));
+      end
+    end
+    reads.push_back(burst);
+    rd_out_total++;
+    tb_coverage::get().burst_cg.sample(0, burst.len, burst.id, rd_out_total);
+    rd_out_id[burst.id]++;
+    if (rd_out_total > rd_out_max) begin
+      rd_out_max = rd_out_total;
+    end
+    if (rd_out_total > MAX_RD_OUTSTANDING || rd_out_id[burst.id] > 8) begin
+      tb_report::error($sformatf("%s %0d reads outstanding, %0d on id %0d", tag(), rd_out_total,
+                                 rd_out_id[burst.id], burst.id));
+    end
+  endfunction
+
+  function void accept_aw();
+    tb_burst_t burst;
+    burst.serial = ++serial;
+    burst.id = int'(vif.awid);
+    burst.addr = 64'(vif.awaddr);
+    burst.len = int'(vif.awlen);
+    burst.beat = 0;
+    check_request("AW", burst.id, burst.addr, burst.len);
+    writes.push_back(burst);
+    wr_out_total++;
+    tb_coverage::get().burst_cg.sample(1, burst.len, burst.id, wr_out_total);
+    wr_out_id[burst.id]++;
+    if (wr_out_total > wr_out_max) begin
+      wr_out_max = wr_out_total;
+    end
+    if (wr_out_total > MAX_WR_OUTSTANDING || wr_out_id[burst.id] > 8) begin
+      tb_report::error($sformatf("%s %0d writes outstanding, %0d on id %0d", tag(), wr_out_total,
+                                 wr_out_id[burst.id], burst.id));
+    end
+  endfunction
+
+  // W beats follow AW order; a beat may arrive before its AW
+  function void attach_beats();
+    longint unsigned beat_addr;
+    int index;
+    while (early_beats.size() > 0) begin
+      index = -1;
+      foreach (writes[i]) begin
+        if (writes[i].beat <= writes[i].len) begin
+          index = i;
+          break;
+        end
+      end
+      if (index < 0) begin
+        break;
+      end
+      begin
+        tb_wbeat_t beat;
+        beat = early_beats.pop_front();
+        writes[index].data[writes[index].beat] = beat.data;
+        writes[index].strb[writes[index].beat] = beat.strb;
+        // a misplaced WLAST closes the burst, so later bursts stay aligned
+        if (beat.last != (writes[index].beat == writes[index].len)) begin
+          tb_report::error($sformatf("%s WLAST %0d on beat %0d of a %0d-beat burst at 0x%0h",
+                                     tag(), beat.last, writes[index].beat,
+                                     writes[index].len + 1, writes[index].addr));
+          if (beat.last) begin
+            writes[index].len = writes[index].beat;
+          end
+        end
+        beat_addr = writes[index].addr + 64'(BEAT_BYTES * writes[index].beat);
+        if (!mem.write_allowed(instance_id, beat_addr, beat.strb)) begin
+          tb_report::error($sformatf("%s write to beat 0x%0h strobes 0x%08h (id %0d) outside every region",
+                                     tag(), beat_addr, beat.strb, writes[index].id));
+        end
+        writes[index].beat++;
+      end
+      if (writes[index].beat > writes[index].len) begin
+        tb_burst_t done;
+        done = writes[index];
+        writes.delete(index);
+        done.resp = mem.response(instance_id, 1, done.addr,
+                                 done.addr + 64'(BEAT_BYTES) * 64'(done.len + 1) - 1);
+        done.due = cycle + 64'(latency());
+        answers.push_back(done);
+      end
+    end
+  endfunction
+
+  function void sample();
+    int index;
+    if (vif.arvalid === 1'b1 && vif.arready) begin
+      accept_ar();
+    end
+    if (vif.awvalid === 1'b1 && vif.awready) begin
+      accept_aw();
+    end
+    if (vif.wvalid === 1'b1 && vif.wready) begin
+      tb_wbeat_t beat;
+      beat.data = vif.wdata;
+      beat.strb = vif.wstrb;
+      if (vif.wstrb != '0 && vif.wstrb != '1) begin
+        tb_coverage::get().event_cg.sample(COV_PARTIAL_STROBE);
+      end
+      beat.last = vif.wlast;
+      early_beats.push_back(beat);
+    end
+    attach_beats();
+    if (early_beats.size() > 64) begin
+      tb_report::error($sformatf("%s %0d W beats wait for an AW", tag(), early_beats.size()));
+      early_beats.delete();
+    end
+
+    if (r_offered && vif.rready === 1'b1) begin
+      index = find(reads, r_serial);
+      r_offered = 0;
+      if (last_rid >= 0 && last_rid != int'(vif.rid) && !last_rlast) begin
+        id_switches++;
+        tb_coverage::get().event_cg.sample(COV_INTERLEAVED);
+      end
+      if (vif.rresp[1]) begin
+        tb_coverage::get().event_cg.sample(COV_READ_ERROR);
+      end
+      last_rid = int'(vif.rid);
+      last_rlast = vif.rlast;
+      reads[index].beat++;
+      if (reads[index].beat > reads[index].len) begin
+        rd_out_total--;
+        rd_out_id[reads[index].id]--;
+        reads.delete(index);
+      end
+    end
+
+    if (b_offered && vif.bready === 1'b1) begin
+      tb_burst_t done;
+      index = find(answers, b_serial);
+      done = answers[index];
+      answers.delete(index);
+      b_offered = 0;
+      wr_out_total--;
+      wr_out_id[done.id]--;
+      // data becomes visible with its response, and a refused burst writes nothing
+      if (done.resp != 0) begin
+        tb_coverage::get().event_cg.sample(COV_WRITE_ERROR);
+      end
+      if (done.resp == 0) begin
+        for (int i = 0; i <= done.len; i++) begin
+          mem.write_beat((done.addr >> 5) + 64'(i), done.data[i], done.strb[i]);
+        end
+      end
+      foreach (listeners[i]) begin
+        listeners[i].write_done(instance_id, done.id, done.addr, done.resp, cycle);
+      end
+    end
+  endfunction
+
+  function bit idle();
+    return reads.size() == 0 && writes.size() == 0 && answers.size() == 0
+           && early_beats.size() == 0;
+  endfunction
+endclass

@@ -1,0 +1,78 @@
+class tb_coverage;
+  static tb_coverage single;
+
+  covergroup record_cg with function sample(int opcode, int status, int detail, bit page_16k,
+                                            bit word_mode, bit verify);
+    cp_opcode: coverpoint opcode {
+      bins compress = {1};
+      bins decompress = {2};
+      bins refused = default;
+    }
+    cp_status: coverpoint status {
+      bins code[] = {[0:12]};
+    }
+    cp_detail: coverpoint detail {
+      bins code[] = {[0:6]};
+    }
+    cp_page: coverpoint page_16k;
+    cp_mode: coverpoint word_mode;
+    cp_verify: coverpoint verify;
+    cx_opcode_status: cross cp_opcode, cp_status;
+    cx_status_detail: cross cp_status, cp_detail;
+    cx_mode_page: cross cp_mode, cp_page;
+  endgroup
+
+  covergroup burst_cg with function sample(bit write, int len, int id, int outstanding);
+    cp_write: coverpoint write;
+    cp_len: coverpoint len {
+      bins beats[] = {[0:7]};
+    }
+    cp_id: coverpoint id {
+      bins requester[] = {[0:8]};
+    }
+    cp_outstanding: coverpoint outstanding {
+      bins one = {1};
+      bins few = {[2:8]};
+      bins many = {[9:16]};
+      bins most = {[17:31]};
+      bins full = {32};
+    }
+    cx_write_len: cross cp_write, cp_len;
+    cx_write_outstanding: cross cp_write, cp_outstanding;
+  endgroup
+
+  covergroup event_cg with function sample(int kind);
+    cp_kind: coverpoint kind {
+      bins read_error = {0};
+      bins write_error = {1};
+      bins interleaved = {2};
+      bins partial_strobe = {3};
+      bins ring_wrap = {4};
+      bins irq_raise = {5};
+      bins irq_hidden = {6};
+    }
+  endgroup
+
+  function new();
+    record_cg = new();
+    burst_cg = new();
+    event_cg = new();
+  endfunction
+
+  static function tb_coverage get();
+    if (single == null) begin
+      single = new();
+    end
+    return single;
+  endfunction
+endclass
+
+typedef enum int {
+  COV_READ_ERROR = 0,
+  COV_WRITE_ERROR = 1,
+  COV_INTERLEAVED = 2,
+  COV_PARTIAL_STROBE = 3,
+  COV_RING_WRAP = 4,
+  COV_IRQ_RAISE = 5,
+  COV_IRQ_HIDDEN = 6
+} tb_cov_event_e;

@@ -1,0 +1,78 @@
+class tb_job;
+  desc_t desc;
+  int instance_id;
+  int queue_id;
+  int sq_index;
+  string label;
+
+  // original page, and the stream a decompression reads
+  byte unsigned page[];
+  byte unsigned stream[];
+
+  // prediction
+  cpl_t expected;
+  byte unsigned expected_data[];
+
+  // outcome overrides for injected faults
+  bit override_status;
+  status_e forced_status;
+  int forced_detail;
+  bit allow_aborted;
+  bit may_vanish;
+  bit check_untouched;
+
+  // result
+  bit done;
+  cpl_t record;
+  longint unsigned doorbell_cycle;
+  longint unsigned done_cycle;
+  int region_source;
+  int region_destination;
+
+  function bit compress();
+    return desc.opcode == OP_COMPRESS;
+  endfunction
+
+  function int page_size();
+    return desc.page_16k ? PAGE_16K : PAGE_4K;
+  endfunction
+
+  function string describe();
+    return $sformatf("%s inst %0d q %0d idx %0d tag 0x%04h op %0d len %0d",
+                     label, instance_id, queue_id, sq_index, desc.tag, desc.opcode, desc.length);
+  endfunction
+
+  static function desc_t make_compress(longint unsigned source, longint unsigned destination,
+                                       int limit, bit word_mode, bit page_16k, bit verify,
+                                       int tag);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_COMPRESS;
+    d.word_mode = word_mode;
+    d.page_16k = page_16k;
+    d.verify = verify;
+    d.tag = 16'(tag);
+    d.length = 16'(limit);
+    d.src_addr = ADDR_W'(source);
+    d.dst_addr = ADDR_W'(destination);
+    return d;
+  endfunction
+
+  static function desc_t make_decompress(longint unsigned source, int length,
+                                         longint unsigned destination, bit page_16k,
+                                         int unsigned page_crc, bit stream_crc_valid,
+                                         int unsigned stream_crc, int tag);
+    desc_t d;
+    d = '0;
+    d.opcode = OP_DECOMPRESS;
+    d.page_16k = page_16k;
+    d.stream_crc_en = stream_crc_valid;
+    d.tag = 16'(tag);
+    d.length = 16'(length);
+    d.src_addr = ADDR_W'(source);
+    d.dst_addr = ADDR_W'(destination);
+    d.page_crc = page_crc;
+    d.stream_crc = stream_crc;
+    return d;
+  endfunction
+endclass

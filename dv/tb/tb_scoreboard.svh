@@ -1,0 +1,237 @@
+class tb_scoreboard;
+  tb_memory mem;
+  tb_job pending[string];
+  tb_job finished[$];
+  int unsigned by_status[16];
+  bit keep_finished = 1;
+
+  function new(tb_memory mem);
+    this.mem = mem;
+  endfunction
+
+  // an SQ slot is free once its descriptor is accepted, so two jobs of one
+  // queue can share an index and the tag tells them apart
+  static function string key(int instance_id, int ring, int sq_index, int tag);
+    return $sformatf("%0d:%0d:%0d:%0d", instance_id, ring, sq_index, tag);
+  endfunction
+
+  function void fail(tb_job job, string message);
+    tb_report::error($sformatf("%s: %s", job.describe(), message));
+  endfunction
+
+  // predicts the record from the descriptor and the memory it will read
+  function void expect_job(tb_job job);
+    string name;
+    byte unsigned source[];
+    int length;
+    bit ok;
+    length = job.compress() ? job.page_size() : int'(job.desc.length);
+    if (length > BUF_BYTES) begin
+      length = BUF_BYTES;
+    end
+    mem.read_bytes(64'(job.desc.src_addr), length, source);
+    ok = tb_ref::predict(job.desc, source, job.expected, job.expected_data);
+    if (!ok) begin
+      tb_report::error($sformatf("%s: the model refused the descriptor", job.describe()));
+    end
+    name = key(job.instance_id, job.queue_id, job.sq_index, int'(job.desc.tag));
+    if (pending.exists(name)) begin
+      tb_report::error($sformatf("%s: index and tag already pending for %s", job.describe(),
+                                 pending[name].describe()));
+    end
+    pending[name] = job;
+  endfunction
+
+  function void forget(tb_job job);
+    string name;
+    name = key(job.instance_id, job.queue_id, job.sq_index, int'(job.desc.tag));
+    if (pending.exists(name) && pending[name] == job) begin
+      pending.delete(name);
+    end
+    mem.remove_region(job.region_source);
+    mem.remove_region(job.region_destination);
+  endfunction
+
+  static function bit [63:0] word_at(const ref byte unsigned data[], input int offset);
+    bit [63:0] word;
+    for (int i = 0; i < 8; i++) begin
+      word[8*i+:8] = data[offset+i];
+    end
+    return word;
+  endfunction
+
+  function tb_job complete(int instance_id, int ring, cpl_t record, longint unsigned cycle);
+    string name;
+    tb_job job;
+    name = key(instance_id, ring, int'(record.sq_index), int'(record.tag));
+    by_status[record.status]++;
+    if (!pending.exists(name)) begin
+      tb_report::error($sformatf("inst %0d q %0d: record for index %0d tag 0x%04h status %0d has no pending descriptor",
+                                 instance_id, ring, record.sq_index, record.tag, record.status));
+      return null;
+    end
+    job = pending[name];
+    pending.delete(name);
+    tb_coverage::get().record_cg.sample(int'(job.desc.opcode), int'(record.status),
+                                        int'(record.detail), job.desc.page_16k,
+                                        job.desc.word_mode, job.desc.verify);
+    job.done = 1;
+    job.record = record;
+    job.done_cycle = cycle;
+    check(job);
+    mem.remove_region(job.region_source);
+    mem.remove_region(job.region_destination);
+    if (keep_finished) begin
+      finished.push_back(job);
+    end
+    return job;
+  endfunction
+
+  function void check(tb_job job);
+    cpl_t got;
+    cpl_t want;
+    got = job.record;
+    want = job.expected;
+    if (got.rsvd != '0) begin
+      fail(job, $sformatf("reserved record bits 0x%03h", got.rsvd));
+    end
+
+    // injected faults and aborts
+    if (job.allow_aborted && got.status == ST_ABORTED) begin
+      check_zero_fields(job);
+      return;
+    end
+    if (job.override_status) begin
+      if (got.status != job.forced_status || int'(got.detail) != job.forced_detail) begin
+        fail(job, $sformatf("status %0d detail %0d, expected %0d detail %0d", got.status,
+                            got.detail, job.forced_status, job.forced_detail));
+      end else if (got.status == ST_VERIFY_ERR) begin
+        if (got.out_size != want.out_size || got.page_crc != want.page_crc
+            || got.stream_crc != want.stream_crc) begin
+          fail(job, $sformatf("VERIFY_ERR carries size %0d crc %08h/%08h, model %0d %08h/%08h",
+                              got.out_size, got.page_crc, got.stream_crc, want.out_size,
+                              want.page_crc, want.stream_crc));
+        end
+      end else begin
+        check_zero_fields(job);
+      end
+      return;
+    end
+
+    if (got.status != want.status || got.detail != want.detail || got.out_size != want.out_size
+        || got.page_crc != want.page_crc || got.stream_crc != want.stream_crc) begin
+      fail(job, $sformatf("record status %0d detail %0d size %0d crc %08h/%08h, model %0d detail %0d size %0d crc %08h/%08h",
+                          got.status, got.detail, got.out_size, got.page_crc, got.stream_crc,
+                          want.status, want.detail, want.out_size, want.page_crc,
+                          want.stream_crc));
+      if (job.compress() && got.status == ST_SUCCESS && want.status == ST_SUCCESS) begin
+        explain_stream(job);
+      end
+      return;
+    end
+    check_data(job);
+  endfunction
+
+  // says where a compressed stream leaves the model's, and whether it still decodes
+  function void explain_stream(tb_job job);
+    byte unsigned written[];
+    byte unsigned decoded[];
+    int produced;
+    int first;
+    mem.read_bytes(64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    first = -1;
+    for (int i = 0; i < written.size() && i < job.expected_data.size(); i++) begin
+      if (written[i] != job.expected_data[i]) begin
+        first = i;
+        break;
+      end
+    end
+    produced = tb_ref::lz4_decompress(written, job.page_size(), decoded);
+    fail(job, $sformatf("stream leaves the model's at byte %0d; the lz4 library decodes it to %0d bytes, %s the page",
+                        first, produced, decoded == job.page ? "equal to" : "not equal to"));
+  endfunction
+
+  function void check_zero_fields(tb_job job);
+    if (job.record.out_size != 0 || job.record.page_crc != 0 || job.record.stream_crc != 0) begin
+      fail(job, $sformatf("status %0d carries size %0d crc %08h/%08h", job.record.status,
+                          job.record.out_size, job.record.page_crc, job.record.stream_crc));
+    end
+  endfunction
+
+  function void check_data(tb_job job);
+    byte unsigned written[];
+    byte unsigned decoded[];
+    int produced;
+    int size;
+    case (job.record.status)
+      ST_SUCCESS: begin
+        if (job.compress()) begin
+          size = int'(job.record.out_size);
+          mem.read_bytes(64'(job.desc.dst_addr), size, written);
+          if (written != job.expected_data) begin
+            fail(job, "compressed bytes differ from the model's");
+          end
+          produced = tb_ref::lz4_decompress(written, job.page_size(), decoded);
+          if (produced != job.page_size() || (job.page.size() > 0 && decoded != job.page)) begin
+            fail(job, $sformatf("the lz4 library decodes the output to %0d bytes that differ from the page",
+                                produced));
+          end
+          if (tb_ref::crc32(written) != job.record.stream_crc) begin
+            fail(job, "stream CRC differs from zlib's");
+          end
+          if (job.page.size() > 0 && tb_ref::crc32(job.page) != job.record.page_crc) begin
+            fail(job, "page CRC differs from zlib's");
+          end
+        end else begin
+          mem.read_bytes(64'(job.desc.dst_addr), job.page_size(), written);
+          if (written != job.expected_data) begin
+            fail(job, "decompressed page differs from the model's");
+          end
+          if (job.page.size() > 0 && written != job.page) begin
+            fail(job, "decompressed page differs from the original");
+          end
+          if (tb_ref::crc32(written) != job.record.page_crc) begin
+            fail(job, "page CRC differs from zlib's");
+          end
+          if (job.stream.size() > 0 && tb_ref::crc32(job.stream) != job.record.stream_crc) begin
+            fail(job, "stream CRC differs from zlib's");
+          end
+        end
+      end
+      ST_PATTERN: begin
+        if (job.page.size() >= 8
+            && {job.record.stream_crc, job.record.page_crc} != word_at(job.page, 0)) begin
+          fail(job, "pattern word differs from the page");
+        end
+      end
+      ST_INCOMPRESSIBLE: begin
+        if (job.page.size() > 0 && tb_ref::crc32(job.page) != job.record.page_crc) begin
+          fail(job, "page CRC differs from zlib's");
+        end
+      end
+      default: begin
+      end
+    endcase
+    if (job.check_untouched && job.record.status == ST_PATTERN) begin
+      mem.read_bytes(64'(job.desc.dst_addr), int'(job.desc.length), written);
+      foreach (written[i]) begin
+        if (written[i] != CANARY) begin
+          fail(job, $sformatf("destination byte %0d written", i));
+          break;
+        end
+      end
+    end
+  endfunction
+
+  function int open_count();
+    return pending.size();
+  endfunction
+
+  function void report_open();
+    foreach (pending[name]) begin
+      if (!pending[name].may_vanish) begin
+        tb_report::error($sformatf("%s: no completion", pending[name].describe()));
+      end
+    end
+  endfunction
+endclass

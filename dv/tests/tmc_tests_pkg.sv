@@ -1,0 +1,131 @@
+package tmc_tests_pkg;
+  import tmc_pkg::*;
+  import tb_pkg::*;
+
+  // corpus kinds, as the generator numbers them
+  localparam int CORPUS_ZERO = 0;
+  localparam int CORPUS_SAME_FILLED = 1;
+  localparam int CORPUS_RANDOM = 2;
+  localparam int CORPUS_POINTER_ASCENDING = 3;
+  localparam int CORPUS_POINTER_SCATTERED = 4;
+  localparam int CORPUS_SMALL_INTEGER = 5;
+  localparam int CORPUS_STRUCTURE = 6;
+  localparam int CORPUS_STRING = 7;
+  localparam int CORPUS_STACK = 8;
+  localparam int CORPUS_SPARSE = 9;
+  localparam int CORPUS_HEAP_MIX = 10;
+  localparam int CORPUS_KINDS = 11;
+
+  `include "tb_test.svh"
+  `include "test_smoke.svh"
+  `include "test_regs.svh"
+  `include "test_corpus.svh"
+  `include "test_lz4_decomp.svh"
+  `include "test_corners.svh"
+  `include "test_desc_err.svh"
+  `include "test_axi_err.svh"
+  `include "test_abort.svh"
+  `include "test_drain.svh"
+  `include "test_watchdog.svh"
+  `include "test_verify.svh"
+  `include "test_wrr.svh"
+  `include "test_irq.svh"
+  `include "test_reset.svh"
+  `include "test_rand_init.svh"
+  `include "test_dual.svh"
+  `include "test_lanes.svh"
+  `include "test_throughput.svh"
+  `include "test_ratio.svh"
+  `include "test_latency.svh"
+  `include "test_detect.svh"
+
+  function automatic tb_test make_test(string name, tb_env env);
+    case (name)
+      "smoke": begin
+        test_smoke test = new(env);
+        return test;
+      end
+      "regs": begin
+        test_regs test = new(env);
+        return test;
+      end
+      "corpus": begin
+        test_corpus test = new(env);
+        return test;
+      end
+      "lz4_decomp": begin
+        test_lz4_decomp test = new(env);
+        return test;
+      end
+      "corners": begin
+        test_corners test = new(env);
+        return test;
+      end
+      "desc_err": begin
+        test_desc_err test = new(env);
+        return test;
+      end
+      "axi_err": begin
+        test_axi_err test = new(env);
+        return test;
+      end
+      "abort": begin
+        test_abort test = new(env);
+        return test;
+      end
+      "drain": begin
+        test_drain test = new(env);
+        return test;
+      end
+      "watchdog": begin
+        test_watchdog test = new(env);
+        return test;
+      end
+      "verify": begin
+        test_verify test = new(env);
+        return test;
+      end
+      "wrr": begin
+        test_wrr test = new(env);
+        return test;
+      end
+      "irq": begin
+        test_irq test = new(env);
+        return test;
+      end
+      "reset": begin
+        test_reset test = new(env);
+        return test;
+      end
+      "rand_init": begin
+        test_rand_init test = new(env);
+        return test;
+      end
+      "dual": begin
+        test_dual test = new(env);
+        return test;
+      end
+      "lanes": begin
+        test_lanes test = new(env);
+        return test;
+      end
+      "throughput": begin
+        test_throughput test = new(env);
+        return test;
+      end
+      "ratio": begin
+        test_ratio test = new(env);
+        return test;
+      end
+      "latency": begin
+        test_latency test = new(env);
+        return test;
+      end
+      "detect": begin
+        test_detect test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+endpackage
