@@ -1,0 +1,35 @@
+# one configuration for the top and each unit, chosen by DESIGN_NAME
+
+SYN_DIR     := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+PROJECT_DIR := $(abspath $(SYN_DIR)/..)
+
+export PLATFORM        = asap7
+export DESIGN_NAME    ?= tmc_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^[[:space:]]*\(#\|$$\)' $(PROJECT_DIR)/rtl/tmc_top.f))
+export SDC_FILE      = $(SYN_DIR)/tmc_top.sdc
+
+# slow and fast corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# hierarchy and memories
+export SYNTH_HIERARCHICAL     = 1
+export OPENROAD_HIERARCHICAL  = 1
+export SYNTH_MEMORY_MAX_BITS  = 4096
+
+# floorplan and placement
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+
+# the reset is timed from clock tree synthesis on
+export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
+
+# timing repair
+export HOLD_SLACK_MARGIN = 20
+export TNS_END_PERCENT   = 100

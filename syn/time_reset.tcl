@@ -1,0 +1,5 @@
+# the reset net is buffered after resizing, so it is timed from here on
+set reset_ports [get_ports -quiet i_rst_n]
+if {[llength $reset_ports] > 0} {
+  unset_path_exceptions -from $reset_ports
+}
