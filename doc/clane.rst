@@ -176,6 +176,14 @@ the classifier has seen two different words on the page. Until then the
 queue holds the output, which for a pattern page is well below the queue's
 512 bytes. W beats are sent from an output register in burst order.
 
+The write engine pulls a granted burst's beats back to back, starting in the
+cycle after the AW handshake, and expects ``o_wr_w_valid`` in every cycle in
+which it asserts ready. The output register is therefore loaded with the next
+queued beat before its burst is offered, and ``o_wr_w_valid`` is asserted
+only once that burst has been accepted. A kill drops a preloaded beat whose
+burst was not yet offered, and clears the strobes of one whose burst is still
+being offered.
+
 Results
 -------
 
@@ -243,7 +251,9 @@ the reference model through DPI-C. For every ``SUCCESS`` the written bytes
 must equal the model's stream, their zlib CRC must equal the reported stream
 CRC, and the lz4 library's safe decoder must return the page. Every write
 strobe is checked against the destination range, and every sequence handed
-to the encoder is checked against the model's.
+to the encoder is checked against the model's. The write responder pulls W
+only for a burst whose AW it has accepted, as the write engine does, and
+fails the run if the lane leaves a pulled cycle without a beat.
 
 It covers both modes and both page sizes, pages of the team's synthetic
 corpus, random pages and pages of pointers, small integers and text, literal
@@ -265,14 +275,10 @@ which need the stand-in's hooks.
 =======================  ==========================================================
 Run                      Result
 =======================  ==========================================================
-stand-in, simulator      passes, seeds 1 to 5 and 11 to 16, and from a random
-                         two-state start with seeds 3 and 7
-stand-in, Verilator      passes, seeds 1 to 100 with random reset values
-``tmc_cmf``, Verilator   passes, seeds 1 to 5
-``tmc_cmf``, simulator   every job and every sequence matches the model (seeds 1
-                         to 5), but the run exits 1 on the finder's own assertion
-                         ``a_seq_known``: the last sequence carries an unknown
-                         offset, which the encoder does not use
+stand-in, simulator      passes, seeds 1 to 8
+stand-in, Verilator      passes, seeds 1 to 20 with random reset values
+``tmc_cmf``, simulator   passes, seeds 1 to 5
+``tmc_cmf``, Verilator   passes, seeds 1 to 5 with random reset values
 =======================  ==========================================================
 
 The rates below were measured on one lane with an 80-cycle memory and no
@@ -308,7 +314,7 @@ Unit                 Cells    Slack (ps)   Worst path
 ``tmc_clane``        146,366  111          inside ``tmc_cmf``, to a page buffer
                                            address
 ``tmc_cenc``         29,037   426          literal window shift to the output chunk
-``tmc_clane_pack``   31,016   42           accumulator fill point to the accumulator
+``tmc_clane_pack``   32,556   196          accumulator fill point to the output queue
 ``tmc_classify``     2,496    939          beat data to the CRC data term
 ``tmc_clane_fillq``  1,974    1,325        clock to the RAM wrapper, a box in
                                            synthesis

@@ -155,7 +155,8 @@ queue holds one. Three stages behind the loop find the first position of the
 run at or after the old anchor, clip its backward length to the distance from
 the anchor, and form the literal length, match length and offset. A 4-entry
 queue holds the sequences for ``i_seq_ready``. When the scan and the
-measurement are empty, the final sequence carries ``N - a`` literals.
+measurement are empty, the final sequence carries ``N - a`` literals,
+with zero match length and a zero offset.
 
 A run marked for extension stops the loop until its end is known. The
 extension engine compares from ``p + 32`` and ``c + 32`` in rounds of 64 bytes.

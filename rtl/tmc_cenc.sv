@@ -1,36 +1,36 @@
 module tmc_cenc
   import tmc_pkg::*;
 #(
-  parameter int unsigned LIT_DEPTH = 16,
-  parameter int unsigned SEQ_DEPTH = 8
+    parameter int unsigned LIT_DEPTH = 16,
+    parameter int unsigned SEQ_DEPTH = 8
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
-  input  logic                  i_flush,
-  input  logic [8:0]            i_base_beat,
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_flush,
+    input logic [8:0] i_base_beat,
 
-  // sequences from the match finder
-  input  logic                  i_seq_valid,
-  output logic                  o_seq_ready,
-  input  cmf_seq_t              i_seq,
+    // sequences from the match finder
+    input  logic     i_seq_valid,
+    output logic     o_seq_ready,
+    input  cmf_seq_t i_seq,
 
-  // literal reads from the page buffer
-  output logic                  o_lit_valid,
-  input  logic                  i_lit_ready,
-  output logic [8:0]            o_lit_beat,
-  input  logic                  i_lit_rsp_valid,
-  input  logic [DATA_W-1:0]     i_lit_rsp_data,
-  input  logic                  i_lit_rsp_ecc_err,
+    // literal reads from the page buffer
+    output logic              o_lit_valid,
+    input  logic              i_lit_ready,
+    output logic [       8:0] o_lit_beat,
+    input  logic              i_lit_rsp_valid,
+    input  logic [DATA_W-1:0] i_lit_rsp_data,
+    input  logic              i_lit_rsp_ecc_err,
 
-  // compressed bytes, low byte first
-  output logic                  o_chunk_valid,
-  input  logic                  i_chunk_ready,
-  output logic [DATA_W-1:0]     o_chunk_data,
-  output logic [BEAT_OFS_W:0]   o_chunk_count,
-  output logic                  o_chunk_end,
+    // compressed bytes, low byte first
+    output logic                o_chunk_valid,
+    input  logic                i_chunk_ready,
+    output logic [  DATA_W-1:0] o_chunk_data,
+    output logic [BEAT_OFS_W:0] o_chunk_count,
+    output logic                o_chunk_end,
 
-  output logic                  o_ecc_err,
-  output logic                  o_idle
+    output logic o_ecc_err,
+    output logic o_idle
 );
 
   localparam int unsigned HDR_W = 7;
@@ -59,95 +59,95 @@ module tmc_cenc
   localparam int unsigned DSEQ_W = $bits(dseq_t);
 
   // decode, first stage
-  logic              dec1_valid_r;
-  logic [SIZE_W-1:0] dec1_lit_len_r;
-  logic [7:0]        dec1_match_low_r;
-  logic [POS_W-1:0]  dec1_offset_r;
-  logic              dec1_last_r;
-  logic [POS_W-1:0]  dec1_lit_pos_r;
-  logic [7:0]        dec1_token_r;
-  logic              dec1_lit_ext_r;
-  logic              dec1_match_ext_r;
-  logic [7:0]        dec1_lit_runs_r;
-  logic [7:0]        dec1_match_runs_r;
-  logic [SIZE_W-1:0] anchor_r;
+  logic                  dec1_valid_r;
+  logic  [   SIZE_W-1:0] dec1_lit_len_r;
+  logic  [          7:0] dec1_match_low_r;
+  logic  [    POS_W-1:0] dec1_offset_r;
+  logic                  dec1_last_r;
+  logic  [    POS_W-1:0] dec1_lit_pos_r;
+  logic  [          7:0] dec1_token_r;
+  logic                  dec1_lit_ext_r;
+  logic                  dec1_match_ext_r;
+  logic  [          7:0] dec1_lit_runs_r;
+  logic  [          7:0] dec1_match_runs_r;
+  logic  [   SIZE_W-1:0] anchor_r;
 
   // decode, second stage
-  logic              dec2_valid_r;
-  dseq_t             dec2_seq_r;
-  logic [8:0]        dec2_first_beat_r;
-  logic [BEATS_W-1:0] dec2_beats_r;
+  logic                  dec2_valid_r;
+  dseq_t                 dec2_seq_r;
+  logic  [          8:0] dec2_first_beat_r;
+  logic  [  BEATS_W-1:0] dec2_beats_r;
 
   // literal requester
-  logic [8:0]        req_next_beat_r;
-  logic [BEATS_W-1:0] req_beats_left_r;
-  logic              lit_req_valid_r;
-  logic [8:0]        lit_req_beat_r;
-  logic              lit_req_stale_r;
-  logic [LIT_CNT_W-1:0] lit_out_r;
-  logic [LIT_CNT_W-1:0] lit_drop_r;
+  logic  [          8:0] req_next_beat_r;
+  logic  [  BEATS_W-1:0] req_beats_left_r;
+  logic                  lit_req_valid_r;
+  logic  [          8:0] lit_req_beat_r;
+  logic                  lit_req_stale_r;
+  logic  [LIT_CNT_W-1:0] lit_out_r;
+  logic  [LIT_CNT_W-1:0] lit_drop_r;
 
   // literal data
-  logic [DATA_W-1:0]    lit_data_r[LIT_DEPTH];
-  logic [8:0]           lit_tag_r[LIT_DEPTH];
-  logic [LIT_PTR_W-1:0] lit_next_head;
-  logic [LIT_PTR_W-1:0] lit_win_lo;
-  logic [LIT_PTR_W-1:0] lit_win_hi;
-  logic [8:0]           head_tag_r[3];
-  logic                 lit_stale;
-  logic                 lit_stale_next;
-  logic [1:0]           lit_stale_count;
-  logic                 lit_drop_all_r;
-  logic [LIT_PTR_W-1:0] lit_head_r;
-  logic [LIT_PTR_W-1:0] lit_tail_r;
-  logic [LIT_CNT_W-1:0] lit_count_r;
+  logic  [   DATA_W-1:0] lit_data_r         [LIT_DEPTH];
+  logic  [          8:0] lit_tag_r          [LIT_DEPTH];
+  logic  [LIT_PTR_W-1:0] lit_next_head;
+  logic  [LIT_PTR_W-1:0] lit_win_lo;
+  logic  [LIT_PTR_W-1:0] lit_win_hi;
+  logic  [          8:0] head_tag_r         [        3];
+  logic                  lit_stale;
+  logic                  lit_stale_next;
+  logic  [          1:0] lit_stale_count;
+  logic                  lit_drop_all_r;
+  logic  [LIT_PTR_W-1:0] lit_head_r;
+  logic  [LIT_PTR_W-1:0] lit_tail_r;
+  logic  [LIT_CNT_W-1:0] lit_count_r;
 
   // emitter state
-  logic              emit_active_r;
-  logic [7:0]        emit_token_r;
-  logic [7:0]        emit_lit_rem_r;
-  logic [7:0]        emit_match_rem_r;
-  logic              emit_lit_ext_r;
-  logic              emit_match_ext_r;
-  logic [POS_W-1:0]  emit_offset_r;
-  logic              emit_last_r;
-  logic [HDR_W-1:0]  emit_hdr_left_r;
-  logic [HDR_W-1:0]  emit_hdr_pos_r;
-  logic [SIZE_W-1:0] emit_lit_left_r;
-  logic [POS_W-1:0]  emit_lit_pos_r;
-  logic [HDR_W-1:0]  emit_tail_left_r;
-  logic [HDR_W-1:0]  emit_tail_pos_r;
+  logic                  emit_active_r;
+  logic  [          7:0] emit_token_r;
+  logic  [          7:0] emit_lit_rem_r;
+  logic  [          7:0] emit_match_rem_r;
+  logic                  emit_lit_ext_r;
+  logic                  emit_match_ext_r;
+  logic  [    POS_W-1:0] emit_offset_r;
+  logic                  emit_last_r;
+  logic  [    HDR_W-1:0] emit_hdr_left_r;
+  logic  [    HDR_W-1:0] emit_hdr_pos_r;
+  logic  [   SIZE_W-1:0] emit_lit_left_r;
+  logic  [    POS_W-1:0] emit_lit_pos_r;
+  logic  [    HDR_W-1:0] emit_tail_left_r;
+  logic  [    HDR_W-1:0] emit_tail_pos_r;
 
   // assembly stage
   logic                  asm_valid_r;
-  logic [TAKE_W-1:0]     asm_take_hdr_r;
-  logic [HDR_W-1:0]      asm_hdr_pos_r;
-  logic [HDR_W-1:0]      asm_hdr_left_r;
-  logic [HDR_W-1:0]      asm_tail_pos_r;
-  logic [HDR_W-1:0]      asm_tail_left_r;
-  logic [7:0]            asm_token_r;
-  logic [7:0]            asm_lit_rem_r;
-  logic [7:0]            asm_match_rem_r;
+  logic  [   TAKE_W-1:0] asm_take_hdr_r;
+  logic  [    HDR_W-1:0] asm_hdr_pos_r;
+  logic  [    HDR_W-1:0] asm_hdr_left_r;
+  logic  [    HDR_W-1:0] asm_tail_pos_r;
+  logic  [    HDR_W-1:0] asm_tail_left_r;
+  logic  [          7:0] asm_token_r;
+  logic  [          7:0] asm_lit_rem_r;
+  logic  [          7:0] asm_match_rem_r;
   logic                  asm_lit_ext_r;
   logic                  asm_match_ext_r;
-  logic [POS_W-1:0]      asm_offset_r;
-  logic [2*DATA_W-1:0]   asm_window_r;
-  logic [5:0]            asm_window_shift_r;
-  logic [TAKE_W:0]       asm_lit_edge_r;
-  logic [TAKE_W:0]       asm_tail_edge_r;
+  logic  [    POS_W-1:0] asm_offset_r;
+  logic  [ 2*DATA_W-1:0] asm_window_r;
+  logic  [          5:0] asm_window_shift_r;
+  logic  [     TAKE_W:0] asm_lit_edge_r;
+  logic  [     TAKE_W:0] asm_tail_edge_r;
   logic                  asm_end_r;
 
   // output register
   logic                  out_valid_r;
-  logic [DATA_W-1:0]     out_data_r;
-  logic [TAKE_W-1:0]     out_count_r;
+  logic  [   DATA_W-1:0] out_data_r;
+  logic  [   TAKE_W-1:0] out_count_r;
   logic                  out_end_r;
 
-  logic out_advance;
-  logic asm_advance;
-  logic dec1_advance;
-  logic dec2_advance;
-  logic req_load;
+  logic                  out_advance;
+  logic                  asm_advance;
+  logic                  dec1_advance;
+  logic                  dec2_advance;
+  logic                  req_load;
 
   // pipeline flow
   assign out_advance = !out_valid_r || i_chunk_ready;
@@ -156,8 +156,8 @@ module tmc_cenc
   // decode, first stage
   logic [SIZE_W-1:0] seq_lit_over;
   logic [SIZE_W-1:0] seq_match_over;
-  logic [15:0]       seq_lit_inc;
-  logic [15:0]       seq_match_inc;
+  logic [      15:0] seq_lit_inc;
+  logic [      15:0] seq_match_inc;
 
   assign dec1_advance = !dec1_valid_r || dec2_advance;
   assign o_seq_ready = dec1_advance && !i_flush;
@@ -205,19 +205,19 @@ module tmc_cenc
         end else begin
           dec1_token_r[3:0] <= 4'(i_seq.match_len - SIZE_W'(MIN_MATCH));
         end
-        dec1_lit_runs_r <= 8'((seq_lit_inc + (seq_lit_inc >> 8)) >> 8);
+        dec1_lit_runs_r   <= 8'((seq_lit_inc + (seq_lit_inc >> 8)) >> 8);
         dec1_match_runs_r <= 8'((seq_match_inc + (seq_match_inc >> 8)) >> 8);
       end
     end
   end
 
   // decode, second stage
-  logic [7:0]        lit_runs;
-  logic [7:0]        match_runs;
-  logic [7:0]        lit_over;
-  logic [7:0]        match_over;
-  logic [BEATS_W-1:0] lit_end_beat;
-  dseq_t             dec_seq;
+  logic  [        7:0] lit_runs;
+  logic  [        7:0] match_runs;
+  logic  [        7:0] lit_over;
+  logic  [        7:0] match_over;
+  logic  [BEATS_W-1:0] lit_end_beat;
+  dseq_t               dec_seq;
 
   assign lit_runs = dec1_lit_runs_r;
   assign match_runs = dec1_match_runs_r;
@@ -323,15 +323,15 @@ module tmc_cenc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      req_next_beat_r <= '0;
+      req_next_beat_r  <= '0;
       req_beats_left_r <= '0;
     end else if (i_flush) begin
       req_beats_left_r <= '0;
     end else if (req_load) begin
-      req_next_beat_r <= dec2_first_beat_r + 9'(req_reuse);
+      req_next_beat_r  <= dec2_first_beat_r + 9'(req_reuse);
       req_beats_left_r <= dec2_beats_r - BEATS_W'(req_reuse);
     end else if (lit_issue) begin
-      req_next_beat_r <= req_next_beat_r + 1'b1;
+      req_next_beat_r  <= req_next_beat_r + 1'b1;
       req_beats_left_r <= req_beats_left_r - 1'b1;
     end
   end
@@ -354,7 +354,7 @@ module tmc_cenc
     end else begin
       if (lit_issue) begin
         lit_req_valid_r <= 1'b1;
-        lit_req_beat_r <= req_next_beat_r;
+        lit_req_beat_r  <= req_next_beat_r;
         lit_req_stale_r <= 1'b0;
       end else if (lit_req_fire) begin
         lit_req_valid_r <= 1'b0;
@@ -371,45 +371,45 @@ module tmc_cenc
     end
   end
 
-  logic       tag_in_ready;
-  logic       tag_out_valid;
-  logic [8:0] tag_head;
+  logic                 tag_in_ready;
+  logic                 tag_out_valid;
+  logic [          8:0] tag_head;
   logic [LIT_CNT_W-1:0] tag_count;
 
   tmc_fifo #(
-    .WIDTH (9),
-    .DEPTH (LIT_DEPTH)
+      .WIDTH(9),
+      .DEPTH(LIT_DEPTH)
   ) u_tag_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_flush     (i_flush),
-    .i_in_valid  (lit_req_fire && !lit_req_stale_r && !i_flush),
-    .o_in_ready  (tag_in_ready),
-    .i_in_data   (lit_req_beat_r),
-    .o_out_valid (tag_out_valid),
-    .i_out_ready (lit_rsp_keep),
-    .o_out_data  (tag_head),
-    .o_count     (tag_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (lit_req_fire && !lit_req_stale_r && !i_flush),
+      .o_in_ready (tag_in_ready),
+      .i_in_data  (lit_req_beat_r),
+      .o_out_valid(tag_out_valid),
+      .i_out_ready(lit_rsp_keep),
+      .o_out_data (tag_head),
+      .o_count    (tag_count)
   );
 
   assign o_lit_valid = lit_req_valid_r;
-  assign o_lit_beat = lit_req_beat_r;
-  assign o_ecc_err = i_lit_rsp_valid && i_lit_rsp_ecc_err && (lit_drop_r == '0) && !i_flush;
+  assign o_lit_beat  = lit_req_beat_r;
+  assign o_ecc_err   = i_lit_rsp_valid && i_lit_rsp_ecc_err && (lit_drop_r == '0) && !i_flush;
 
   tmc_fifo #(
-    .WIDTH (DSEQ_W),
-    .DEPTH (SEQ_DEPTH)
+      .WIDTH(DSEQ_W),
+      .DEPTH(SEQ_DEPTH)
   ) u_emit_fifo (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_flush     (i_flush),
-    .i_in_valid  (emit_push),
-    .o_in_ready  (emit_in_ready),
-    .i_in_data   (dec2_seq_r),
-    .o_out_valid (emit_out_valid),
-    .i_out_ready (emit_pop),
-    .o_out_data  (emit_head),
-    .o_count     (emit_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (i_flush),
+      .i_in_valid (emit_push),
+      .o_in_ready (emit_in_ready),
+      .i_in_data  (dec2_seq_r),
+      .o_out_valid(emit_out_valid),
+      .i_out_ready(emit_pop),
+      .o_out_data (emit_head),
+      .o_count    (emit_count)
   );
 
   // emitter: header, literals and tail of one sequence, up to a beat a cycle
@@ -417,28 +417,28 @@ module tmc_cenc
   logic [TAKE_W-1:0] take_lit;
   logic [TAKE_W-1:0] take_tail;
   logic [TAKE_W-1:0] space_left;
-  logic [TAKE_W:0]   lit_avail;
-  logic [HDR_W-1:0]  hdr_left_nxt;
+  logic [  TAKE_W:0] lit_avail;
+  logic [ HDR_W-1:0] hdr_left_nxt;
   logic [SIZE_W-1:0] lit_left_nxt;
-  logic [POS_W-1:0]  lit_pos_nxt;
-  logic [HDR_W-1:0]  tail_left_nxt;
+  logic [ POS_W-1:0] lit_pos_nxt;
+  logic [ HDR_W-1:0] tail_left_nxt;
   logic              seq_finish;
   logic              emit_step;
-  logic [1:0]        lit_pops;
+  logic [       1:0] lit_pops;
 
   // The window's size is worked out for zero, one and two stale entries and
   // picked late, and the end of the sequence is found by compares that do not
   // wait for the takes.
-  logic [TAKE_W:0] avail_opt[4];
-  logic [3:0]      lit_fits_opt;
-  logic            lit_fits;
-  logic            hdr_fits;
-  logic            tail_fits;
-  logic [SIZE_W:0] lit_tail_sum;
+  logic [  TAKE_W:0] avail_opt     [4];
+  logic [       3:0] lit_fits_opt;
+  logic              lit_fits;
+  logic              hdr_fits;
+  logic              tail_fits;
+  logic [  SIZE_W:0] lit_tail_sum;
 
-  logic [TAKE_W-1:0] part_opt[4];
-  logic [SIZE_W-1:0] part_left_opt[4];
-  logic [POS_W-1:0]  part_pos_opt[4];
+  logic [TAKE_W-1:0] part_opt      [4];
+  logic [SIZE_W-1:0] part_left_opt [4];
+  logic [ POS_W-1:0] part_pos_opt  [4];
 
   // each option also gives the part of a run that does not fit, and what is
   // left of it
@@ -505,15 +505,14 @@ module tmc_cenc
   // leave two of them (a crossed beat and the end of a run), which are popped
   // in the next cycle while the window starts past them.
   function automatic logic [LIT_PTR_W-1:0] lit_ptr_add(input logic [LIT_PTR_W-1:0] ptr,
-                                                      input logic [2:0] step);
+                                                       input logic [2:0] step);
     logic [LIT_PTR_W:0] sum;
     sum = (LIT_PTR_W + 1)'(ptr) + (LIT_PTR_W + 1)'(step);
     return (sum >= (LIT_PTR_W + 1)'(LIT_DEPTH)) ? LIT_PTR_W'(sum - (LIT_PTR_W + 1)'(LIT_DEPTH)) :
                                                   LIT_PTR_W'(sum);
   endfunction
 
-  assign lit_stale = (lit_count_r != '0) &&
-                     (head_tag_r[0] < emit_lit_pos_r[POS_W-1:BEAT_OFS_W]);
+  assign lit_stale = (lit_count_r != '0) && (head_tag_r[0] < emit_lit_pos_r[POS_W-1:BEAT_OFS_W]);
   assign lit_stale_next = lit_stale && (lit_count_r >= LIT_CNT_W'(2)) &&
                           (head_tag_r[1] < emit_lit_pos_r[POS_W-1:BEAT_OFS_W]);
   assign lit_stale_count = 2'(lit_stale) + 2'(lit_stale_next);
@@ -529,7 +528,7 @@ module tmc_cenc
     end else begin
       for (int k = 0; k < 3; k++) begin
         if (32'(k) + 32'(lit_pops) < 32'(lit_count_r)) begin
-          head_tag_r[k] <= lit_tag_r[lit_ptr_add(lit_head_r, 3'(k) + 3'(lit_pops))];
+          head_tag_r[k] <= lit_tag_r[lit_ptr_add(lit_head_r, 3'(k)+3'(lit_pops))];
         end else if (lit_rsp_keep && 32'(k) + 32'(lit_pops) == 32'(lit_count_r)) begin
           head_tag_r[k] <= tag_head;
         end
@@ -594,12 +593,12 @@ module tmc_cenc
     end else if (seq_finish) begin
       emit_active_r <= 1'b0;
     end else if (emit_step) begin
-      emit_hdr_left_r <= hdr_left_nxt;
-      emit_hdr_pos_r <= emit_hdr_pos_r + HDR_W'(take_hdr);
-      emit_lit_left_r <= lit_left_nxt;
-      emit_lit_pos_r <= lit_pos_nxt;
+      emit_hdr_left_r  <= hdr_left_nxt;
+      emit_hdr_pos_r   <= emit_hdr_pos_r + HDR_W'(take_hdr);
+      emit_lit_left_r  <= lit_left_nxt;
+      emit_lit_pos_r   <= lit_pos_nxt;
       emit_tail_left_r <= tail_left_nxt;
-      emit_tail_pos_r <= emit_tail_pos_r + HDR_W'(take_tail);
+      emit_tail_pos_r  <= emit_tail_pos_r + HDR_W'(take_tail);
     end
   end
 
@@ -608,12 +607,12 @@ module tmc_cenc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      lit_head_r <= '0;
-      lit_tail_r <= '0;
+      lit_head_r  <= '0;
+      lit_tail_r  <= '0;
       lit_count_r <= '0;
     end else if (i_flush) begin
-      lit_head_r <= '0;
-      lit_tail_r <= '0;
+      lit_head_r  <= '0;
+      lit_tail_r  <= '0;
       lit_count_r <= '0;
     end else begin
       if (lit_rsp_keep) begin
@@ -631,7 +630,7 @@ module tmc_cenc
   always_ff @(posedge i_clk) begin
     if (lit_rsp_keep) begin
       lit_data_r[lit_tail_r] <= i_lit_rsp_data;
-      lit_tag_r[lit_tail_r] <= tag_head;
+      lit_tag_r[lit_tail_r]  <= tag_head;
     end
   end
 
@@ -680,10 +679,10 @@ module tmc_cenc
   end
 
   // byte assembly
-  logic [2*DATA_W-1:0]   window_rotated;
-  logic [DATA_W-1:0]     chunk_data;
-  logic [TAKE_W:0]       lit_edge;
-  logic [TAKE_W:0]       tail_edge;
+  logic [2*DATA_W-1:0] window_rotated;
+  logic [  DATA_W-1:0] chunk_data;
+  logic [    TAKE_W:0] lit_edge;
+  logic [    TAKE_W:0] tail_edge;
 
   assign window_rotated = (asm_window_r >> (8 * asm_window_shift_r)) |
                           (asm_window_r << (2 * DATA_W - 8 * asm_window_shift_r));
@@ -695,8 +694,8 @@ module tmc_cenc
     logic [HDR_W-1:0] tail_rel;
     logic [HDR_W-1:0] tail_index;
     for (int lane = 0; lane < BEAT_BYTES; lane++) begin
-      hdr_index = asm_hdr_pos_r + HDR_W'(lane);
-      tail_rel = HDR_W'(lane) - HDR_W'(lit_edge);
+      hdr_index  = asm_hdr_pos_r + HDR_W'(lane);
+      tail_rel   = HDR_W'(lane) - HDR_W'(lit_edge);
       tail_index = asm_tail_pos_r + tail_rel;
       if (TAKE_W'(lane) < asm_take_hdr_r) begin
         if (hdr_index == '0) begin
@@ -727,16 +726,16 @@ module tmc_cenc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
-      out_data_r <= '0;
+      out_data_r  <= '0;
       out_count_r <= '0;
-      out_end_r <= 1'b0;
+      out_end_r   <= 1'b0;
     end else if (i_flush) begin
       out_valid_r <= 1'b0;
     end else if (out_advance) begin
       out_valid_r <= asm_valid_r;
-      out_data_r <= chunk_data;
+      out_data_r  <= chunk_data;
       out_count_r <= TAKE_W'(tail_edge);
-      out_end_r <= asm_end_r;
+      out_end_r   <= asm_end_r;
     end
   end
 
@@ -752,32 +751,35 @@ module tmc_cenc
 `ifndef SYNTHESIS
   a_chunk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_chunk_valid && !i_chunk_ready && !i_flush |=> o_chunk_valid && $stable(o_chunk_data) &&
-    $stable(o_chunk_count) && $stable(o_chunk_end));
+    o_chunk_valid && !i_chunk_ready && !i_flush |=> o_chunk_valid && $stable(
+      o_chunk_data
+  ) && $stable(
+      o_chunk_count
+  ) && $stable(
+      o_chunk_end
+  ));
 
   a_lit_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_lit_valid && !i_lit_ready |=> o_lit_valid && $stable(o_lit_beat));
+    o_lit_valid && !i_lit_ready |=> o_lit_valid && $stable(
+      o_lit_beat
+  ));
 
   a_chunk_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_chunk_valid |-> o_chunk_count != '0 && o_chunk_count <= BEAT_TAKE);
 
   a_lit_rsp_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_lit_rsp_valid |-> lit_out_r != '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lit_rsp_valid |-> lit_out_r != '0);
 
   a_lit_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(lit_count_r) <= LIT_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(lit_count_r) <= LIT_DEPTH);
 
   a_lit_tags_outstanding :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tag_count == lit_out_r - lit_drop_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_count == lit_out_r - lit_drop_r);
 
   a_lit_tag_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lit_rsp_keep |-> tag_out_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lit_rsp_keep |-> tag_out_valid);
 
   a_lit_tag_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -796,7 +798,9 @@ module tmc_cenc
   a_lit_two_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     lit_stale_next && lit_count_r >= LIT_CNT_W'(3) && !lit_drop_all_r |->
-    lit_tag_r[lit_ptr_add(lit_head_r, 3'd2)] >= emit_lit_pos_r[POS_W-1:BEAT_OFS_W]);
+    lit_tag_r[lit_ptr_add(
+      lit_head_r, 3'd2
+  )] >= emit_lit_pos_r[POS_W-1:BEAT_OFS_W]);
 
   a_head_tags_copied :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
@@ -808,8 +812,7 @@ module tmc_cenc
     emit_step |-> seq_finish == (hdr_left_nxt == '0 && lit_left_nxt == '0 && tail_left_nxt == '0));
 
   a_lit_pops_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(lit_pops) <= 32'(lit_count_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(lit_pops) <= 32'(lit_count_r));
 
   a_emit_stall_only_on_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,49 +1,49 @@
 module tmc_clane
   import tmc_pkg::*;
 #(
-  // verilator lint_off UNUSEDPARAM
-  // the lane number only tells the instances apart
-  parameter int unsigned LANE = 0,
-  // verilator lint_on UNUSEDPARAM
-  parameter int unsigned FILL_DEPTH = 24,
-  parameter int unsigned OUT_DEPTH = 16
+    // verilator lint_off UNUSEDPARAM
+    // the lane number only tells the instances apart
+    parameter int unsigned LANE = 0,
+    // verilator lint_on UNUSEDPARAM
+    parameter int unsigned FILL_DEPTH = 24,
+    parameter int unsigned OUT_DEPTH = 16
 ) (
-  input  logic       i_clk,
-  input  logic       i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // jobs
-  input  logic       i_job_valid,
-  input  cjob_t      i_job,
-  output logic       o_job_ready,
-  output logic       o_idle,
-  input  logic       i_stop_valid,
-  input  job_id_t    i_stop_job,
-  output logic       o_err_valid,
-  output job_err_t   o_err,
-  output logic       o_done_valid,
-  output lane_done_t o_done,
+    // jobs
+    input  logic       i_job_valid,
+    input  cjob_t      i_job,
+    output logic       o_job_ready,
+    output logic       o_idle,
+    input  logic       i_stop_valid,
+    input  job_id_t    i_stop_job,
+    output logic       o_err_valid,
+    output job_err_t   o_err,
+    output logic       o_done_valid,
+    output lane_done_t o_done,
 
-  // reads
-  output logic       o_rd_req_valid,
-  output rd_req_t    o_rd_req,
-  input  logic       i_rd_req_ready,
-  input  logic       i_rd_beat_valid,
-  // verilator lint_off UNUSEDSIGNAL
-  // beats are counted per page, so the burst's last flag is not needed
-  input  rd_beat_t   i_rd_beat,
-  // verilator lint_on UNUSEDSIGNAL
+    // reads
+    output logic     o_rd_req_valid,
+    output rd_req_t  o_rd_req,
+    input  logic     i_rd_req_ready,
+    input  logic     i_rd_beat_valid,
+    // verilator lint_off UNUSEDSIGNAL
+    // beats are counted per page, so the burst's last flag is not needed
+    input  rd_beat_t i_rd_beat,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // writes
-  output logic       o_wr_aw_valid,
-  output wr_req_t    o_wr_aw,
-  input  logic       i_wr_aw_ready,
-  output logic       o_wr_w_valid,
-  output wr_beat_t   o_wr_w,
-  input  logic       i_wr_w_ready,
+    // writes
+    output logic     o_wr_aw_valid,
+    output wr_req_t  o_wr_aw,
+    input  logic     i_wr_aw_ready,
+    output logic     o_wr_w_valid,
+    output wr_beat_t o_wr_w,
+    input  logic     i_wr_w_ready,
 
-  // ras events
-  output logic       o_ecc_corr,
-  output logic       o_parity_err
+    // ras events
+    output logic o_ecc_corr,
+    output logic o_parity_err
 );
 
   localparam int unsigned SLOTS = 2;
@@ -61,37 +61,37 @@ module tmc_clane
   } fill_t;
 
   // slot state
-  logic [SLOTS-1:0]      used_r;
-  logic [SLOTS-1:0]      big_r;
-  cjob_t                 job_r[SLOTS];
-  logic [BURST_IDX_W-1:0] rd_next_r[SLOTS];
-  logic [RD_OUT_W-1:0]   rd_out_r[SLOTS];
-  logic [BEAT_CNT_W-1:0] rx_r[SLOTS];
-  logic [BEAT_CNT_W-1:0] filled_r[SLOTS];
-  logic [FILL_CNT_W-1:0] in_fill_r[SLOTS];
-  logic [SLOTS-1:0]      kill_r;
-  logic [SLOTS-1:0]      stop_r;
-  logic [SLOTS-1:0]      over_r;
-  logic [SLOTS-1:0]      err_r;
-  logic [SLOTS-1:0]      err_sent_r;
-  status_e               err_status_r[SLOTS];
-  logic [3:0]            err_detail_r[SLOTS];
-  logic [SLOTS-1:0]      differ_r;
-  logic [SLOTS-1:0]      class_done_r;
-  logic [SLOTS-1:0]      pattern_r;
-  logic [63:0]           word_r[SLOTS];
-  logic [31:0]           page_crc_r[SLOTS];
-  logic [SLOTS-1:0]      enc_started_r;
-  logic [SLOTS-1:0]      out_done_r;
-  logic [SIZE_W-1:0]     out_size_r[SLOTS];
-  logic [31:0]           stream_crc_r[SLOTS];
-  logic                  older_r;
+  logic    [      SLOTS-1:0] used_r;
+  logic    [      SLOTS-1:0] big_r;
+  cjob_t                     job_r         [SLOTS];
+  logic    [BURST_IDX_W-1:0] rd_next_r     [SLOTS];
+  logic    [   RD_OUT_W-1:0] rd_out_r      [SLOTS];
+  logic    [ BEAT_CNT_W-1:0] rx_r          [SLOTS];
+  logic    [ BEAT_CNT_W-1:0] filled_r      [SLOTS];
+  logic    [ FILL_CNT_W-1:0] in_fill_r     [SLOTS];
+  logic    [      SLOTS-1:0] kill_r;
+  logic    [      SLOTS-1:0] stop_r;
+  logic    [      SLOTS-1:0] over_r;
+  logic    [      SLOTS-1:0] err_r;
+  logic    [      SLOTS-1:0] err_sent_r;
+  status_e                   err_status_r  [SLOTS];
+  logic    [            3:0] err_detail_r  [SLOTS];
+  logic    [      SLOTS-1:0] differ_r;
+  logic    [      SLOTS-1:0] class_done_r;
+  logic    [      SLOTS-1:0] pattern_r;
+  logic    [           63:0] word_r        [SLOTS];
+  logic    [           31:0] page_crc_r    [SLOTS];
+  logic    [      SLOTS-1:0] enc_started_r;
+  logic    [      SLOTS-1:0] out_done_r;
+  logic    [     SIZE_W-1:0] out_size_r    [SLOTS];
+  logic    [           31:0] stream_crc_r  [SLOTS];
+  logic                      older_r;
 
   // slot helpers
-  logic [SLOTS-1:0]      halt;
-  logic [BURST_IDX_W-1:0] page_bursts[SLOTS];
-  logic [BEAT_CNT_W-1:0] page_beats[SLOTS];
-  logic [BEAT_IDX_W-1:0] slot_base[SLOTS];
+  logic    [      SLOTS-1:0] halt;
+  logic    [BURST_IDX_W-1:0] page_bursts   [SLOTS];
+  logic    [ BEAT_CNT_W-1:0] page_beats    [SLOTS];
+  logic    [ BEAT_IDX_W-1:0] slot_base     [SLOTS];
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -125,16 +125,16 @@ module tmc_clane
   assign job_slot = !i_job.page_16k && used_r[0];
 
   // read requests in page order, one job after the other
-  logic                  rdq_valid_r;
-  rd_req_t               rdq_r;
-  logic                  rdq_slot_r;
-  logic [SLOTS-1:0]      rd_pending;
-  logic                  rd_pick_valid;
-  logic                  rd_pick;
-  logic                  rd_room;
-  logic                  rd_load;
-  logic [FILL_CNT_W-1:0] fill_count;
-  logic                  beat_valid_r;
+  logic                     rdq_valid_r;
+  rd_req_t                  rdq_r;
+  logic                     rdq_slot_r;
+  logic    [     SLOTS-1:0] rd_pending;
+  logic                     rd_pick_valid;
+  logic                     rd_pick;
+  logic                     rd_room;
+  logic                     rd_load;
+  logic    [FILL_CNT_W-1:0] fill_count;
+  logic                     beat_valid_r;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -174,21 +174,21 @@ module tmc_clane
   assign o_rd_req = rdq_r;
 
   // read beats, registered once
-  logic [DATA_W-1:0] beat_data_r;
-  axi_resp_e beat_resp_r;
-  logic     beat_slot_r;
-  logic     beat_slot;
-  logic     beat_bad;
-  logic     beat_keep;
-  logic     beat_first;
-  logic     beat_last;
-  logic     beat_fill;
+  logic      [DATA_W-1:0] beat_data_r;
+  axi_resp_e              beat_resp_r;
+  logic                   beat_slot_r;
+  logic                   beat_slot;
+  logic                   beat_bad;
+  logic                   beat_keep;
+  logic                   beat_first;
+  logic                   beat_last;
+  logic                   beat_fill;
 
-  assign beat_slot = !(used_r[0] && i_rd_beat.job == job_r[0].job);
-  assign beat_bad = (beat_resp_r == RESP_SLVERR) || (beat_resp_r == RESP_DECERR);
-  assign beat_keep = beat_valid_r && !kill_r[beat_slot_r] && !beat_bad;
+  assign beat_slot  = !(used_r[0] && i_rd_beat.job == job_r[0].job);
+  assign beat_bad   = (beat_resp_r == RESP_SLVERR) || (beat_resp_r == RESP_DECERR);
+  assign beat_keep  = beat_valid_r && !kill_r[beat_slot_r] && !beat_bad;
   assign beat_first = (rx_r[beat_slot_r] == '0);
-  assign beat_last = (rx_r[beat_slot_r] == page_beats[beat_slot_r] - 1'b1);
+  assign beat_last  = (rx_r[beat_slot_r] == page_beats[beat_slot_r] - 1'b1);
   // The page buffer takes whole 64-byte lines, so an odd beat follows its
   // even partner into the fill queue whatever happened to the job between them.
   logic even_pushed_r;
@@ -207,9 +207,9 @@ module tmc_clane
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat_valid_r <= 1'b0;
-      beat_data_r <= '0;
-      beat_resp_r <= RESP_OKAY;
-      beat_slot_r <= 1'b0;
+      beat_data_r  <= '0;
+      beat_resp_r  <= RESP_OKAY;
+      beat_slot_r  <= 1'b0;
     end else begin
       beat_valid_r <= i_rd_beat_valid;
       if (i_rd_beat_valid) begin
@@ -228,23 +228,23 @@ module tmc_clane
   logic        class_pattern;
   logic [63:0] class_word;
   logic [31:0] class_crc;
-  logic [1:0]  class_busy_r;
+  logic [ 1:0] class_busy_r;
 
   tmc_classify u_classify (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_beat_valid   (beat_keep),
-    .i_beat_first   (beat_first),
-    .i_beat_last    (beat_last),
-    .i_beat_slot    (beat_slot_r),
-    .i_beat_data    (beat_data_r),
-    .o_differ_valid (differ_valid),
-    .o_differ_slot  (differ_slot),
-    .o_done_valid   (class_valid),
-    .o_done_slot    (class_slot),
-    .o_done_pattern (class_pattern),
-    .o_done_word    (class_word),
-    .o_done_crc     (class_crc)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_beat_valid  (beat_keep),
+      .i_beat_first  (beat_first),
+      .i_beat_last   (beat_last),
+      .i_beat_slot   (beat_slot_r),
+      .i_beat_data   (beat_data_r),
+      .o_differ_valid(differ_valid),
+      .o_differ_slot (differ_slot),
+      .o_done_valid  (class_valid),
+      .o_done_slot   (class_slot),
+      .o_done_pattern(class_pattern),
+      .o_done_word   (class_word),
+      .o_done_crc    (class_crc)
   );
 
   always_ff @(posedge i_clk) begin
@@ -272,8 +272,7 @@ module tmc_clane
   logic even_written_r;
   logic fill_take;
 
-  assign fill_take = fill_head.beat[0] ? even_written_r :
-                     (!halt[fill_head.slot] || fill_offered_r);
+  assign fill_take = fill_head.beat[0] ? even_written_r : (!halt[fill_head.slot] || fill_offered_r);
   assign fill_drop = fill_out_valid && !fill_take;
   assign fill_write = fill_out_valid && fill_take;
   assign fill_out_ready = fill_drop || cmf_fill_ready;
@@ -291,36 +290,36 @@ module tmc_clane
   end
 
   tmc_clane_fillq #(
-    .WIDTH ($bits(fill_t)),
-    .DEPTH (FILL_DEPTH)
+      .WIDTH($bits(fill_t)),
+      .DEPTH(FILL_DEPTH)
   ) u_fill_queue (
-    .i_clk       (i_clk),
-    .i_rst_n     (i_rst_n),
-    .i_in_valid  (beat_fill),
-    .i_in_data   (fill_in),
-    .o_out_valid (fill_out_valid),
-    .i_out_ready (fill_out_ready),
-    .o_out_data  (fill_head),
-    .o_count     (fill_count)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_in_valid (beat_fill),
+      .i_in_data  (fill_in),
+      .o_out_valid(fill_out_valid),
+      .i_out_ready(fill_out_ready),
+      .o_out_data (fill_head),
+      .o_count    (fill_count)
   );
 
   // encode stage: one page in the finder and the encoder at a time
-  logic       enc_active_r;
-  logic       enc_slot_r;
-  logic       enc_kill_r;
-  logic       enc_packed_r;
-  logic       page_valid_r;
-  logic       page_sent_r;
-  logic       abort_pending_r;
-  logic       seq_last_seen_r;
-  logic       enc_pick_valid;
-  logic       enc_pick;
-  logic       enc_start;
-  logic       enc_halt;
-  logic       enc_flush;
-  logic       cmf_abort;
-  logic       cmf_page_ready;
-  logic       enc_finish;
+  logic             enc_active_r;
+  logic             enc_slot_r;
+  logic             enc_kill_r;
+  logic             enc_packed_r;
+  logic             page_valid_r;
+  logic             page_sent_r;
+  logic             abort_pending_r;
+  logic             seq_last_seen_r;
+  logic             enc_pick_valid;
+  logic             enc_pick;
+  logic             enc_start;
+  logic             enc_halt;
+  logic             enc_flush;
+  logic             cmf_abort;
+  logic             cmf_page_ready;
+  logic             enc_finish;
   logic [SLOTS-1:0] enc_ready;
 
   always_comb begin
@@ -337,7 +336,7 @@ module tmc_clane
   end
 
   assign enc_start = !enc_active_r && enc_pick_valid;
-  assign enc_halt = enc_active_r && !enc_kill_r && halt[enc_slot_r];
+  assign enc_halt  = enc_active_r && !enc_kill_r && halt[enc_slot_r];
   assign enc_flush = enc_halt;
   assign cmf_abort = abort_pending_r && page_sent_r && !page_valid_r;
 
@@ -354,70 +353,70 @@ module tmc_clane
   logic                  lit_ready;
   logic [BEAT_IDX_W-1:0] lit_beat;
   logic                  lit_rsp_valid;
-  logic [DATA_W-1:0]     lit_rsp_data;
+  logic [    DATA_W-1:0] lit_rsp_data;
   logic                  lit_rsp_ecc_err;
   logic                  cmf_ecc_err;
 
   tmc_cmf u_cmf (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_fill_valid      (fill_write),
-    .o_fill_ready      (cmf_fill_ready),
-    .i_fill_beat       (fill_head.beat),
-    .i_fill_data       (fill_head.data),
-    .i_page_valid      (page_valid_r),
-    .o_page_ready      (cmf_page_ready),
-    .i_page_slot       (enc_slot_r),
-    .i_page_16k        (big_r[enc_slot_r]),
-    .i_page_word_mode  (job_r[enc_slot_r].word_mode),
-    .i_fill_beats      (filled_r[enc_slot_r]),
-    .i_abort           (cmf_abort),
-    .o_seq_valid       (cmf_seq_valid),
-    .i_seq_ready       (enc_alive ? cenc_seq_ready : 1'b1),
-    .o_seq             (cmf_seq),
-    .i_lit_valid       (lit_valid),
-    .o_lit_ready       (lit_ready),
-    .i_lit_beat        (lit_beat),
-    .o_lit_rsp_valid   (lit_rsp_valid),
-    .o_lit_rsp_data    (lit_rsp_data),
-    .o_lit_rsp_ecc_err (lit_rsp_ecc_err),
-    .o_ecc_corr        (o_ecc_corr),
-    .o_ecc_err         (cmf_ecc_err),
-    .o_parity_err      (o_parity_err)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_fill_valid     (fill_write),
+      .o_fill_ready     (cmf_fill_ready),
+      .i_fill_beat      (fill_head.beat),
+      .i_fill_data      (fill_head.data),
+      .i_page_valid     (page_valid_r),
+      .o_page_ready     (cmf_page_ready),
+      .i_page_slot      (enc_slot_r),
+      .i_page_16k       (big_r[enc_slot_r]),
+      .i_page_word_mode (job_r[enc_slot_r].word_mode),
+      .i_fill_beats     (filled_r[enc_slot_r]),
+      .i_abort          (cmf_abort),
+      .o_seq_valid      (cmf_seq_valid),
+      .i_seq_ready      (enc_alive ? cenc_seq_ready : 1'b1),
+      .o_seq            (cmf_seq),
+      .i_lit_valid      (lit_valid),
+      .o_lit_ready      (lit_ready),
+      .i_lit_beat       (lit_beat),
+      .o_lit_rsp_valid  (lit_rsp_valid),
+      .o_lit_rsp_data   (lit_rsp_data),
+      .o_lit_rsp_ecc_err(lit_rsp_ecc_err),
+      .o_ecc_corr       (o_ecc_corr),
+      .o_ecc_err        (cmf_ecc_err),
+      .o_parity_err     (o_parity_err)
   );
 
   // sequence encoder
-  logic                  chunk_valid;
-  logic                  chunk_ready;
-  logic [DATA_W-1:0]     chunk_data;
-  logic [BEAT_OFS_W:0]   chunk_count;
-  logic                  chunk_end;
-  logic                  cenc_ecc_err;
-  logic                  cenc_idle;
-  logic                  pack_ready;
-  logic                  pack_owns_enc;
+  logic                chunk_valid;
+  logic                chunk_ready;
+  logic [  DATA_W-1:0] chunk_data;
+  logic [BEAT_OFS_W:0] chunk_count;
+  logic                chunk_end;
+  logic                cenc_ecc_err;
+  logic                cenc_idle;
+  logic                pack_ready;
+  logic                pack_owns_enc;
 
   tmc_cenc u_cenc (
-    .i_clk             (i_clk),
-    .i_rst_n           (i_rst_n),
-    .i_flush           (enc_flush),
-    .i_base_beat       (slot_base[enc_slot_r]),
-    .i_seq_valid       (cmf_seq_valid && enc_alive),
-    .o_seq_ready       (cenc_seq_ready),
-    .i_seq             (cmf_seq),
-    .o_lit_valid       (lit_valid),
-    .i_lit_ready       (lit_ready),
-    .o_lit_beat        (lit_beat),
-    .i_lit_rsp_valid   (lit_rsp_valid),
-    .i_lit_rsp_data    (lit_rsp_data),
-    .i_lit_rsp_ecc_err (lit_rsp_ecc_err),
-    .o_chunk_valid     (chunk_valid),
-    .i_chunk_ready     (chunk_ready),
-    .o_chunk_data      (chunk_data),
-    .o_chunk_count     (chunk_count),
-    .o_chunk_end       (chunk_end),
-    .o_ecc_err         (cenc_ecc_err),
-    .o_idle            (cenc_idle)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_flush          (enc_flush),
+      .i_base_beat      (slot_base[enc_slot_r]),
+      .i_seq_valid      (cmf_seq_valid && enc_alive),
+      .o_seq_ready      (cenc_seq_ready),
+      .i_seq            (cmf_seq),
+      .o_lit_valid      (lit_valid),
+      .i_lit_ready      (lit_ready),
+      .o_lit_beat       (lit_beat),
+      .i_lit_rsp_valid  (lit_rsp_valid),
+      .i_lit_rsp_data   (lit_rsp_data),
+      .i_lit_rsp_ecc_err(lit_rsp_ecc_err),
+      .o_chunk_valid    (chunk_valid),
+      .i_chunk_ready    (chunk_ready),
+      .o_chunk_data     (chunk_data),
+      .o_chunk_count    (chunk_count),
+      .o_chunk_end      (chunk_end),
+      .o_ecc_err        (cenc_ecc_err),
+      .o_idle           (cenc_idle)
   );
 
   // output packer, owned by one job from its first chunk to its last burst
@@ -443,32 +442,32 @@ module tmc_clane
   assign enc_finish = enc_active_r && !enc_kill_r && chunk_valid && chunk_ready && chunk_end;
 
   tmc_clane_pack #(
-    .QUEUE_DEPTH (OUT_DEPTH)
+      .QUEUE_DEPTH(OUT_DEPTH)
   ) u_pack (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_start        (pack_start),
-    .i_job          (job_r[enc_slot_r].job),
-    .i_dst          (job_r[enc_slot_r].dst_addr),
-    .i_limit        (job_r[enc_slot_r].limit),
-    .i_release      (differ_r[pack_slot_r]),
-    .i_kill         (pack_halt),
-    .i_chunk_valid  (chunk_valid && pack_owns_enc),
-    .o_chunk_ready  (pack_ready),
-    .i_chunk_data   (chunk_data),
-    .i_chunk_count  (chunk_count),
-    .i_chunk_end    (chunk_end),
-    .o_over         (pack_over),
-    .o_stream_done  (pack_stream_done),
-    .o_size         (pack_size),
-    .o_stream_crc   (pack_stream_crc),
-    .o_empty        (pack_empty),
-    .o_wr_aw_valid  (o_wr_aw_valid),
-    .i_wr_aw_ready  (i_wr_aw_ready),
-    .o_wr_aw        (o_wr_aw),
-    .o_wr_w_valid   (o_wr_w_valid),
-    .i_wr_w_ready   (i_wr_w_ready),
-    .o_wr_w         (o_wr_w)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (pack_start),
+      .i_job        (job_r[enc_slot_r].job),
+      .i_dst        (job_r[enc_slot_r].dst_addr),
+      .i_limit      (job_r[enc_slot_r].limit),
+      .i_release    (differ_r[pack_slot_r]),
+      .i_kill       (pack_halt),
+      .i_chunk_valid(chunk_valid && pack_owns_enc),
+      .o_chunk_ready(pack_ready),
+      .i_chunk_data (chunk_data),
+      .i_chunk_count(chunk_count),
+      .i_chunk_end  (chunk_end),
+      .o_over       (pack_over),
+      .o_stream_done(pack_stream_done),
+      .o_size       (pack_size),
+      .o_stream_crc (pack_stream_crc),
+      .o_empty      (pack_empty),
+      .o_wr_aw_valid(o_wr_aw_valid),
+      .i_wr_aw_ready(i_wr_aw_ready),
+      .o_wr_aw      (o_wr_aw),
+      .o_wr_w_valid (o_wr_w_valid),
+      .i_wr_w_ready (i_wr_w_ready),
+      .o_wr_w       (o_wr_w)
   );
 
   // encode and pack stage control
@@ -498,7 +497,7 @@ module tmc_clane
       end else if (enc_active_r) begin
         if (page_valid_r && cmf_page_ready) begin
           page_valid_r <= 1'b0;
-          page_sent_r <= 1'b1;
+          page_sent_r  <= 1'b1;
         end
         if (cmf_seq_valid && enc_alive && cenc_seq_ready && cmf_seq.last) begin
           seq_last_seen_r <= 1'b1;
@@ -522,7 +521,7 @@ module tmc_clane
 
       if (pack_start) begin
         pack_active_r <= 1'b1;
-        pack_slot_r <= enc_slot_r;
+        pack_slot_r   <= enc_slot_r;
         pack_killed_r <= 1'b0;
       end else if (pack_finish) begin
         pack_active_r <= 1'b0;
@@ -548,15 +547,15 @@ module tmc_clane
   end
 
   // completion
-  logic [SLOTS-1:0] slot_done;
-  logic             done_pick;
-  logic             done_fire;
-  logic             err_pick;
-  logic             err_fire;
-  logic             done_valid_r;
-  lane_done_t       done_r;
-  logic             err_valid_r;
-  job_err_t         err_out_r;
+  logic       [SLOTS-1:0] slot_done;
+  logic                   done_pick;
+  logic                   done_fire;
+  logic                   err_pick;
+  logic                   err_fire;
+  logic                   done_valid_r;
+  lane_done_t             done_r;
+  logic                   err_valid_r;
+  job_err_t               err_out_r;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -573,8 +572,8 @@ module tmc_clane
 
   assign done_pick = !slot_done[older_r] ? !older_r : older_r;
   assign done_fire = slot_done[done_pick];
-  assign err_pick = (err_r[0] && !err_sent_r[0]) ? 1'b0 : 1'b1;
-  assign err_fire = err_r[err_pick] && !err_sent_r[err_pick];
+  assign err_pick  = (err_r[0] && !err_sent_r[0]) ? 1'b0 : 1'b1;
+  assign err_fire  = err_r[err_pick] && !err_sent_r[err_pick];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -601,9 +600,9 @@ module tmc_clane
           done_r.status <= ST_INCOMPRESSIBLE;
           done_r.result <= {32'h0, page_crc_r[done_pick]};
         end else begin
-          done_r.status <= ST_SUCCESS;
+          done_r.status   <= ST_SUCCESS;
           done_r.out_size <= out_size_r[done_pick];
-          done_r.result <= {stream_crc_r[done_pick], page_crc_r[done_pick]};
+          done_r.result   <= {stream_crc_r[done_pick], page_crc_r[done_pick]};
         end
       end
       err_valid_r <= err_fire;
@@ -709,8 +708,8 @@ module tmc_clane
           enc_started_r[slot] <= 1'b1;
         end
         if (pack_finish && pack_slot_r == 1'(slot) && !pack_killed_r) begin
-          out_done_r[slot] <= 1'b1;
-          out_size_r[slot] <= pack_size;
+          out_done_r[slot]   <= 1'b1;
+          out_size_r[slot]   <= pack_size;
           stream_crc_r[slot] <= pack_stream_crc;
         end
 
@@ -749,7 +748,9 @@ module tmc_clane
 `ifndef SYNTHESIS
   a_rd_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(o_rd_req));
+    o_rd_req_valid && !i_rd_req_ready |=> o_rd_req_valid && $stable(
+      o_rd_req
+  ));
 
   a_rd_inside_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -788,15 +789,19 @@ module tmc_clane
 
   a_page_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    page_valid_r && !cmf_page_ready |=> page_valid_r && $stable(enc_slot_r));
+    page_valid_r && !cmf_page_ready |=> page_valid_r && $stable(
+      enc_slot_r
+  ));
 
   a_done_once_per_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_fire |=> !used_r[$past(done_pick)] || $past(job_fire));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_fire |=> !used_r[$past(
+      done_pick
+  )] || $past(
+      job_fire
+  ));
 
   a_done_after_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    done_fire |-> rd_out_r[done_pick] == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_fire |-> rd_out_r[done_pick] == '0);
 
   a_handover_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

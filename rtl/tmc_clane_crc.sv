@@ -1,12 +1,12 @@
 module tmc_clane_crc
   import tmc_pkg::*;
 #(
-  parameter int unsigned BYTES = 32
+    parameter int unsigned BYTES = 32
 ) (
-  input  logic [8*BYTES-1:0] i_data,
-  input  logic [31:0]        i_state,
-  output logic [31:0]        o_data_term,
-  output logic [31:0]        o_state_term
+    input  logic [8*BYTES-1:0] i_data,
+    input  logic [       31:0] i_state,
+    output logic [       31:0] o_data_term,
+    output logic [       31:0] o_state_term
 );
 
   localparam int unsigned DATA_BITS = 8 * BYTES;
@@ -67,7 +67,7 @@ module tmc_clane_crc
   // the crc is linear, so the data and state terms are formed apart and xored by the user
   always_comb begin
     for (int unsigned out_bit = 0; out_bit < 32; out_bit++) begin
-      o_data_term[out_bit] = ^(i_data & DATA_MASKS[out_bit]);
+      o_data_term[out_bit]  = ^(i_data & DATA_MASKS[out_bit]);
       o_state_term[out_bit] = ^(i_state & STATE_MASKS[out_bit]);
     end
   end

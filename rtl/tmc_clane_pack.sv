@@ -1,40 +1,40 @@
 module tmc_clane_pack
   import tmc_pkg::*;
 #(
-  parameter int unsigned QUEUE_DEPTH = 16
+    parameter int unsigned QUEUE_DEPTH = 16
 ) (
-  input  logic                  i_clk,
-  input  logic                  i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  // job control
-  input  logic                  i_start,
-  input  job_id_t               i_job,
-  input  addr_t                 i_dst,
-  input  logic [LEN_W-1:0]      i_limit,
-  input  logic                  i_release,
-  input  logic                  i_kill,
+    // job control
+    input logic                i_start,
+    input job_id_t             i_job,
+    input addr_t               i_dst,
+    input logic    [LEN_W-1:0] i_limit,
+    input logic                i_release,
+    input logic                i_kill,
 
-  // compressed bytes
-  input  logic                  i_chunk_valid,
-  output logic                  o_chunk_ready,
-  input  logic [DATA_W-1:0]     i_chunk_data,
-  input  logic [BEAT_OFS_W:0]   i_chunk_count,
-  input  logic                  i_chunk_end,
+    // compressed bytes
+    input  logic                i_chunk_valid,
+    output logic                o_chunk_ready,
+    input  logic [  DATA_W-1:0] i_chunk_data,
+    input  logic [BEAT_OFS_W:0] i_chunk_count,
+    input  logic                i_chunk_end,
 
-  // results
-  output logic                  o_over,
-  output logic                  o_stream_done,
-  output logic [SIZE_W-1:0]     o_size,
-  output logic [31:0]           o_stream_crc,
-  output logic                  o_empty,
+    // results
+    output logic              o_over,
+    output logic              o_stream_done,
+    output logic [SIZE_W-1:0] o_size,
+    output logic [      31:0] o_stream_crc,
+    output logic              o_empty,
 
-  // write bursts
-  output logic                  o_wr_aw_valid,
-  input  logic                  i_wr_aw_ready,
-  output wr_req_t               o_wr_aw,
-  output logic                  o_wr_w_valid,
-  input  logic                  i_wr_w_ready,
-  output wr_beat_t              o_wr_w
+    // write bursts
+    output logic     o_wr_aw_valid,
+    input  logic     i_wr_aw_ready,
+    output wr_req_t  o_wr_aw,
+    output logic     o_wr_w_valid,
+    input  logic     i_wr_w_ready,
+    output wr_beat_t o_wr_w
 );
 
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
@@ -50,65 +50,65 @@ module tmc_clane_pack
   } qentry_t;
 
   // job state
-  logic                   active_r;
-  logic                   killed_r;
-  logic                   over_r;
-  logic                   end_seen_r;
-  logic                   flush_pending_r;
-  logic                   final_pushed_r;
-  logic                   stream_done_r;
-  job_id_t                job_r;
-  logic [LEN_W-1:0]       limit_r;
-  logic [LEN_W:0]         size_r;
-  logic [LEN_W-1:0]       room_r;
+  logic                         active_r;
+  logic                         killed_r;
+  logic                         over_r;
+  logic                         end_seen_r;
+  logic                         flush_pending_r;
+  logic                         final_pushed_r;
+  logic                         stream_done_r;
+  job_id_t                      job_r;
+  logic     [        LEN_W-1:0] limit_r;
+  logic     [          LEN_W:0] size_r;
+  logic     [        LEN_W-1:0] room_r;
 
   // chunk stage
-  logic                   chunk_valid_r;
-  logic [DATA_W-1:0]      chunk_data_r;
-  logic [FILL_W-1:0]      chunk_count_r;
-  logic                   chunk_end_r;
-  logic                   chunk_take;
-  logic                   chunk_consume;
+  logic                         chunk_valid_r;
+  logic     [       DATA_W-1:0] chunk_data_r;
+  logic     [       FILL_W-1:0] chunk_count_r;
+  logic                         chunk_end_r;
+  logic                         chunk_take;
+  logic                         chunk_consume;
 
   // destination-aligned accumulator
-  logic [2*DATA_W-1:0]    dacc_data_r;
-  logic [2*STRB_W-1:0]    dacc_strb_r;
-  logic [FILL_W-1:0]      dacc_fill_r;
-  logic [BEAT_ADDR_W-1:0] dacc_addr_r;
+  logic     [     2*DATA_W-1:0] dacc_data_r;
+  logic     [     2*STRB_W-1:0] dacc_strb_r;
+  logic     [       FILL_W-1:0] dacc_fill_r;
+  logic     [  BEAT_ADDR_W-1:0] dacc_addr_r;
 
   // stream-aligned accumulator for the stream crc
-  logic [2*DATA_W-1:0]    cacc_data_r;
-  logic [FILL_W-1:0]      cacc_fill_r;
+  logic     [     2*DATA_W-1:0] cacc_data_r;
+  logic     [       FILL_W-1:0] cacc_fill_r;
 
   // crc
-  logic                   crc_data_valid_r;
-  logic [DATA_W-1:0]      crc_data_r;
-  logic                   crc_beat_valid_r;
-  logic [31:0]            crc_beat_term_r;
-  logic [31:0]            crc_r;
-  logic                   tail_active_r;
-  logic [2:0]             tail_step_r;
-  logic [DATA_W-1:0]      tail_data_r;
-  logic [BEAT_OFS_W-1:0]  tail_len_r;
+  logic                         crc_data_valid_r;
+  logic     [       DATA_W-1:0] crc_data_r;
+  logic                         crc_beat_valid_r;
+  logic     [             31:0] crc_beat_term_r;
+  logic     [             31:0] crc_r;
+  logic                         tail_active_r;
+  logic     [              2:0] tail_step_r;
+  logic     [       DATA_W-1:0] tail_data_r;
+  logic     [   BEAT_OFS_W-1:0] tail_len_r;
 
   // output queue
   // data and strobes in separate arrays, each within the flop limit
-  logic [DATA_W-1:0]      queue_data_r[QUEUE_DEPTH];
-  logic [STRB_W:0]        queue_ctrl_r[QUEUE_DEPTH];
-  logic [PTR_W:0]         wr_ptr_r;
-  logic [PTR_W:0]         commit_ptr_r;
-  logic [PTR_W:0]         rd_ptr_r;
-  logic                   aw_valid_r;
-  logic [BURST_BEATS_W-1:0] aw_beats_m1_r;
-  logic [PTR_W:0]         aw_beats_r;
-  logic [BEAT_ADDR_W-1:0] dst_beat_r;
-  logic [BURST_W-1:0]     aw_offset_r;
-  logic                   w_valid_r;
-  wr_beat_t               w_r;
+  logic     [       DATA_W-1:0] queue_data_r     [QUEUE_DEPTH];
+  logic     [         STRB_W:0] queue_ctrl_r     [QUEUE_DEPTH];
+  logic     [          PTR_W:0] wr_ptr_r;
+  logic     [          PTR_W:0] commit_ptr_r;
+  logic     [          PTR_W:0] rd_ptr_r;
+  logic                         aw_valid_r;
+  logic     [BURST_BEATS_W-1:0] aw_beats_m1_r;
+  logic     [          PTR_W:0] aw_beats_r;
+  logic     [  BEAT_ADDR_W-1:0] dst_beat_r;
+  logic     [      BURST_W-1:0] aw_offset_r;
+  logic                         w_valid_r;
+  wr_beat_t                     w_r;
 
-  logic [PTR_W:0]         queue_count;
-  logic [PTR_W:0]         queue_pending;
-  logic [PTR_W:0]         queue_room;
+  logic     [          PTR_W:0] queue_count;
+  logic     [          PTR_W:0] queue_pending;
+  logic     [          PTR_W:0] queue_room;
 
   assign queue_count = wr_ptr_r - rd_ptr_r;
   assign queue_pending = wr_ptr_r - commit_ptr_r;
@@ -139,16 +139,16 @@ module tmc_clane_pack
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       chunk_valid_r <= 1'b0;
-      chunk_data_r <= '0;
+      chunk_data_r  <= '0;
       chunk_count_r <= '0;
-      chunk_end_r <= 1'b0;
+      chunk_end_r   <= 1'b0;
     end else if (i_start || i_kill) begin
       chunk_valid_r <= 1'b0;
     end else if (o_chunk_ready) begin
       chunk_valid_r <= i_chunk_valid;
-      chunk_data_r <= i_chunk_data;
+      chunk_data_r  <= i_chunk_data;
       chunk_count_r <= i_chunk_count;
-      chunk_end_r <= i_chunk_end;
+      chunk_end_r   <= i_chunk_end;
     end else if (chunk_consume) begin
       chunk_valid_r <= 1'b0;
     end
@@ -269,7 +269,7 @@ module tmc_clane_pack
         end
         if (chunk_end_r) begin
           flush_pending_r <= push_two;
-          final_pushed_r <= !push_two;
+          final_pushed_r  <= !push_two;
         end
       end
       if (flush_pending_r && push_valid) begin
@@ -291,60 +291,60 @@ module tmc_clane_pack
                       !crc_beat_valid_r && !killed_r;
 
   tmc_clane_crc #(
-    .BYTES (BEAT_BYTES)
+      .BYTES(BEAT_BYTES)
   ) u_crc_beat (
-    .i_data       (crc_data_r),
-    .i_state      (crc_r),
-    .o_data_term  (beat_data_term),
-    .o_state_term (beat_state_term)
+      .i_data      (crc_data_r),
+      .i_state     (crc_r),
+      .o_data_term (beat_data_term),
+      .o_state_term(beat_state_term)
   );
 
-  logic [31:0] tail_data_term[5];
+  logic [31:0] tail_data_term [5];
   logic [31:0] tail_state_term[5];
 
   tmc_clane_crc #(
-    .BYTES (16)
+      .BYTES(16)
   ) u_crc_16 (
-    .i_data       (tail_data_r[127:0]),
-    .i_state      (crc_r),
-    .o_data_term  (tail_data_term[4]),
-    .o_state_term (tail_state_term[4])
+      .i_data      (tail_data_r[127:0]),
+      .i_state     (crc_r),
+      .o_data_term (tail_data_term[4]),
+      .o_state_term(tail_state_term[4])
   );
 
   tmc_clane_crc #(
-    .BYTES (8)
+      .BYTES(8)
   ) u_crc_8 (
-    .i_data       (tail_data_r[63:0]),
-    .i_state      (crc_r),
-    .o_data_term  (tail_data_term[3]),
-    .o_state_term (tail_state_term[3])
+      .i_data      (tail_data_r[63:0]),
+      .i_state     (crc_r),
+      .o_data_term (tail_data_term[3]),
+      .o_state_term(tail_state_term[3])
   );
 
   tmc_clane_crc #(
-    .BYTES (4)
+      .BYTES(4)
   ) u_crc_4 (
-    .i_data       (tail_data_r[31:0]),
-    .i_state      (crc_r),
-    .o_data_term  (tail_data_term[2]),
-    .o_state_term (tail_state_term[2])
+      .i_data      (tail_data_r[31:0]),
+      .i_state     (crc_r),
+      .o_data_term (tail_data_term[2]),
+      .o_state_term(tail_state_term[2])
   );
 
   tmc_clane_crc #(
-    .BYTES (2)
+      .BYTES(2)
   ) u_crc_2 (
-    .i_data       (tail_data_r[15:0]),
-    .i_state      (crc_r),
-    .o_data_term  (tail_data_term[1]),
-    .o_state_term (tail_state_term[1])
+      .i_data      (tail_data_r[15:0]),
+      .i_state     (crc_r),
+      .o_data_term (tail_data_term[1]),
+      .o_state_term(tail_state_term[1])
   );
 
   tmc_clane_crc #(
-    .BYTES (1)
+      .BYTES(1)
   ) u_crc_1 (
-    .i_data       (tail_data_r[7:0]),
-    .i_state      (crc_r),
-    .o_data_term  (tail_data_term[0]),
-    .o_state_term (tail_state_term[0])
+      .i_data      (tail_data_r[7:0]),
+      .i_state     (crc_r),
+      .o_data_term (tail_data_term[0]),
+      .o_state_term(tail_state_term[0])
   );
 
   logic        tail_take;
@@ -352,31 +352,31 @@ module tmc_clane_pack
 
   always_comb begin
     tail_take = 1'b0;
-    tail_crc = crc_r;
+    tail_crc  = crc_r;
     case (tail_step_r)
       3'd4: begin
         tail_take = tail_len_r[4];
-        tail_crc = tail_state_term[4] ^ tail_data_term[4];
+        tail_crc  = tail_state_term[4] ^ tail_data_term[4];
       end
       3'd3: begin
         tail_take = tail_len_r[3];
-        tail_crc = tail_state_term[3] ^ tail_data_term[3];
+        tail_crc  = tail_state_term[3] ^ tail_data_term[3];
       end
       3'd2: begin
         tail_take = tail_len_r[2];
-        tail_crc = tail_state_term[2] ^ tail_data_term[2];
+        tail_crc  = tail_state_term[2] ^ tail_data_term[2];
       end
       3'd1: begin
         tail_take = tail_len_r[1];
-        tail_crc = tail_state_term[1] ^ tail_data_term[1];
+        tail_crc  = tail_state_term[1] ^ tail_data_term[1];
       end
       3'd0: begin
         tail_take = tail_len_r[0];
-        tail_crc = tail_state_term[0] ^ tail_data_term[0];
+        tail_crc  = tail_state_term[0] ^ tail_data_term[0];
       end
       default: begin
         tail_take = 1'b0;
-        tail_crc = crc_r;
+        tail_crc  = crc_r;
       end
     endcase
   end
@@ -409,7 +409,7 @@ module tmc_clane_pack
         crc_data_r <= cacc_merged[DATA_W-1:0];
       end
       crc_beat_valid_r <= crc_data_valid_r;
-      crc_beat_term_r <= beat_data_term;
+      crc_beat_term_r  <= beat_data_term;
       if (crc_beat_valid_r) begin
         crc_r <= beat_state_term ^ crc_beat_term_r;
       end
@@ -456,13 +456,13 @@ module tmc_clane_pack
       commit_ptr_r <= '0;
     end else begin
       if (i_start) begin
-        dst_beat_r <= i_dst[ADDR_W-1:BEAT_OFS_W];
+        dst_beat_r  <= i_dst[ADDR_W-1:BEAT_OFS_W];
         aw_offset_r <= '0;
       end
       if (aw_valid_r && i_wr_aw_ready) begin
-        aw_valid_r <= 1'b0;
+        aw_valid_r   <= 1'b0;
         commit_ptr_r <= commit_ptr_r + aw_beats_r;
-        aw_offset_r <= aw_offset_r + BURST_W'(aw_beats_r);
+        aw_offset_r  <= aw_offset_r + BURST_W'(aw_beats_r);
       end else if (offer && !i_start && !i_kill) begin
         aw_valid_r <= 1'b1;
         aw_beats_r <= burst_beats;
@@ -471,11 +471,22 @@ module tmc_clane_pack
     end
   end
 
-  // queue pointers
-  // A kill keeps only the beats of bursts already offered.
-  logic w_load;
+  // queue pointers and w register
+  // The w register is loaded ahead of the burst's grant, so the first beat is
+  // ready in the cycle the write engine starts pulling. A preloaded beat stays
+  // hidden until its burst is committed, and a kill drops it unless its burst
+  // was already offered, in which case it goes out with no strobes.
+  logic           w_committed;
+  logic           w_take;
+  logic           w_load;
+  logic [PTR_W:0] keep_ptr;
+  logic [PTR_W:0] load_limit;
 
-  assign w_load = (rd_ptr_r != commit_ptr_r) && (!w_valid_r || i_wr_w_ready);
+  assign w_committed = w_valid_r && (rd_ptr_r != commit_ptr_r + 1'b1);
+  assign w_take = w_committed && i_wr_w_ready;
+  assign keep_ptr = commit_ptr_r + (aw_valid_r ? aw_beats_r : '0);
+  assign load_limit = i_kill ? keep_ptr : wr_ptr_r;
+  assign w_load = (rd_ptr_r != load_limit) && (!w_valid_r || w_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -485,17 +496,24 @@ module tmc_clane_pack
       w_r <= '0;
     end else begin
       if (i_kill) begin
-        wr_ptr_r <= commit_ptr_r + (aw_valid_r ? aw_beats_r : '0);
+        wr_ptr_r <= keep_ptr;
       end else if (push_valid && !i_start) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
       end
       if (w_load) begin
-        rd_ptr_r <= rd_ptr_r + 1'b1;
+        rd_ptr_r  <= rd_ptr_r + 1'b1;
         w_valid_r <= 1'b1;
-        w_r.data <= queue_data_r[rd_ptr_r[PTR_W-1:0]];
-        w_r.strb <= (killed_r || i_kill) ? '0 : queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][STRB_W:1];
-        w_r.last <= queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][0];
-      end else if (i_wr_w_ready) begin
+        w_r.data  <= queue_data_r[rd_ptr_r[PTR_W-1:0]];
+        w_r.strb  <= (killed_r || i_kill) ? '0 : queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][STRB_W:1];
+        w_r.last  <= queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][0];
+      end else if (i_kill && w_valid_r && !w_committed) begin
+        if (aw_valid_r) begin
+          w_r.strb <= '0;
+        end else begin
+          rd_ptr_r  <= rd_ptr_r - 1'b1;
+          w_valid_r <= 1'b0;
+        end
+      end else if (w_take) begin
         w_valid_r <= 1'b0;
       end
     end
@@ -530,21 +548,23 @@ module tmc_clane_pack
   assign o_wr_aw.job = job_r;
   assign o_wr_aw.addr = {aw_addr_r, BEAT_OFS_W'(0)};
   assign o_wr_aw.beats_m1 = aw_beats_m1_r;
-  assign o_wr_w_valid = w_valid_r;
+  assign o_wr_w_valid = w_committed;
   assign o_wr_w = w_r;
 
 `ifndef SYNTHESIS
-  addr_t                  check_dst_r;
-  logic [BEAT_ADDR_W-1:0] check_next_r;
-  logic [BEAT_ADDR_W-1:0] check_beat_r;
+  addr_t                   check_dst_r;
+  logic  [BEAT_ADDR_W-1:0] check_next_r;
+  logic  [BEAT_ADDR_W-1:0] check_beat_r;
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      check_dst_r <= i_dst;
+      check_dst_r  <= i_dst;
       check_next_r <= i_dst[ADDR_W-1:BEAT_OFS_W];
     end else if (w_load) begin
       check_beat_r <= check_next_r;
       check_next_r <= check_next_r + 1'b1;
+    end else if (i_kill && w_valid_r && !w_committed && !aw_valid_r) begin
+      check_next_r <= check_beat_r;
     end
   end
 
@@ -562,8 +582,9 @@ module tmc_clane_pack
   endfunction
 
   a_strobes_inside_output :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_w_valid |-> strobes_inside(o_wr_w.strb, check_beat_r, check_dst_r, limit_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_w_valid |-> strobes_inside(
+      o_wr_w.strb, check_beat_r, check_dst_r, limit_r
+  ));
 
   a_aw_addr_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -571,11 +592,15 @@ module tmc_clane_pack
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_aw_valid && !i_wr_aw_ready |=> o_wr_aw_valid && $stable(o_wr_aw));
+    o_wr_aw_valid && !i_wr_aw_ready |=> o_wr_aw_valid && $stable(
+      o_wr_aw
+  ));
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_wr_w_valid && !i_wr_w_ready |=> o_wr_w_valid && $stable(o_wr_w));
+    o_wr_w_valid && !i_wr_w_ready |=> o_wr_w_valid && $stable(
+      o_wr_w
+  ));
 
   a_aw_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -586,8 +611,7 @@ module tmc_clane_pack
     o_wr_aw_valid |-> aw_beats_r <= queue_pending);
 
   a_queue_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(queue_count) <= QUEUE_DEPTH);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count) <= QUEUE_DEPTH);
 
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,46 +1,46 @@
 module tmc_classify
   import tmc_pkg::*;
 (
-  input  logic              i_clk,
-  input  logic              i_rst_n,
-  input  logic              i_beat_valid,
-  input  logic              i_beat_first,
-  input  logic              i_beat_last,
-  input  logic              i_beat_slot,
-  input  logic [DATA_W-1:0] i_beat_data,
-  output logic              o_differ_valid,
-  output logic              o_differ_slot,
-  output logic              o_done_valid,
-  output logic              o_done_slot,
-  output logic              o_done_pattern,
-  output logic [63:0]       o_done_word,
-  output logic [31:0]       o_done_crc
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_beat_valid,
+    input  logic              i_beat_first,
+    input  logic              i_beat_last,
+    input  logic              i_beat_slot,
+    input  logic [DATA_W-1:0] i_beat_data,
+    output logic              o_differ_valid,
+    output logic              o_differ_slot,
+    output logic              o_done_valid,
+    output logic              o_done_slot,
+    output logic              o_done_pattern,
+    output logic [      63:0] o_done_word,
+    output logic [      31:0] o_done_crc
 );
 
   localparam int unsigned WORDS = DATA_W / 64;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
-  logic [63:0] ref_word;
+  logic [     63:0] ref_word;
   logic [WORDS-1:0] word_equal;
-  logic [31:0] data_term;
-  logic [31:0] state_term;
-  logic [31:0] crc_nxt;
-  logic differ_nxt;
+  logic [     31:0] data_term;
+  logic [     31:0] state_term;
+  logic [     31:0] crc_nxt;
+  logic             differ_nxt;
 
-  logic              stage_valid_r;
-  logic              stage_first_r;
-  logic              stage_last_r;
-  logic              stage_slot_r;
-  logic              stage_equal_r;
-  logic [31:0]       stage_term_r;
-  logic [63:0]       ref_word_r;
-  logic [31:0]       crc_r;
-  logic              differ_r;
-  logic              differ_valid_r;
-  logic              differ_slot_r;
-  logic              done_valid_r;
-  logic              done_slot_r;
-  logic [63:0]       done_word_r;
+  logic             stage_valid_r;
+  logic             stage_first_r;
+  logic             stage_last_r;
+  logic             stage_slot_r;
+  logic             stage_equal_r;
+  logic [     31:0] stage_term_r;
+  logic [     63:0] ref_word_r;
+  logic [     31:0] crc_r;
+  logic             differ_r;
+  logic             differ_valid_r;
+  logic             differ_slot_r;
+  logic             done_valid_r;
+  logic             done_slot_r;
+  logic [     63:0] done_word_r;
 
   // word compare against the first word of the page
   assign ref_word = i_beat_first ? i_beat_data[63:0] : ref_word_r;
@@ -53,12 +53,12 @@ module tmc_classify
 
   // data term one stage ahead of the state loop
   tmc_clane_crc #(
-    .BYTES (BEAT_BYTES)
+      .BYTES(BEAT_BYTES)
   ) u_crc (
-    .i_data       (i_beat_data),
-    .i_state      (stage_first_r ? CRC_INIT : crc_r),
-    .o_data_term  (data_term),
-    .o_state_term (state_term)
+      .i_data      (i_beat_data),
+      .i_state     (stage_first_r ? CRC_INIT : crc_r),
+      .o_data_term (data_term),
+      .o_state_term(state_term)
   );
 
   assign crc_nxt = state_term ^ stage_term_r;
@@ -91,7 +91,7 @@ module tmc_classify
         ref_word_r <= ref_word;
       end
       differ_valid_r <= 1'b0;
-      done_valid_r <= 1'b0;
+      done_valid_r   <= 1'b0;
       if (stage_valid_r) begin
         crc_r <= crc_nxt;
         differ_r <= differ_nxt;
@@ -114,8 +114,9 @@ module tmc_classify
 
 `ifndef SYNTHESIS
   a_first_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_beat_valid |-> !$isunknown({i_beat_first, i_beat_last, i_beat_slot}));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat_valid |-> !$isunknown(
+      {i_beat_first, i_beat_last, i_beat_slot}
+  ));
 `endif
 
 endmodule

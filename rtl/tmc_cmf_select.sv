@@ -192,7 +192,9 @@ module tmc_cmf_select
   always_ff @(posedge i_clk) begin
     t2_last_r   <= t1_last_r;
     t2_offset_r <= t1_offset_r;
+    // the last sequence has no hit behind it, so its offset is forced to zero
     if (t1_last_r) begin
+      t2_offset_r <= '0;
       t2_delta_r <= {1'b0, i_page_size} - (SIZE_W + 1)'(t1_anchor_r);
       t2_behind_r <= '0;
       t2_span_r <= '0;

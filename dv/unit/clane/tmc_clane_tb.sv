@@ -40,8 +40,8 @@ module tmc_clane_tb;
     string   name;
   } job_t;
 
-  logic i_clk = 1'b0;
-  logic i_rst_n = 1'b0;
+  logic       i_clk = 1'b0;
+  logic       i_rst_n = 1'b0;
 
   logic       job_valid;
   cjob_t      job_in;
@@ -68,33 +68,33 @@ module tmc_clane_tb;
   logic       parity_err;
 
   tmc_clane #(
-    .LANE (0)
+      .LANE(0)
   ) u_dut (
-    .i_clk           (i_clk),
-    .i_rst_n         (i_rst_n),
-    .i_job_valid     (job_valid),
-    .i_job           (job_in),
-    .o_job_ready     (job_ready),
-    .o_idle          (lane_idle),
-    .i_stop_valid    (stop_valid),
-    .i_stop_job      (stop_job),
-    .o_err_valid     (err_valid),
-    .o_err           (err),
-    .o_done_valid    (done_valid),
-    .o_done          (done),
-    .o_rd_req_valid  (rd_req_valid),
-    .o_rd_req        (rd_req),
-    .i_rd_req_ready  (rd_req_ready),
-    .i_rd_beat_valid (rd_beat_valid),
-    .i_rd_beat       (rd_beat),
-    .o_wr_aw_valid   (aw_valid),
-    .o_wr_aw         (aw),
-    .i_wr_aw_ready   (aw_ready),
-    .o_wr_w_valid    (w_valid),
-    .o_wr_w          (w),
-    .i_wr_w_ready    (w_ready),
-    .o_ecc_corr      (ecc_corr),
-    .o_parity_err    (parity_err)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_job_valid    (job_valid),
+      .i_job          (job_in),
+      .o_job_ready    (job_ready),
+      .o_idle         (lane_idle),
+      .i_stop_valid   (stop_valid),
+      .i_stop_job     (stop_job),
+      .o_err_valid    (err_valid),
+      .o_err          (err),
+      .o_done_valid   (done_valid),
+      .o_done         (done),
+      .o_rd_req_valid (rd_req_valid),
+      .o_rd_req       (rd_req),
+      .i_rd_req_ready (rd_req_ready),
+      .i_rd_beat_valid(rd_beat_valid),
+      .i_rd_beat      (rd_beat),
+      .o_wr_aw_valid  (aw_valid),
+      .o_wr_aw        (aw),
+      .i_wr_aw_ready  (aw_ready),
+      .o_wr_w_valid   (w_valid),
+      .o_wr_w         (w),
+      .i_wr_w_ready   (w_ready),
+      .o_ecc_corr     (ecc_corr),
+      .o_parity_err   (parity_err)
   );
 
   always #5 i_clk = !i_clk;
@@ -152,7 +152,8 @@ module tmc_clane_tb;
     longint value;
     base = 64'h0000_7F3A_1000_0000 + longint'($urandom_range(4095)) * 4096;
     for (int i = 0; i < size / 8; i++) begin
-      value = base + longint'(i) * 8 + (($urandom_range(9) == 0) ? longint'($urandom_range(255)) : 0);
+      value = base + longint'(i) * 8 +
+          (($urandom_range(9) == 0) ? longint'($urandom_range(255)) : 0);
       for (int b = 0; b < 8; b++) begin
         pages[id][8*i+b] = 8'(value >> (8 * b));
       end
@@ -174,7 +175,7 @@ module tmc_clane_tb;
     string word;
     int pos;
     words = '{"alpha ", "kernel ", "page ", "cold ", "tier ", "struct ", "return ", "0x7f3a "};
-    pos = 0;
+    pos   = 0;
     while (pos < size) begin
       word = words[$urandom_range(7)];
       for (int c = 0; c < word.len() && pos < size; c++) begin
@@ -216,8 +217,7 @@ module tmc_clane_tb;
   endfunction
 
   // job setup: model expectations come from the reference model
-  function automatic void job_setup(int id, string name, bit word, bit big, int dst_ofs,
-                                    int limit);
+  function automatic void job_setup(int id, string name, bit word, bit big, int dst_ofs, int limit);
     int size;
     int pattern_low;
     int pattern_high;
@@ -235,9 +235,18 @@ module tmc_clane_tb;
     jobs[id].err_seen = 1'b0;
     jobs[id].bytes_written = 0;
     jobs[id].high_written = 0;
-    jobs[id].status = tmc_dpi_compress(pages[id], size, int'(word), 65535, streams[id],
-                                       jobs[id].stream_size, jobs[id].page_crc,
-                                       jobs[id].stream_crc, pattern_low, pattern_high);
+    jobs[id].status = tmc_dpi_compress(
+        pages[id],
+        size,
+        int'(word),
+        65535,
+        streams[id],
+        jobs[id].stream_size,
+        jobs[id].page_crc,
+        jobs[id].stream_crc,
+        pattern_low,
+        pattern_high
+    );
     if (jobs[id].status < 0) begin
       fail($sformatf("model refused job %0d", id));
     end
@@ -247,9 +256,18 @@ module tmc_clane_tb;
       limit = big ? int'(BOUND_16K) : int'(BOUND_4K);
     end
     jobs[id].limit = limit;
-    jobs[id].status = tmc_dpi_compress(pages[id], size, int'(word), limit, streams[id],
-                                       jobs[id].stream_size, jobs[id].page_crc,
-                                       jobs[id].stream_crc, pattern_low, pattern_high);
+    jobs[id].status = tmc_dpi_compress(
+        pages[id],
+        size,
+        int'(word),
+        limit,
+        streams[id],
+        jobs[id].stream_size,
+        jobs[id].page_crc,
+        jobs[id].stream_crc,
+        pattern_low,
+        pattern_high
+    );
     jobs[id].pattern = {32'(pattern_high), 32'(pattern_low)};
     if (jobs[id].page_crc != tmc_dpi_crc32(pages[id], size)) begin
       fail($sformatf("model page crc differs from zlib for job %0d", id));
@@ -261,7 +279,7 @@ module tmc_clane_tb;
     for (int s = 0; s < seq_lit[id].size(); s++) begin
       int lit;
       int match;
-      lit = seq_lit[id][s];
+      lit   = seq_lit[id][s];
       match = seq_match[id][s];
       if (lit == 14) lit_edge_seen[0]++;
       if (lit == 15) lit_edge_seen[1]++;
@@ -305,7 +323,7 @@ module tmc_clane_tb;
         lit += stream_length(id, position);
       end
       position += lit;
-      match = 0;
+      match  = 0;
       offset = 0;
       if (position < jobs[id].stream_size) begin
         offset = int'(streams[id][position]) | (int'(streams[id][position+1]) << 8);
@@ -373,7 +391,7 @@ module tmc_clane_tb;
       if (jobs[id].busy && jobs[id].kind == EXP_STOP && jobs[id].stopped_at < 0 &&
           jobs[id].accepted_at >= 0 && cycle == jobs[id].accepted_at + jobs[id].stop_delay) begin
         stop_valid <= 1'b1;
-        stop_job <= job_id_t'(id);
+        stop_job   <= job_id_t'(id);
         jobs[id].stopped_at = cycle + 1;
         jobs[id].aw_open_at_stop = 1'b1;
       end
@@ -393,17 +411,17 @@ module tmc_clane_tb;
 
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_req_ready <= 1'b0;
+      rd_req_ready  <= 1'b0;
       rd_beat_valid <= 1'b0;
       rd_queue.delete();
       rd_beat_index = 0;
     end else begin
       if (rd_req_valid && rd_req_ready) begin
         rd_burst_t burst;
-        burst.addr = longint'(rd_req.addr);
+        burst.addr  = longint'(rd_req.addr);
         burst.beats = int'(rd_req.beats_m1) + 1;
-        burst.job = int'(rd_req.job);
-        burst.due = cycle + longint'($urandom_range(rd_lat_max, rd_lat_min));
+        burst.job   = int'(rd_req.job);
+        burst.due   = cycle + longint'($urandom_range(rd_lat_max, rd_lat_min));
         rd_queue.push_back(burst);
         if (longint'(rd_req.addr) < SRC_BASE + longint'(rd_req.job) * JOB_SPAN ||
             longint'(rd_req.addr) + 32 * burst.beats >
@@ -411,18 +429,19 @@ module tmc_clane_tb;
           fail($sformatf("read outside the page of job %0d at %h", rd_req.job, rd_req.addr));
         end
       end
-      rd_req_ready <= ($urandom_range(99) < rd_ready_pct);
+      rd_req_ready  <= ($urandom_range(99) < rd_ready_pct);
       rd_beat_valid <= 1'b0;
-      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle &&
-          $urandom_range(99) >= rd_gap_pct) begin
+      if (rd_queue.size() != 0 && rd_queue[0].due <= cycle && $urandom_range(
+              99
+          ) >= rd_gap_pct) begin
         int id;
         int offset;
         id = rd_queue[0].job;
         offset = int'(rd_queue[0].addr - SRC_BASE - longint'(id) * JOB_SPAN) + 32 * rd_beat_index;
         rd_beat_valid <= 1'b1;
-        rd_beat.job <= job_id_t'(id);
-        rd_beat.last <= (rd_beat_index == rd_queue[0].beats - 1);
-        rd_beat.resp <= (jobs[id].rd_err_burst == offset / 256) ? RESP_SLVERR : RESP_OKAY;
+        rd_beat.job   <= job_id_t'(id);
+        rd_beat.last  <= (rd_beat_index == rd_queue[0].beats - 1);
+        rd_beat.resp  <= (jobs[id].rd_err_burst == offset / 256) ? RESP_SLVERR : RESP_OKAY;
         for (int b = 0; b < 32; b++) begin
           rd_beat.data[8*b+:8] <= pages[id][offset+b];
         end
@@ -448,14 +467,14 @@ module tmc_clane_tb;
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_ready <= 1'b0;
-      w_ready <= 1'b0;
+      w_ready  <= 1'b0;
       wr_queue.delete();
     end else begin
       if (aw_valid && aw_ready) begin
         wr_burst_t burst;
-        burst.addr = longint'(aw.addr);
+        burst.addr  = longint'(aw.addr);
         burst.beats = int'(aw.beats_m1) + 1;
-        burst.job = int'(aw.job);
+        burst.job   = int'(aw.job);
         burst.index = 0;
         if (aw.addr[4:0] != 0 || int'(aw.addr[7:5]) + burst.beats > 8) begin
           fail($sformatf("burst at %h of %0d beats breaks the burst rules", aw.addr, burst.beats));
@@ -468,6 +487,10 @@ module tmc_clane_tb;
           jobs[burst.job].aw_open_at_stop = 1'b0;
         end
         wr_queue.push_back(burst);
+      end
+      // like the write engine, pull only a granted burst and expect its beats back to back
+      if (w_ready && !w_valid) begin
+        fail("W pulled while the lane had no beat ready");
       end
       if (w_valid && w_ready) begin
         if (wr_queue.size() == 0) begin
@@ -507,7 +530,7 @@ module tmc_clane_tb;
         end
       end
       aw_ready <= ($urandom_range(99) < aw_ready_pct);
-      w_ready <= ($urandom_range(99) < w_ready_pct);
+      w_ready  <= (wr_queue.size() != 0) && ($urandom_range(99) < w_ready_pct);
     end
   end
 
@@ -521,7 +544,7 @@ module tmc_clane_tb;
       end else if (jobs[id].err_seen) begin
         fail($sformatf("second error for job %0d", id));
       end
-      jobs[id].err_seen = 1'b1;
+      jobs[id].err_seen   = 1'b1;
       jobs[id].err_status = int'(err.status);
       jobs[id].err_detail = int'(err.detail);
     end
@@ -541,8 +564,8 @@ module tmc_clane_tb;
     case (jobs[id].kind)
       EXP_RD_ERR: begin
         if (done.status != ST_RD_ERR || done.detail != 4'(RESP_SLVERR)) begin
-          fail($sformatf("%s: status %0d detail %0d, expected RD_ERR", tag, done.status,
-                         done.detail));
+          fail($sformatf("%s: status %0d detail %0d, expected RD_ERR", tag, done.status, done.detail
+               ));
         end
         if (!jobs[id].err_seen || jobs[id].err_status != int'(ST_RD_ERR)) begin
           fail($sformatf("%s: no RD_ERR report before done", tag));
@@ -587,8 +610,10 @@ module tmc_clane_tb;
       int'(ST_PATTERN): begin
         pattern_seen++;
         if (done.result != jobs[id].pattern || done.out_size != 0) begin
-          fail($sformatf("%s: pattern %h size %0d, model %h", tag, done.result, done.out_size,
-                         jobs[id].pattern));
+          fail(
+              $sformatf(
+              "%s: pattern %h size %0d, model %h", tag, done.result, done.out_size, jobs[id].pattern
+              ));
         end
         if (jobs[id].bytes_written != 0) begin
           fail($sformatf("%s: pattern page wrote %0d bytes", tag, jobs[id].bytes_written));
@@ -597,8 +622,7 @@ module tmc_clane_tb;
       int'(ST_INCOMPRESSIBLE): begin
         incompressible_seen++;
         if (done.result != {32'h0, 32'(jobs[id].page_crc)} || done.out_size != 0) begin
-          fail($sformatf("%s: incompressible result %h size %0d", tag, done.result,
-                         done.out_size));
+          fail($sformatf("%s: incompressible result %h size %0d", tag, done.result, done.out_size));
         end
         if (jobs[id].high_written > jobs[id].limit) begin
           fail($sformatf("%s: wrote past the limit", tag));
@@ -614,13 +638,19 @@ module tmc_clane_tb;
         end
         if (done.result[31:0] != 32'(jobs[id].page_crc) ||
             done.result[63:32] != 32'(jobs[id].stream_crc)) begin
-          fail($sformatf("%s: crcs %h, model %h %h", tag, done.result, jobs[id].stream_crc,
-                         jobs[id].page_crc));
+          fail($sformatf(
+               "%s: crcs %h, model %h %h", tag, done.result, jobs[id].stream_crc, jobs[id].page_crc
+               ));
         end
         if (jobs[id].bytes_written != jobs[id].stream_size ||
             jobs[id].high_written != jobs[id].stream_size) begin
-          fail($sformatf("%s: wrote %0d bytes up to %0d, stream has %0d", tag,
-                         jobs[id].bytes_written, jobs[id].high_written, jobs[id].stream_size));
+          fail($sformatf(
+               "%s: wrote %0d bytes up to %0d, stream has %0d",
+               tag,
+               jobs[id].bytes_written,
+               jobs[id].high_written,
+               jobs[id].stream_size
+               ));
         end else begin
           for (int i = 0; i < jobs[id].stream_size; i++) begin
             if (!written[id][i]) begin
@@ -630,16 +660,19 @@ module tmc_clane_tb;
           end
           for (int i = 0; i < jobs[id].stream_size; i++) begin
             if (written_data[id][i] != streams[id][i]) begin
-              fail($sformatf("%s: output byte %0d is %h, model %h", tag, i, written_data[id][i],
-                             streams[id][i]));
+              fail(
+                  $sformatf(
+                  "%s: output byte %0d is %h, model %h", tag, i, written_data[id][i], streams[id][i]
+                  ));
               break;
             end
           end
           if (tmc_dpi_crc32(written_data[id], jobs[id].stream_size) != jobs[id].stream_crc) begin
             fail($sformatf("%s: zlib crc of the output differs from the stream crc", tag));
           end
-          if (tmc_dpi_lz4_decompress(written_data[id], jobs[id].stream_size, decoded,
-                                     jobs[id].size) != jobs[id].size) begin
+          if (tmc_dpi_lz4_decompress(
+                  written_data[id], jobs[id].stream_size, decoded, jobs[id].size
+              ) != jobs[id].size) begin
             fail($sformatf("%s: lz4 library does not decode the output", tag));
           end else begin
             for (int i = 0; i < jobs[id].size; i++) begin
@@ -697,7 +730,7 @@ module tmc_clane_tb;
   task automatic corpus_job(string kind, bit word, bit big, int limit);
     int id;
     int size;
-    id = new_id();
+    id   = new_id();
     size = big ? PAGE_16K : PAGE_4K;
     case (kind)
       "random": page_random(id, size);
@@ -715,7 +748,7 @@ module tmc_clane_tb;
     int id;
     int seed;
     stop_valid = 1'b0;
-    stop_job = '0;
+    stop_job   = '0;
     for (int i = 0; i < NUM_JOBS; i++) begin
       jobs[i].busy = 1'b0;
       jobs[i].stopped_at = -1;
@@ -937,15 +970,15 @@ module tmc_clane_tb;
 
     // random mix of pages, modes, destinations and limits
     for (int i = 0; i < 12; i++) begin
-      corpus_job(kinds_list[$urandom_range(5)], 1'($urandom), 1'b0,
-                 ($urandom_range(3) == 0) ? 1500 : 0);
+      corpus_job(kinds_list[$urandom_range(5)], 1'($urandom), 1'b0, ($urandom_range(3
+                 ) == 0) ? 1500 : 0);
     end
     run_jobs(400000);
 
     $display("lit edges 14/15/270/271: %0d %0d %0d %0d", lit_edge_seen[0], lit_edge_seen[1],
              lit_edge_seen[2], lit_edge_seen[3]);
-    $display("match edges 18/19/274/275: %0d %0d %0d %0d", match_edge_seen[0],
-             match_edge_seen[1], match_edge_seen[2], match_edge_seen[3]);
+    $display("match edges 18/19/274/275: %0d %0d %0d %0d", match_edge_seen[0], match_edge_seen[1],
+             match_edge_seen[2], match_edge_seen[3]);
     $display("results: %0d success (%0d on the limit), %0d pattern, %0d incompressible",
              success_seen, on_limit_seen, pattern_seen, incompressible_seen);
     if (lit_edge_seen[0] == 0 || lit_edge_seen[1] == 0 || lit_edge_seen[2] == 0 ||
@@ -981,12 +1014,18 @@ module tmc_clane_tb;
            int'(u_dut.cmf_seq.offset) != seq_offset[id][seq_index]) ||
           u_dut.cmf_seq.last != (seq_index == seq_lit[id].size() - 1)) begin
         if (seq_mismatches < 5) begin
-          fail($sformatf("job %0d sequence %0d from the finder: %0d/%0d/%0d/%0d, model %0d/%0d/%0d",
-                         id, seq_index, u_dut.cmf_seq.lit_len, u_dut.cmf_seq.match_len,
-                         u_dut.cmf_seq.offset, u_dut.cmf_seq.last,
-                         (seq_index < seq_lit[id].size()) ? seq_lit[id][seq_index] : -1,
-                         (seq_index < seq_lit[id].size()) ? seq_match[id][seq_index] : -1,
-                         (seq_index < seq_lit[id].size()) ? seq_offset[id][seq_index] : -1));
+          fail($sformatf(
+               "job %0d sequence %0d from the finder: %0d/%0d/%0d/%0d, model %0d/%0d/%0d",
+               id,
+               seq_index,
+               u_dut.cmf_seq.lit_len,
+               u_dut.cmf_seq.match_len,
+               u_dut.cmf_seq.offset,
+               u_dut.cmf_seq.last,
+               (seq_index < seq_lit[id].size()) ? seq_lit[id][seq_index] : -1,
+               (seq_index < seq_lit[id].size()) ? seq_match[id][seq_index] : -1,
+               (seq_index < seq_lit[id].size()) ? seq_offset[id][seq_index] : -1
+               ));
         end
         seq_mismatches++;
       end
@@ -1060,18 +1099,17 @@ module tmc_clane_tb;
       rate_on = 1'b0;
       $display("FIGURE clane %s: lane %0.2f input bytes a cycle", rate_kinds[k],
                real'(4 * PAGE_4K) / real'(cycle - start));
-      $display("FIGURE clane %s: encoder %0.2f input and %0.2f output bytes a cycle",
-               rate_kinds[k], real'(4 * PAGE_4K) / real'(rate_cycles),
-               real'(rate_bytes) / real'(rate_cycles));
+      $display("FIGURE clane %s: encoder %0.2f input and %0.2f output bytes a cycle", rate_kinds[k],
+               real'(4 * PAGE_4K) / real'(rate_cycles), real'(rate_bytes) / real'(rate_cycles));
       $display("FIGURE clane %s: %0d cycles a sequence waited on the encoder, %0d a literal read",
                rate_kinds[k], rate_seq_waits, rate_lit_waits);
     end
-    rd_lat_min = saved[0];
-    rd_lat_max = saved[1];
+    rd_lat_min   = saved[0];
+    rd_lat_max   = saved[1];
     rd_ready_pct = saved[2];
-    rd_gap_pct = saved[3];
+    rd_gap_pct   = saved[3];
     aw_ready_pct = saved[4];
-    w_ready_pct = saved[5];
+    w_ready_pct  = saved[5];
 `ifdef CLANE_STANDIN
     u_dut.u_cmf.fill_stall_pct = 10;
     u_dut.u_cmf.lit_stall_pct = 20;
@@ -1084,8 +1122,8 @@ module tmc_clane_tb;
     int id;
     id = new_id();
     page_edges(id, PAGE_4K, lit_len, match_len);
-    job_setup(id, $sformatf("edges %0d/%0d", lit_len, match_len), 1'b0, 1'b0,
-              $urandom_range(31), 0);
+    job_setup(id, $sformatf("edges %0d/%0d", lit_len, match_len), 1'b0, 1'b0, $urandom_range(31),
+              0);
     submit(id);
   endtask
 

@@ -1,31 +1,31 @@
 module tmc_cmf
   import tmc_pkg::*;
 (
-  input  logic                i_clk,
-  input  logic                i_rst_n,
-  input  logic                i_fill_valid,
-  output logic                o_fill_ready,
-  input  logic [8:0]          i_fill_beat,
-  input  logic [DATA_W-1:0]   i_fill_data,
-  input  logic                i_page_valid,
-  output logic                o_page_ready,
-  input  logic                i_page_slot,
-  input  logic                i_page_16k,
-  input  logic                i_page_word_mode,
-  input  logic [9:0]          i_fill_beats,
-  input  logic                i_abort,
-  output logic                o_seq_valid,
-  input  logic                i_seq_ready,
-  output cmf_seq_t            o_seq,
-  input  logic                i_lit_valid,
-  output logic                o_lit_ready,
-  input  logic [8:0]          i_lit_beat,
-  output logic                o_lit_rsp_valid,
-  output logic [DATA_W-1:0]   o_lit_rsp_data,
-  output logic                o_lit_rsp_ecc_err,
-  output logic                o_ecc_corr,
-  output logic                o_ecc_err,
-  output logic                o_parity_err
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_fill_valid,
+    output logic                  o_fill_ready,
+    input  logic     [       8:0] i_fill_beat,
+    input  logic     [DATA_W-1:0] i_fill_data,
+    input  logic                  i_page_valid,
+    output logic                  o_page_ready,
+    input  logic                  i_page_slot,
+    input  logic                  i_page_16k,
+    input  logic                  i_page_word_mode,
+    input  logic     [       9:0] i_fill_beats,
+    input  logic                  i_abort,
+    output logic                  o_seq_valid,
+    input  logic                  i_seq_ready,
+    output cmf_seq_t              o_seq,
+    input  logic                  i_lit_valid,
+    output logic                  o_lit_ready,
+    input  logic     [       8:0] i_lit_beat,
+    output logic                  o_lit_rsp_valid,
+    output logic     [DATA_W-1:0] o_lit_rsp_data,
+    output logic                  o_lit_rsp_ecc_err,
+    output logic                  o_ecc_corr,
+    output logic                  o_ecc_err,
+    output logic                  o_parity_err
 );
 
   // knobs driven by the testbench
@@ -111,9 +111,9 @@ module tmc_cmf
         // sequences, each once the page is filled a little past its end
         seq_free = !seq_valid;
         if (seq_valid && i_seq_ready) begin
-          page_pos = page_pos + int'(seq.lit_len) + int'(seq.match_len);
+          page_pos  = page_pos + int'(seq.lit_len) + int'(seq.match_len);
           seq_index = seq_index + 1;
-          seq_free = 1'b1;
+          seq_free  = 1'b1;
           if (seq.last) begin
             busy <= 1'b0;
           end
@@ -121,7 +121,7 @@ module tmc_cmf
         if (seq_free) begin
           seq_valid <= 1'b0;
           if (seq_index < seq_count && $urandom_range(99) >= seq_stall_pct) begin
-            lit = tmc_clane_tb.seq_lit[job][seq_index];
+            lit   = tmc_clane_tb.seq_lit[job][seq_index];
             match = tmc_clane_tb.seq_match[job][seq_index];
             reach = page_pos + lit + match + 16;
             if (reach > page_size || wait_full) begin
@@ -143,11 +143,11 @@ module tmc_cmf
         lit_queue_beat.push_back(int'(i_lit_beat));
         lit_queue_due.push_back(cycle + longint'($urandom_range(2, 6)));
       end
-      o_lit_rsp_valid <= 1'b0;
+      o_lit_rsp_valid   <= 1'b0;
       o_lit_rsp_ecc_err <= 1'b0;
       if (lit_queue_beat.size() != 0 && lit_queue_due[0] <= cycle) begin
         o_lit_rsp_valid <= 1'b1;
-        o_lit_rsp_data <= buffer[lit_queue_beat[0]];
+        o_lit_rsp_data  <= buffer[lit_queue_beat[0]];
         if (lit_ecc_countdown == 0) begin
           o_lit_rsp_ecc_err <= 1'b1;
         end
