@@ -34,22 +34,28 @@ Register block
 Every access completes in its access phase. ``o_pready`` follows ``i_rst_n``,
 so it is low during reset and high in the first cycle after it. An access
 whose setup phase falls in the last reset cycle therefore completes normally
-in the next one. The read data and ``PSLVERR`` are combinational from the
-address and the register state. A global register write takes effect at the
-clock edge that ends the access phase.
+in the next one. APB holds the address, the write data and the strobes from
+the setup phase, so ``tmc_regs`` decodes them in the setup cycle and
+registers them. The access phase works from those registers, so no path runs
+from ``PADDR`` or ``PWDATA`` to ``PRDATA`` or ``PSLVERR``. A write takes
+effect at the clock edge that ends the access phase.
 
 Global registers are decoded in ``tmc_regs``. An access to ``0x100`` to
-``0x4FF`` is passed to the queue manager as a queue number, a register index
-(``PADDR[5:2]``), the write data and the strobes. The queue manager returns
-the read value and the error flag in the same cycle. It merges the strobes
-with the current value and applies the refusal checks to the merged value.
-An accepted queue register write is registered and applied at the end of
-the next cycle, which keeps the checks and the per-queue update logic in
-separate cycles. Since the next APB access phase comes two cycles later at
-the earliest, software never sees the delay. The state that the checks read
-changes in between only when a drain, abort or halt completes. A ``CTRL``
-write is therefore applied as an enable or as a stop according to the state
-at its check, and a stop is dropped if the queue has completed meanwhile.
+``0x4FF`` is passed to the queue manager in its setup phase as a queue
+number, a register index (``PADDR[5:2]``), the write data and the strobes.
+The queue manager checks every queue in parallel against the write data
+merged under the strobes with the queue's current value, selects the result
+of the addressed queue and registers it. In the access phase the registered
+error flag drives ``PSLVERR``, the read value is selected by the registered
+queue and index, and an accepted write is merged with the current value and
+applied at the end of the cycle. A write therefore reaches the state before
+the setup phase of the next access. The checks see the queue state of
+the setup cycle, and the reset values when the setup phase falls in the last
+reset cycle. Between the check and the write, the checked state changes only
+when a drain, abort or halt completes, or when a record is published (which
+can only enlarge the accepted ``CQ_HEAD`` range). A ``CTRL`` write is
+therefore applied as an enable or as a stop according to the state at its
+check, and a stop is dropped if the queue has completed meanwhile.
 
 The RAS registers are a window onto ``tmc_sched``. Reads come straight from
 its outputs. Writes become one-cycle pulses in the access phase:
@@ -98,17 +104,18 @@ descriptor discarded on return         plus 1
 completion record write error          plus 1
 =====================================  ==================
 
-All changes of one cycle are summed into one update. The credits freed by a
-``CQ_HEAD`` write are added together with the new head, at the end of the
-cycle after the access. A reservation in the cycle of the write or in the
-next one therefore sees the smaller value.
+All changes of one cycle are summed into one update. Only the reservation
+acts at once. The credits freed by a ``CQ_HEAD`` write are added together
+with the new head, at the end of the access phase, and the credit
+of a discarded descriptor or a lost record is added one cycle after the
+event. A reservation in between sees the smaller value, never a larger one.
 
 Stopping a queue
 ~~~~~~~~~~~~~~~~
 
 A queue has three stop flags: draining, aborting and halting. Any of them
-stops new descriptor reads. Aborting and halting also make returning
-descriptors be discarded. The queue is busy while it has a descriptor read in
+stops new descriptor reads. Aborting and halting also cause returning
+descriptors to be discarded. The queue is busy while it has a descriptor read in
 flight, an accepted descriptor in a prefetch slot, a job (``i_q_jobs_busy``),
 or a prefetch pop in the previous cycle. The last term covers the cycle
 between a pop and the job table's busy flag. When a stopping queue is not
@@ -166,9 +173,9 @@ Pipeline
 ==========  =============================================================
 Stage       Work
 ==========  =============================================================
-pick        round-robin over queues with work, excluding the queues in
-            the size and issue stages
-size        burst length and address from the registered queue state
+pick        burst length of every queue in parallel, round-robin over the
+            queues with work, excluding those in the size and issue stages
+size        address of the burst
 issue       reservation of slots and credits, push of the read request
             and the burst record, unless the queue has stopped meanwhile
 return      the beat from the read engine is registered
@@ -177,7 +184,8 @@ accept      acceptance check, prefetch RAM write and class flops, SQ head
 
 A queue has work when it may fetch (CTRL.ENABLE, its own ENABLE, no stop
 flag), has posted entries past those in flight, has a free prefetch slot and
-has a free credit. The burst length is the least of:
+has a free credit, so its burst length is not 0. The burst length is the
+least of:
 
 * the posted entries past those in flight, ``(SQ_TAIL - SQ_HEAD) mod size``
   minus the descriptors in flight;
@@ -187,12 +195,12 @@ has a free credit. The burst length is the least of:
 * the entries left before the end of the ring;
 * the entries left before the next 256-byte boundary.
 
-A length of 0 cancels the pick. A size stays valid in the issue stage
-because no other burst of the queue is reserved meanwhile, posted entries,
-free slots and free credits can only grow, and the fetch index moves only on
-a discard, which stops the queue first. Since a queue in the size or issue
-stage is not picked, one queue can start a burst every third cycle, and
-different queues every cycle. At most four descriptor bursts are in flight,
+The length taken at the pick is still valid two cycles later in the issue
+stage. No other burst of the queue is issued in between, because queues in
+the size and issue stages are not picked. Posted entries, free slots and
+free credits can only grow, and the fetch index moves only on a discard,
+which stops the queue first. One queue can start a burst every third cycle,
+and different queues every cycle. At most four descriptor bursts are in flight,
 which keeps read ID 0 below the read engine's limit of eight. Reads of the
 descriptor rings are issued with job 0.
 
@@ -221,7 +229,7 @@ Same-cycle outcomes:
   ``ABORTED``.
 * A burst issued in the cycle in which an error beat of the same queue is
   checked is still read. Its descriptors are discarded as they return.
-* A doorbell is seen by the pick stage two cycles after its access phase.
+* A doorbell is seen by the pick stage in the cycle after its access phase.
 
 Prefetch slots
 ~~~~~~~~~~~~~~
@@ -242,14 +250,14 @@ Completion writer
 The writer registers one completion at a time from ``tmc_sched``. From the
 register it builds the record at the queue's ``CQ_TAIL`` with the queue's
 current phase and offers one 1-beat burst on write ID 0. ``o_cpl_ready`` is
-high while the register is empty or its record is being taken. The beat holds the record in both halves,
-and ``WSTRB`` selects the upper 16 bytes for an odd slot and the lower 16
-bytes for an even one. AW and W are pushed together into their own FIFOs, so
+high while the register is empty or its record is being taken. The beat
+holds the record in both halves, and ``WSTRB`` selects the upper 16 bytes
+for an odd slot and the lower 16 bytes for an even one. AW and W are pushed together into their own FIFOs, so
 a burst is never offered before its beat. Up to eight records are in flight.
 
 Each queue has at most one record in flight. A completion for a queue whose
-record is still in flight waits in the input register. This follows from the rule
-that a lost record's slot is reused. If a later record of the same queue were
+record is still in flight waits in the input register. This follows from the
+rule that a lost record's slot is reused. If a later record of the same queue were
 already written past the lost slot, software would find a valid record after
 a stale one, and the rewrite of the lost slot would be followed by a second
 copy of that later record. The cost is a limit of one record per queue per
@@ -311,7 +319,15 @@ random traffic                          four queues with random ring sizes,
                                         kinds, latencies and backpressure
 reset in mid-traffic                    reads in flight, first-cycle access,
                                         traffic afterwards
+one-cycle reset                         a write whose setup phase is the only
+                                        reset cycle is checked against the
+                                        reset state (accepted base write,
+                                        refused ``CQ_HEAD``)
 ======================================  ======================================
 
-The testbench passed in the simulator on seeds 1 to 4 and in Verilator on
-seeds 1 to 5, with the design's assertions on. Coverage was not measured.
+The random phase runs 300 iterations unless ``+iterations=N`` is given. The
+testbench passed in the simulator on seeds 1 to 6, on seed 11 with 2,000
+iterations, and on seed 3 from a random two-state start of ``tmc_ctl``. It
+passed in Verilator on seeds 1 to 8. The design's assertions were on in
+every run. These runs were repeated after the setup-phase checks were added.
+Line and branch coverage were not measured.

@@ -68,6 +68,9 @@ module tmc_axi_rd
   logic                           r_last_r;
   logic                           retire;
   job_id_t                        beat_job;
+  logic      [       NUM_REQ-1:0] beat_valid_nxt;
+  logic      [       NUM_REQ-1:0] beat_valid_r;
+  rd_beat_t                       beat_r;
 
   // out of reset
   always_ff @(posedge i_clk) begin
@@ -179,22 +182,40 @@ module tmc_axi_rd
         .o_count    (tag_count[r])
     );
 
-    assign o_beat_valid[r] = r_valid_r && (r_id_r == AXI_ID_W'(r));
-    assign o_idle[r] = !tag_held[r];
+    assign beat_valid_nxt[r] = r_valid_r && (r_id_r == AXI_ID_W'(r));
+    assign o_idle[r] = !tag_held[r] && !beat_valid_r[r];
   end
 
   // beat tag, and-or over the decoded ID
   always_comb begin
     beat_job = '0;
     for (int r = 0; r < NUM_REQ; r++) begin
-      beat_job |= tag_head[r] & {JOB_W{o_beat_valid[r]}};
+      beat_job |= tag_head[r] & {JOB_W{beat_valid_nxt[r]}};
     end
   end
 
-  assign o_beat.job  = beat_job;
-  assign o_beat.data = r_data_r;
-  assign o_beat.resp = r_resp_r;
-  assign o_beat.last = r_last_r;
+  // The beat is registered once more because the tag mux ends too late in the
+  // cycle for the lanes' job compare. The tag is popped a cycle before its last
+  // beat leaves, so idle waits for the output register too.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= '0;
+    end else begin
+      beat_valid_r <= beat_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_valid_r) begin
+      beat_r.job  <= beat_job;
+      beat_r.data <= r_data_r;
+      beat_r.resp <= r_resp_r;
+      beat_r.last <= r_last_r;
+    end
+  end
+
+  assign o_beat_valid = beat_valid_r;
+  assign o_beat = beat_r;
 
   // bursts granted and not yet retired
   always_comb begin
@@ -303,6 +324,16 @@ module tmc_axi_rd
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid |-> o_axi_araddr[BEAT_OFS_W-1:0] == '0
                       && 9'(o_axi_araddr[7:0]) + 9'((32'(o_axi_arlen) + 1) * BEAT_BYTES) <= 9'd256);
+
+  a_beat_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_beat_valid));
+
+  a_beat_from_r :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_valid_r |=> o_beat_valid[$past(
+      r_id_r
+  )] && o_beat.last == $past(
+      r_last_r
+  ));
 
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_req_ready));

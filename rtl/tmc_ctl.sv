@@ -92,6 +92,7 @@ module tmc_ctl
 );
 
   // queue register window
+  logic                       qreg_setup;
   logic                       qreg_valid;
   logic                       qreg_write;
   queue_id_t                  qreg_queue;
@@ -166,6 +167,7 @@ module tmc_ctl
       .i_fetch_idle          (fetch_busy == '0),
       .i_irq                 (o_irq),
       .i_irq_err             (i_irq_err),
+      .o_qreg_setup          (qreg_setup),
       .o_qreg_valid          (qreg_valid),
       .o_qreg_write          (qreg_write),
       .o_qreg_queue          (qreg_queue),
@@ -179,6 +181,7 @@ module tmc_ctl
   tmc_queue_mgr u_queue_mgr (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
+      .i_reg_setup      (qreg_setup),
       .i_reg_valid      (qreg_valid),
       .i_reg_write      (qreg_write),
       .i_reg_queue      (qreg_queue),

@@ -87,16 +87,12 @@ module tmc_desc_fetch
   logic                                  pick;
   logic                                  pick_valid_r;
   queue_id_t                             pick_queue_r;
-  logic        [         RING_IDX_W-1:0] pick_mask_r;
+  logic        [                    2:0] pick_len_r;
   logic        [            ADDR_W-13:0] pick_base_r;
   logic                                  room;
 
   // burst sizing
-  logic        [         RING_IDX_W-1:0] size_mask;
-  logic        [         RING_IDX_W-1:0] posted;
-  logic        [           RING_IDX_W:0] to_ring_end;
-  logic        [                    3:0] to_block_end;
-  logic        [                    2:0] burst_len;
+  logic        [                    2:0] queue_len        [NUM_QUEUES];
   logic        [             ADDR_W-1:0] burst_addr;
 
   // issue stage
@@ -150,15 +146,44 @@ module tmc_desc_fetch
     return (a < b) ? a : b;
   endfunction
 
-  // queues with work, those in the later stages excluded
+  // burst length of every queue: posted, slots, credits, four, ring end, 256-byte block
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      logic [RING_IDX_W-1:0] queue_posted;
-      queue_posted = (i_sq_tail[q] - i_sq_head[q]) & ring_mask(i_sq_log2[q]);
-      eligible[q] = i_cfg_enable && i_q_fetch_allowed[q] &&
-                    (queue_posted > RING_IDX_W'(inflight_r[q])) &&
-                    ((pf_count_r[q] + inflight_r[q]) < SLOTS) &&
-                    (i_credits[q] != '0) &&
+      logic [RING_IDX_W-1:0] posted;
+      logic [RING_IDX_W-1:0] unread;
+      logic [  RING_IDX_W:0] to_ring_end;
+      logic [           3:0] to_block_end;
+      logic [           2:0] limit;
+
+      posted = (i_sq_tail[q] - i_sq_head[q]) & ring_mask(i_sq_log2[q]);
+      unread = posted - RING_IDX_W'(inflight_r[q]);
+      to_ring_end = {1'b0, ring_mask(i_sq_log2[q])} + 1'b1 - {1'b0, fetch_idx_r[q]};
+      to_block_end = 4'd8 - {1'b0, fetch_idx_r[q][2:0]};
+
+      limit = 3'd4;
+      if (posted <= RING_IDX_W'(inflight_r[q])) begin
+        limit = 3'd0;
+      end else if (unread < RING_IDX_W'(4)) begin
+        limit = unread[2:0];
+      end
+      limit = min3(limit, 3'(SLOTS - pf_count_r[q] - inflight_r[q]));
+      if (i_credits[q] < (RING_IDX_W + 1)'(4)) begin
+        limit = min3(limit, i_credits[q][2:0]);
+      end
+      if (to_ring_end < (RING_IDX_W + 1)'(4)) begin
+        limit = min3(limit, to_ring_end[2:0]);
+      end
+      if (to_block_end < 4'd4) begin
+        limit = min3(limit, to_block_end[2:0]);
+      end
+      queue_len[q] = limit;
+    end
+  end
+
+  // queues with work, those in the size and issue stages excluded
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      eligible[q] = i_cfg_enable && i_q_fetch_allowed[q] && (queue_len[q] != '0) &&
                     !(pick_valid_r && pick_queue_r == queue_id_t'(q)) &&
                     !(issue_valid_r && issue_queue_r == queue_id_t'(q));
     end
@@ -184,50 +209,19 @@ module tmc_desc_fetch
     if (!i_rst_n) begin
       pick_valid_r <= 1'b0;
       pick_queue_r <= '0;
-      pick_mask_r  <= '0;
+      pick_len_r   <= '0;
       pick_base_r  <= '0;
     end else begin
       pick_valid_r <= pick;
       pick_queue_r <= grant_idx;
-      pick_mask_r  <= ring_mask(i_sq_log2[grant_idx]);
+      pick_len_r   <= queue_len[grant_idx];
       pick_base_r  <= i_sq_base[grant_idx];
     end
   end
 
-  // burst size from current state: posted, slots, credits, four, ring end, 256-byte block
-  // ring size and base cannot change while the queue may fetch
-  assign size_mask = pick_mask_r;
-  assign posted = (i_sq_tail[pick_queue_r] - i_sq_head[pick_queue_r]) & size_mask;
-  assign to_ring_end = {1'b0, size_mask} + 1'b1 - {1'b0, fetch_idx_r[pick_queue_r]};
-  assign to_block_end = 4'd8 - {1'b0, fetch_idx_r[pick_queue_r][2:0]};
-
-  always_comb begin
-    logic [2:0] limit;
-    logic [RING_IDX_W-1:0] unread;
-
-    unread = posted - RING_IDX_W'(inflight_r[pick_queue_r]);
-    limit  = 3'd4;
-    if (posted <= RING_IDX_W'(inflight_r[pick_queue_r])) begin
-      limit = 3'd0;
-    end else if (unread < RING_IDX_W'(4)) begin
-      limit = unread[2:0];
-    end
-    limit = min3(limit, 3'(SLOTS - pf_count_r[pick_queue_r] - inflight_r[pick_queue_r]));
-    if (i_credits[pick_queue_r] < (RING_IDX_W + 1)'(4)) begin
-      limit = min3(limit, i_credits[pick_queue_r][2:0]);
-    end
-    if (to_ring_end < (RING_IDX_W + 1)'(4)) begin
-      limit = min3(limit, to_ring_end[2:0]);
-    end
-    if (to_block_end < 4'd4) begin
-      limit = min3(limit, to_block_end[2:0]);
-    end
-    if (!i_cfg_enable || !i_q_fetch_allowed[pick_queue_r]) begin
-      limit = 3'd0;
-    end
-    burst_len = limit;
-  end
-
+  // the length taken at the pick still fits at the issue, because no other burst of the
+  // queue is issued in between, posted entries, slots and credits only grow, and the fetch
+  // index moves only on a discard, which stops the queue first
   assign burst_addr = {pick_base_r, 12'h000} + ADDR_W'({fetch_idx_r[pick_queue_r], DESC_LOG2'(0)});
 
   always_ff @(posedge i_clk) begin
@@ -239,15 +233,12 @@ module tmc_desc_fetch
     end else begin
       issue_valid_r <= pick_valid_r;
       issue_queue_r <= pick_queue_r;
-      issue_len_r   <= burst_len;
+      issue_len_r   <= pick_len_r;
       issue_addr_r  <= burst_addr;
     end
   end
 
-  // the size holds for one more cycle because nothing else reserves for this queue and
-  // its fetch index only moves on a discard, which stops the queue first
-  assign issue = issue_valid_r && (issue_len_r != '0) && i_cfg_enable &&
-                 i_q_fetch_allowed[issue_queue_r];
+  assign issue = issue_valid_r && i_cfg_enable && i_q_fetch_allowed[issue_queue_r];
 
   assign req_in.job = '0;
   assign req_in.addr = issue_addr_r;
@@ -475,6 +466,10 @@ module tmc_desc_fetch
   a_burst_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> (32'(issue_addr_r[7:0]) + 32'(issue_len_r) * BEAT_BYTES) <= 256);
+
+  a_issue_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> issue_len_r != '0 && issue_len_r <= queue_len[issue_queue_r]);
 
   a_issue_at_fetch_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -4,7 +4,8 @@ module tmc_queue_mgr
     input logic i_clk,
     input logic i_rst_n,
 
-    // register access for one queue
+    // register access for one queue, fields valid in the setup phase
+    input  logic             i_reg_setup,
     input  logic             i_reg_valid,
     input  logic             i_reg_write,
     input  queue_id_t        i_reg_queue,
@@ -80,21 +81,21 @@ module tmc_queue_mgr
   localparam logic [1:0] CAUSE_CPL_WR = 2'd2;
 
   // configuration
-  logic      [    BASE_W-1:0] sq_base_r      [NUM_QUEUES];
-  logic      [    BASE_W-1:0] cq_base_r      [NUM_QUEUES];
-  logic      [           3:0] sq_log2_r      [NUM_QUEUES];
-  logic      [           3:0] cq_log2_r      [NUM_QUEUES];
-  logic      [           7:0] weight_r       [NUM_QUEUES];
-  logic      [           7:0] irq_count_r    [NUM_QUEUES];
-  logic      [          23:0] irq_time_r     [NUM_QUEUES];
+  logic      [    BASE_W-1:0] sq_base_r       [NUM_QUEUES];
+  logic      [    BASE_W-1:0] cq_base_r       [NUM_QUEUES];
+  logic      [           3:0] sq_log2_r       [NUM_QUEUES];
+  logic      [           3:0] cq_log2_r       [NUM_QUEUES];
+  logic      [           7:0] weight_r        [NUM_QUEUES];
+  logic      [           7:0] irq_count_r     [NUM_QUEUES];
+  logic      [          23:0] irq_time_r      [NUM_QUEUES];
 
   // ring pointers
-  logic      [RING_IDX_W-1:0] sq_tail_r      [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] sq_head_r      [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] cq_head_r      [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] cq_tail_r      [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] sq_tail_r       [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] sq_head_r       [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] cq_head_r       [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] cq_tail_r       [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] phase_r;
-  logic      [  CREDIT_W-1:0] credits_r      [NUM_QUEUES];
+  logic      [  CREDIT_W-1:0] credits_r       [NUM_QUEUES];
 
   // queue state
   logic      [NUM_QUEUES-1:0] enabled_r;
@@ -104,22 +105,22 @@ module tmc_queue_mgr
   logic      [NUM_QUEUES-1:0] drained_r;
   logic      [NUM_QUEUES-1:0] abort_done_r;
   logic      [NUM_QUEUES-1:0] halted_r;
-  logic      [           1:0] cause_r        [NUM_QUEUES];
+  logic      [           1:0] cause_r         [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] popped_r;
 
-  logic      [    BASE_W-1:0] sq_base_nxt    [NUM_QUEUES];
-  logic      [    BASE_W-1:0] cq_base_nxt    [NUM_QUEUES];
-  logic      [           3:0] sq_log2_nxt    [NUM_QUEUES];
-  logic      [           3:0] cq_log2_nxt    [NUM_QUEUES];
-  logic      [           7:0] weight_nxt     [NUM_QUEUES];
-  logic      [           7:0] irq_count_nxt  [NUM_QUEUES];
-  logic      [          23:0] irq_time_nxt   [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] sq_tail_nxt    [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] sq_head_nxt    [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] cq_head_nxt    [NUM_QUEUES];
-  logic      [RING_IDX_W-1:0] cq_tail_nxt    [NUM_QUEUES];
+  logic      [    BASE_W-1:0] sq_base_nxt     [NUM_QUEUES];
+  logic      [    BASE_W-1:0] cq_base_nxt     [NUM_QUEUES];
+  logic      [           3:0] sq_log2_nxt     [NUM_QUEUES];
+  logic      [           3:0] cq_log2_nxt     [NUM_QUEUES];
+  logic      [           7:0] weight_nxt      [NUM_QUEUES];
+  logic      [           7:0] irq_count_nxt   [NUM_QUEUES];
+  logic      [          23:0] irq_time_nxt    [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] sq_tail_nxt     [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] sq_head_nxt     [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] cq_head_nxt     [NUM_QUEUES];
+  logic      [RING_IDX_W-1:0] cq_tail_nxt     [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] phase_nxt;
-  logic      [  CREDIT_W-1:0] credits_nxt    [NUM_QUEUES];
+  logic      [  CREDIT_W-1:0] credits_nxt     [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] enabled_nxt;
   logic      [NUM_QUEUES-1:0] draining_nxt;
   logic      [NUM_QUEUES-1:0] aborting_nxt;
@@ -127,17 +128,23 @@ module tmc_queue_mgr
   logic      [NUM_QUEUES-1:0] drained_nxt;
   logic      [NUM_QUEUES-1:0] abort_done_nxt;
   logic      [NUM_QUEUES-1:0] halted_nxt;
-  logic      [           1:0] cause_nxt      [NUM_QUEUES];
+  logic      [           1:0] cause_nxt       [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] popped_nxt;
 
-  // accepted write, applied in the next cycle
-  logic                       wr_valid_r;
+  // credit returns of discarded descriptors and lost records, one cycle late
+  logic      [           1:0] return_valid_r;
+  queue_id_t                  return_queue_r  [         2];
+
+  // access checked in its setup phase
+  logic                       chk_err_r;
+  logic                       wr_write_r;
   queue_id_t                  wr_queue_r;
   qreg_e                      wr_index_r;
-  logic      [          31:0] wr_value_r;
-  logic                       wr_clear_r;
+  logic      [          31:0] wr_value;
+  logic                       wr_clear;
   logic                       wr_enabled_r;
   logic      [  CREDIT_W-1:0] wr_advance_r;
+  logic                       wr_apply;
 
   logic      [NUM_QUEUES-1:0] busy;
   logic      [NUM_QUEUES-1:0] done;
@@ -145,19 +152,24 @@ module tmc_queue_mgr
   logic      [NUM_QUEUES-1:0] irq_clear;
   logic      [NUM_QUEUES-1:0] publish;
 
-  // selected queue for the register access
-  logic      [RING_IDX_W-1:0] sel_sq_mask;
-  logic      [RING_IDX_W-1:0] sel_cq_mask;
-  logic      [          31:0] sel_rdata;
+  // setup-phase check, per queue and then selected
   logic      [          31:0] byte_mask;
-  logic      [          31:0] merged;
-  logic                       wr_fire;
+  logic                       high_bits;
+  logic      [NUM_QUEUES-1:0] view_enabled;
+  logic      [NUM_QUEUES-1:0] config_refused;
+  logic      [NUM_QUEUES-1:0] ring_refused;
+  logic      [NUM_QUEUES-1:0] ctrl_refused;
+  logic      [NUM_QUEUES-1:0] sq_tail_refused;
+  logic      [NUM_QUEUES-1:0] cq_head_refused;
+  logic      [RING_IDX_W-1:0] cq_advance      [NUM_QUEUES];
   logic                       wr_refused;
-  logic                       sel_config_ok;
-  logic      [RING_IDX_W-1:0] cq_written;
-  logic      [RING_IDX_W-1:0] cq_advance;
-  logic                       log2_sq_ok;
-  logic                       log2_cq_ok;
+  logic                       chk_err;
+
+  // write value, merged in the access phase
+  logic      [          31:0] wr_wdata_r;
+  logic      [           3:0] wr_strb_r;
+  logic      [          31:0] wr_old;
+  logic      [          31:0] wr_mask;
 
   function automatic logic [RING_IDX_W-1:0] ring_mask(input logic [3:0] log2);
     return RING_IDX_W'((32'd1 << log2) - 32'd1);
@@ -168,82 +180,149 @@ module tmc_queue_mgr
   // drain, abort and halt finish once nothing of the queue is left
   assign done = enabled_r & (draining_r | aborting_r | halting_r) & ~busy;
 
-  // register read, selected queue
-  always_comb begin
-    sel_rdata = '0;
-    unique case (qreg_e'(i_reg_index))
-      REG_SQ_BASE_LO: sel_rdata = {sq_base_r[i_reg_queue][19:0], 12'h000};
-      REG_SQ_BASE_HI: sel_rdata = {16'h0000, sq_base_r[i_reg_queue][BASE_W-1:20]};
-      REG_CQ_BASE_LO: sel_rdata = {cq_base_r[i_reg_queue][19:0], 12'h000};
-      REG_CQ_BASE_HI: sel_rdata = {16'h0000, cq_base_r[i_reg_queue][BASE_W-1:20]};
-      REG_RING_SIZE:  sel_rdata = {20'h00000, cq_log2_r[i_reg_queue], 4'h0, sq_log2_r[i_reg_queue]};
-      REG_CTRL:       sel_rdata = {31'h0, enabled_r[i_reg_queue]};
+  function automatic logic [31:0] reg_read(input queue_id_t queue, input qreg_e index);
+    logic [31:0] value;
+    value = '0;
+    unique case (index)
+      REG_SQ_BASE_LO: value = {sq_base_r[queue][19:0], 12'h000};
+      REG_SQ_BASE_HI: value = {16'h0000, sq_base_r[queue][BASE_W-1:20]};
+      REG_CQ_BASE_LO: value = {cq_base_r[queue][19:0], 12'h000};
+      REG_CQ_BASE_HI: value = {16'h0000, cq_base_r[queue][BASE_W-1:20]};
+      REG_RING_SIZE:  value = {20'h00000, cq_log2_r[queue], 4'h0, sq_log2_r[queue]};
+      REG_CTRL:       value = {31'h0, enabled_r[queue]};
       REG_STATUS: begin
-        sel_rdata = {
+        value = {
           22'h0,
-          cause_r[i_reg_queue],
-          busy[i_reg_queue],
-          halted_r[i_reg_queue],
-          abort_done_r[i_reg_queue],
-          drained_r[i_reg_queue],
-          halting_r[i_reg_queue],
-          aborting_r[i_reg_queue],
-          draining_r[i_reg_queue],
-          enabled_r[i_reg_queue]
+          cause_r[queue],
+          busy[queue],
+          halted_r[queue],
+          abort_done_r[queue],
+          drained_r[queue],
+          halting_r[queue],
+          aborting_r[queue],
+          draining_r[queue],
+          enabled_r[queue]
         };
       end
-      REG_WEIGHT:     sel_rdata = {24'h0, weight_r[i_reg_queue]};
-      REG_SQ_TAIL:    sel_rdata = {20'h0, sq_tail_r[i_reg_queue]};
-      REG_SQ_HEAD:    sel_rdata = {20'h0, sq_head_r[i_reg_queue]};
-      REG_CQ_HEAD:    sel_rdata = {20'h0, cq_head_r[i_reg_queue]};
-      REG_CQ_TAIL:    sel_rdata = {15'h0, phase_r[i_reg_queue], 4'h0, cq_tail_r[i_reg_queue]};
-      REG_IRQ_COUNT:  sel_rdata = {24'h0, irq_count_r[i_reg_queue]};
-      REG_IRQ_TIME:   sel_rdata = {8'h0, irq_time_r[i_reg_queue]};
-      REG_IRQ_STATUS: sel_rdata = {31'h0, o_irq[i_reg_queue]};
-      default:        sel_rdata = '0;
+      REG_WEIGHT:     value = {24'h0, weight_r[queue]};
+      REG_SQ_TAIL:    value = {20'h0, sq_tail_r[queue]};
+      REG_SQ_HEAD:    value = {20'h0, sq_head_r[queue]};
+      REG_CQ_HEAD:    value = {20'h0, cq_head_r[queue]};
+      REG_CQ_TAIL:    value = {15'h0, phase_r[queue], 4'h0, cq_tail_r[queue]};
+      REG_IRQ_COUNT:  value = {24'h0, irq_count_r[queue]};
+      REG_IRQ_TIME:   value = {8'h0, irq_time_r[queue]};
+      REG_IRQ_STATUS: value = {31'h0, o_irq[queue]};
+      default:        value = '0;
     endcase
-  end
+    return value;
+  endfunction
 
-  assign o_reg_rdata = (i_reg_valid && !i_reg_write) ? sel_rdata : '0;
+  // register read and write merge in the access phase
+  assign wr_old = reg_read(wr_queue_r, wr_index_r);
+  assign wr_mask = {{8{wr_strb_r[3]}}, {8{wr_strb_r[2]}}, {8{wr_strb_r[1]}}, {8{wr_strb_r[0]}}};
+  assign wr_value = (wr_old & ~wr_mask) | (wr_wdata_r & wr_mask);
+  assign o_reg_rdata = (i_reg_valid && !wr_write_r) ? wr_old : '0;
 
-  // write checks on the merged value
+  // The refusal checks run in the setup phase, from the address and data that
+  // APB holds into the access phase, so PSLVERR leaves a register. Every queue
+  // is checked in parallel and the port's queue number only selects the
+  // result, because the number is late and drives a wide select. A setup
+  // phase in the last reset cycle is checked against the reset values, which
+  // the state takes at that edge.
   assign byte_mask = {
     {8{i_reg_strb[3]}}, {8{i_reg_strb[2]}}, {8{i_reg_strb[1]}}, {8{i_reg_strb[0]}}
   };
-  assign merged = (sel_rdata & ~byte_mask) | (i_reg_wdata & byte_mask);
+  assign high_bits = ((i_reg_wdata & byte_mask) >> RING_IDX_W) != '0;
 
-  assign sel_sq_mask = ring_mask(sq_log2_r[i_reg_queue]);
-  assign sel_cq_mask = ring_mask(cq_log2_r[i_reg_queue]);
-  assign sel_config_ok = !enabled_r[i_reg_queue] && !busy[i_reg_queue];
-  assign cq_written = (cq_tail_r[i_reg_queue] - cq_head_r[i_reg_queue]) & sel_cq_mask;
-  assign cq_advance = (merged[RING_IDX_W-1:0] - cq_head_r[i_reg_queue]) & sel_cq_mask;
-  assign log2_sq_ok = (merged[3:0] >= 4'(RING_LOG2_MIN)) && (merged[3:0] <= 4'(RING_LOG2_MAX));
-  assign log2_cq_ok = (merged[11:8] >= 4'(RING_LOG2_MIN)) && (merged[11:8] <= 4'(RING_LOG2_MAX));
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      logic                  enabled;
+      logic                  busy_now;
+      logic [           3:0] sq_log2;
+      logic [           3:0] cq_log2;
+      logic [RING_IDX_W-1:0] sq_tail;
+      logic [RING_IDX_W-1:0] cq_head;
+      logic [RING_IDX_W-1:0] cq_tail;
+      logic [RING_IDX_W-1:0] sq_mask;
+      logic [RING_IDX_W-1:0] cq_mask;
+      logic [RING_IDX_W-1:0] sq_merged;
+      logic [RING_IDX_W-1:0] cq_merged;
+      logic [RING_IDX_W-1:0] written;
+      logic [           3:0] sq_log2_merged;
+      logic [           3:0] cq_log2_merged;
+      logic                  ctrl_enable;
+
+      enabled = i_rst_n && enabled_r[q];
+      busy_now = i_rst_n && busy[q];
+      sq_log2 = i_rst_n ? sq_log2_r[q] : 4'(RING_LOG2_MIN);
+      cq_log2 = i_rst_n ? cq_log2_r[q] : 4'(RING_LOG2_MIN);
+      sq_tail = i_rst_n ? sq_tail_r[q] : '0;
+      cq_head = i_rst_n ? cq_head_r[q] : '0;
+      cq_tail = i_rst_n ? cq_tail_r[q] : '0;
+
+      sq_mask = ring_mask(sq_log2);
+      cq_mask = ring_mask(cq_log2);
+      sq_merged = (sq_tail & ~byte_mask[RING_IDX_W-1:0]) |
+                  (i_reg_wdata[RING_IDX_W-1:0] & byte_mask[RING_IDX_W-1:0]);
+      cq_merged = (cq_head & ~byte_mask[RING_IDX_W-1:0]) |
+                  (i_reg_wdata[RING_IDX_W-1:0] & byte_mask[RING_IDX_W-1:0]);
+      sq_log2_merged = (sq_log2 & ~byte_mask[3:0]) | (i_reg_wdata[3:0] & byte_mask[3:0]);
+      cq_log2_merged = (cq_log2 & ~byte_mask[11:8]) | (i_reg_wdata[11:8] & byte_mask[11:8]);
+      ctrl_enable = i_reg_strb[0] ? i_reg_wdata[0] : enabled;
+      written = (cq_tail - cq_head) & cq_mask;
+      cq_advance[q] = (cq_merged - cq_head) & cq_mask;
+
+      view_enabled[q] = enabled;
+      config_refused[q] = enabled || busy_now;
+      ring_refused[q] = config_refused[q] ||
+                        (sq_log2_merged < 4'(RING_LOG2_MIN)) ||
+                        (sq_log2_merged > 4'(RING_LOG2_MAX)) ||
+                        (cq_log2_merged < 4'(RING_LOG2_MIN)) ||
+                        (cq_log2_merged > 4'(RING_LOG2_MAX));
+      ctrl_refused[q] = ctrl_enable && !enabled && busy_now;
+      sq_tail_refused[q] = !enabled || high_bits || (sq_merged > sq_mask);
+      cq_head_refused[q] = high_bits || (cq_merged > cq_mask) || (cq_advance[q] > written);
+    end
+  end
 
   always_comb begin
     wr_refused = 1'b0;
     unique case (qreg_e'(i_reg_index))
       REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI: begin
-        wr_refused = !sel_config_ok;
+        wr_refused = config_refused[i_reg_queue];
       end
-      REG_RING_SIZE: wr_refused = !sel_config_ok || !log2_sq_ok || !log2_cq_ok;
-      REG_CTRL: begin
-        wr_refused = merged[0] && !enabled_r[i_reg_queue] && busy[i_reg_queue];
-      end
+      REG_RING_SIZE: wr_refused = ring_refused[i_reg_queue];
+      REG_CTRL: wr_refused = ctrl_refused[i_reg_queue];
       REG_STATUS, REG_SQ_HEAD, REG_CQ_TAIL, REG_UNMAPPED: wr_refused = 1'b1;
-      REG_SQ_TAIL: begin
-        wr_refused = !enabled_r[i_reg_queue] || (merged > {20'h0, sel_sq_mask});
-      end
-      REG_CQ_HEAD: begin
-        wr_refused = (merged > {20'h0, sel_cq_mask}) || (cq_advance > cq_written);
-      end
+      REG_SQ_TAIL: wr_refused = sq_tail_refused[i_reg_queue];
+      REG_CQ_HEAD: wr_refused = cq_head_refused[i_reg_queue];
       default: wr_refused = 1'b0;
     endcase
   end
 
-  assign wr_fire = i_reg_valid && i_reg_write && !wr_refused;
-  assign o_reg_err = i_reg_valid &&
-                     (i_reg_write ? wr_refused : (qreg_e'(i_reg_index) == REG_UNMAPPED));
+  assign chk_err = i_reg_write ? wr_refused : (qreg_e'(i_reg_index) == REG_UNMAPPED);
+
+  // The capture ignores reset, because an access may start its setup phase in
+  // the last reset cycle, and it is used only in the access that follows.
+  always_ff @(posedge i_clk) begin
+    if (i_reg_setup) begin
+      chk_err_r    <= chk_err;
+      wr_write_r   <= i_reg_write;
+      wr_queue_r   <= i_reg_queue;
+      wr_index_r   <= qreg_e'(i_reg_index);
+      wr_wdata_r   <= i_reg_wdata;
+      wr_strb_r    <= i_reg_strb;
+      wr_advance_r <= CREDIT_W'(cq_advance[i_reg_queue]);
+      wr_enabled_r <= view_enabled[i_reg_queue];
+    end
+  end
+
+  // A write is applied at the end of its access phase. Only a drain, abort or
+  // halt completing can change the checked state after the setup phase, and
+  // the apply step tests those again.
+  assign o_reg_err = i_reg_valid && chk_err_r;
+  assign wr_apply  = i_reg_valid && wr_write_r && !chk_err_r;
+  assign wr_clear  = wr_strb_r[0] && wr_wdata_r[0];
 
   // per-queue next state
   always_comb begin
@@ -252,7 +331,7 @@ module tmc_queue_mgr
       logic [CREDIT_W-1:0] credit_add;
       logic [CREDIT_W-1:0] credit_sub;
 
-      sel               = wr_valid_r && (wr_queue_r == queue_id_t'(q));
+      sel               = wr_apply && (wr_queue_r == queue_id_t'(q));
 
       sq_base_nxt[q]    = sq_base_r[q];
       cq_base_nxt[q]    = cq_base_r[q];
@@ -282,20 +361,20 @@ module tmc_queue_mgr
       // configuration writes
       if (sel) begin
         unique case (wr_index_r)
-          REG_SQ_BASE_LO: sq_base_nxt[q][19:0] = wr_value_r[31:12];
-          REG_SQ_BASE_HI: sq_base_nxt[q][BASE_W-1:20] = wr_value_r[15:0];
-          REG_CQ_BASE_LO: cq_base_nxt[q][19:0] = wr_value_r[31:12];
-          REG_CQ_BASE_HI: cq_base_nxt[q][BASE_W-1:20] = wr_value_r[15:0];
+          REG_SQ_BASE_LO: sq_base_nxt[q][19:0] = wr_value[31:12];
+          REG_SQ_BASE_HI: sq_base_nxt[q][BASE_W-1:20] = wr_value[15:0];
+          REG_CQ_BASE_LO: cq_base_nxt[q][19:0] = wr_value[31:12];
+          REG_CQ_BASE_HI: cq_base_nxt[q][BASE_W-1:20] = wr_value[15:0];
           REG_RING_SIZE: begin
-            sq_log2_nxt[q] = wr_value_r[3:0];
-            cq_log2_nxt[q] = wr_value_r[11:8];
+            sq_log2_nxt[q] = wr_value[3:0];
+            cq_log2_nxt[q] = wr_value[11:8];
           end
-          REG_WEIGHT:     weight_nxt[q] = wr_value_r[7:0];
-          REG_SQ_TAIL:    sq_tail_nxt[q] = wr_value_r[RING_IDX_W-1:0];
-          REG_CQ_HEAD:    cq_head_nxt[q] = wr_value_r[RING_IDX_W-1:0];
-          REG_IRQ_COUNT:  irq_count_nxt[q] = wr_value_r[7:0];
-          REG_IRQ_TIME:   irq_time_nxt[q] = wr_value_r[23:0];
-          REG_IRQ_STATUS: irq_clear[q] = wr_clear_r;
+          REG_WEIGHT:     weight_nxt[q] = wr_value[7:0];
+          REG_SQ_TAIL:    sq_tail_nxt[q] = wr_value[RING_IDX_W-1:0];
+          REG_CQ_HEAD:    cq_head_nxt[q] = wr_value[RING_IDX_W-1:0];
+          REG_IRQ_COUNT:  irq_count_nxt[q] = wr_value[7:0];
+          REG_IRQ_TIME:   irq_time_nxt[q] = wr_value[23:0];
+          REG_IRQ_STATUS: irq_clear[q] = wr_clear;
           default:        ;
         endcase
       end
@@ -304,7 +383,7 @@ module tmc_queue_mgr
       // the state at the check decides between enable and stop
       if (sel && wr_index_r == REG_CTRL) begin
         if (!wr_enabled_r) begin
-          if (wr_value_r[0]) begin
+          if (wr_value[0]) begin
             restart[q]        = 1'b1;
             enabled_nxt[q]    = 1'b1;
             drained_nxt[q]    = 1'b0;
@@ -318,10 +397,10 @@ module tmc_queue_mgr
             phase_nxt[q]      = 1'b1;
           end
         end else if (enabled_r[q] && !done[q]) begin
-          if (wr_value_r[2]) begin
+          if (wr_value[2]) begin
             aborting_nxt[q] = 1'b1;
             draining_nxt[q] = 1'b0;
-          end else if ((wr_value_r[1] || !wr_value_r[0]) && !aborting_r[q]) begin
+          end else if ((wr_value[1] || !wr_value[0]) && !aborting_r[q]) begin
             draining_nxt[q] = 1'b1;
           end
         end
@@ -344,10 +423,10 @@ module tmc_queue_mgr
       if (sel && wr_index_r == REG_CQ_HEAD) begin
         credit_add = wr_advance_r;
       end
-      if (i_discard_valid && i_discard_queue == queue_id_t'(q)) begin
+      if (return_valid_r[0] && return_queue_r[0] == queue_id_t'(q)) begin
         credit_add = credit_add + 1'b1;
       end
-      if (i_cpl_err_valid && i_cpl_err_queue == queue_id_t'(q)) begin
+      if (return_valid_r[1] && return_queue_r[1] == queue_id_t'(q)) begin
         credit_add = credit_add + 1'b1;
       end
       if (i_reserve_valid && i_reserve_queue == queue_id_t'(q)) begin
@@ -381,26 +460,15 @@ module tmc_queue_mgr
     end
   end
 
-  // The write is checked in its access phase, which drives PSLVERR, and applied at the end
-  // of the next cycle. The checked state cannot change in between except by a drain, abort
-  // or halt completing, which the apply step tests again.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_valid_r   <= 1'b0;
-      wr_queue_r   <= '0;
-      wr_index_r   <= REG_UNMAPPED;
-      wr_value_r   <= '0;
-      wr_clear_r   <= 1'b0;
-      wr_advance_r <= '0;
-      wr_enabled_r <= 1'b0;
+      return_valid_r    <= '0;
+      return_queue_r[0] <= '0;
+      return_queue_r[1] <= '0;
     end else begin
-      wr_valid_r   <= wr_fire;
-      wr_queue_r   <= i_reg_queue;
-      wr_index_r   <= qreg_e'(i_reg_index);
-      wr_value_r   <= merged;
-      wr_clear_r   <= i_reg_strb[0] && i_reg_wdata[0];
-      wr_advance_r <= CREDIT_W'(cq_advance);
-      wr_enabled_r <= enabled_r[i_reg_queue];
+      return_valid_r    <= {i_cpl_err_valid, i_discard_valid};
+      return_queue_r[0] <= i_discard_queue;
+      return_queue_r[1] <= i_cpl_err_queue;
     end
   end
 

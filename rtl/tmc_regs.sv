@@ -43,6 +43,7 @@ module tmc_regs
     input logic                  i_irq_err,
 
     // queue register window
+    output logic             o_qreg_setup,
     output logic             o_qreg_valid,
     output logic             o_qreg_write,
     output queue_id_t        o_qreg_queue,
@@ -77,38 +78,62 @@ module tmc_regs
     ADDR_LOG_POP      = 12'h048
   } reg_addr_e;
 
-  logic                 enable_r;
-  logic                 enable_nxt;
-  logic [         31:0] wdog_limit_r;
-  logic [         31:0] wdog_limit_nxt;
-  logic [NUM_LANES-1:0] lane_oos_r;
-  logic [NUM_LANES-1:0] lane_oos_nxt;
+  logic                  enable_r;
+  logic                  enable_nxt;
+  logic [          31:0] wdog_limit_r;
+  logic [          31:0] wdog_limit_nxt;
+  logic [ NUM_LANES-1:0] lane_oos_r;
+  logic [ NUM_LANES-1:0] lane_oos_nxt;
 
-  logic                 access;
-  logic                 aligned;
-  logic                 queue_space;
-  logic [          9:2] queue_offset;
-  logic [         31:0] byte_mask;
-  logic [         31:0] global_rdata;
-  logic [         31:0] merged;
-  logic                 global_mapped;
-  logic                 global_read_only;
-  logic                 global_write;
+  logic                  setup;
+  logic                  access;
+  logic [APB_ADDR_W-1:0] paddr_r;
+  logic                  pwrite_r;
+  logic [          31:0] pwdata_r;
+  logic [           3:0] pstrb_r;
+  logic                  aligned;
+  logic                  aligned_r;
+  logic                  queue_space;
+  logic                  queue_space_r;
+  logic [           9:2] queue_offset;
+  logic [          31:0] byte_mask;
+  logic [          31:0] global_rdata;
+  logic [          31:0] merged;
+  logic                  global_mapped;
+  logic                  global_read_only;
+  logic                  global_write;
 
   // the port is ready whenever reset is released, so the first cycle after reset completes
   assign o_pready = i_rst_n;
 
+  assign setup = i_psel && !i_penable;
   assign access = i_psel && i_penable && i_rst_n;
+
   assign aligned = (i_paddr[1:0] == 2'b00);
   assign queue_space = (i_paddr >= QUEUE_BASE) && (i_paddr < QUEUE_END);
   assign queue_offset = i_paddr[9:2] - QUEUE_BASE[9:2];
+
+  // APB holds the address, data and strobes from the setup phase, so they are
+  // decoded there and the access phase works from registers. The capture
+  // ignores reset because an access may start its setup phase in the last
+  // reset cycle.
+  always_ff @(posedge i_clk) begin
+    if (setup) begin
+      paddr_r       <= i_paddr;
+      pwrite_r      <= i_pwrite;
+      pwdata_r      <= i_pwdata;
+      pstrb_r       <= i_pstrb;
+      aligned_r     <= aligned;
+      queue_space_r <= queue_space;
+    end
+  end
 
   // global register reads
   always_comb begin
     global_rdata = '0;
     global_mapped = 1'b1;
     global_read_only = 1'b0;
-    unique case (i_paddr)
+    unique case (paddr_r)
       ADDR_ID: begin
         global_rdata = ID_VALUE;
         global_read_only = 1'b1;
@@ -149,14 +174,15 @@ module tmc_regs
     endcase
   end
 
-  assign byte_mask = {{8{i_pstrb[3]}}, {8{i_pstrb[2]}}, {8{i_pstrb[1]}}, {8{i_pstrb[0]}}};
-  assign merged = (global_rdata & ~byte_mask) | (i_pwdata & byte_mask);
+  assign byte_mask = {{8{pstrb_r[3]}}, {8{pstrb_r[2]}}, {8{pstrb_r[1]}}, {8{pstrb_r[0]}}};
+  assign merged = (global_rdata & ~byte_mask) | (pwdata_r & byte_mask);
 
-  assign global_write = access && i_pwrite && aligned && !queue_space &&
+  assign global_write = access && pwrite_r && aligned_r && !queue_space_r &&
                         global_mapped && !global_read_only;
 
   // queue window
-  assign o_qreg_valid = access && aligned && queue_space;
+  assign o_qreg_setup = setup && aligned && queue_space;
+  assign o_qreg_valid = access && aligned_r && queue_space_r;
   assign o_qreg_write = i_pwrite;
   assign o_qreg_queue = queue_offset[9:6];
   assign o_qreg_index = queue_offset[5:2];
@@ -168,16 +194,16 @@ module tmc_regs
     o_prdata  = '0;
     o_pslverr = 1'b0;
     if (access) begin
-      if (!aligned) begin
+      if (!aligned_r) begin
         o_pslverr = 1'b1;
-      end else if (queue_space) begin
+      end else if (queue_space_r) begin
         o_prdata  = i_qreg_rdata;
         o_pslverr = i_qreg_err;
       end else if (!global_mapped) begin
         o_pslverr = 1'b1;
       end else begin
-        o_prdata  = i_pwrite ? 32'h0 : global_rdata;
-        o_pslverr = i_pwrite && global_read_only;
+        o_prdata  = pwrite_r ? 32'h0 : global_rdata;
+        o_pslverr = pwrite_r && global_read_only;
       end
     end
   end
@@ -193,14 +219,14 @@ module tmc_regs
     o_ras_log_ovf_clear = 1'b0;
     o_ras_log_pop = 1'b0;
     if (global_write) begin
-      unique case (i_paddr)
+      unique case (paddr_r)
         ADDR_CTRL:         enable_nxt = merged[0];
         ADDR_WDOG_LIMIT:   wdog_limit_nxt = merged;
         ADDR_LANE_CTRL:    lane_oos_nxt = merged[NUM_LANES-1:0];
-        ADDR_ERR_STATUS:   o_ras_err_clear = i_pstrb[0] && i_pwdata[0];
+        ADDR_ERR_STATUS:   o_ras_err_clear = pstrb_r[0] && pwdata_r[0];
         ADDR_CNT_ECC_CORR: o_ras_cnt_ecc_clear = 1'b1;
         ADDR_CNT_PARITY:   o_ras_cnt_parity_clear = 1'b1;
-        ADDR_LOG_STATUS:   o_ras_log_ovf_clear = i_pstrb[1] && i_pwdata[8];
+        ADDR_LOG_STATUS:   o_ras_log_ovf_clear = pstrb_r[1] && pwdata_r[8];
         ADDR_LOG_POP:      o_ras_log_pop = 1'b1;
         default:           ;
       endcase
@@ -235,7 +261,14 @@ module tmc_regs
       i_pwrite
   ) && $stable(
       i_pwdata
+  ) && $stable(
+      i_pstrb
   ));
+
+  a_captured_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    access |-> paddr_r == i_paddr && pwrite_r == i_pwrite && pwdata_r == i_pwdata
+               && pstrb_r == i_pstrb);
 
   a_no_wait :
   assert property (@(posedge i_clk) i_rst_n |-> o_pready);

@@ -7,6 +7,7 @@ module tmc_axi_rd_tb;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned SEED = 11;
   localparam int unsigned PER_ID_MAX = 8;
+  localparam int unsigned BEAT_LATENCY = 2;
 
   typedef struct {
     job_id_t                  job;
@@ -54,6 +55,7 @@ module tmc_axi_rd_tb;
   burst_t                     accepted          [NUM_REQ] [$];
   burst_t                     not_on_bus        [NUM_REQ] [$];
   axi_resp_e                  resp_sent         [NUM_REQ] [$];
+  int unsigned                sent_cycle        [NUM_REQ] [$];
   int unsigned                beat_index        [NUM_REQ];
   mem_burst_t                 mem_q             [NUM_REQ] [$];
   int unsigned                bus_outstanding   [NUM_REQ];
@@ -141,6 +143,7 @@ module tmc_axi_rd_tb;
       accepted[r].delete();
       not_on_bus[r].delete();
       resp_sent[r].delete();
+      sent_cycle[r].delete();
       mem_q[r].delete();
       beat_index[r] = 0;
       bus_outstanding[r] = 0;
@@ -212,7 +215,13 @@ module tmc_axi_rd_tb;
           if (beat.last != (beat_index[k] == 32'(b.beats_m1))) begin
             fail($sformatf("requester %0d last %0b at beat %0d", k, beat.last, beat_index[k]));
           end
+          if (cycle != sent_cycle[k][0] + BEAT_LATENCY) begin
+            fail($sformatf(
+                 "requester %0d beat %0d cycles after its R handshake", k, cycle - sent_cycle[k][0]
+                 ));
+          end
           void'(resp_sent[k].pop_front());
+          void'(sent_cycle[k].pop_front());
           beats_seen++;
           if (beat_index[k] == 32'(b.beats_m1)) begin
             void'(accepted[k].pop_front());
@@ -285,6 +294,7 @@ module tmc_axi_rd_tb;
     if (rvalid && rready) begin
       r = 32'(rid);
       resp_sent[r].push_back(axi_resp_e'(rresp));
+      sent_cycle[r].push_back(cycle);
       error_beats[rresp]++;
       mem_q[r][0].sent++;
       if (rlast) begin

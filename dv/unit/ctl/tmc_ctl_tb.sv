@@ -534,11 +534,11 @@ module tmc_ctl_tb;
     pf_pop_queue = '0;
     if (rst_n && pop_gate && job_avail) begin
       for (int k = 0; k < NUM_QUEUES; k++) begin
-        int q;
-        q = (pop_ptr + k) % NUM_QUEUES;
+        queue_id_t q;
+        q = queue_id_t'(pop_ptr + k);
         if (!pf_pop_valid && pf_valid[q] && (q_aborting[q] || (cfg_enable && pop_enable[q]))) begin
           pf_pop_valid = 1'b1;
-          pf_pop_queue = queue_id_t'(q);
+          pf_pop_queue = q;
         end
       end
     end

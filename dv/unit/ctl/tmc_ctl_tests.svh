@@ -769,6 +769,55 @@ task automatic t_stop_combinations();
   rd_latency = 20;
 endtask
 
+// A one-cycle reset whose only cycle is the setup phase of a write. The
+// write is checked against the reset state, not the state before the pulse.
+task automatic short_reset_write(input int unsigned addr, input logic [31:0] wdata,
+                                 input bit exp_err);
+  @(posedge clk);
+  rst_n <= 1'b0;
+  psel <= 1'b1;
+  penable <= 1'b0;
+  pwrite <= 1'b1;
+  paddr <= APB_ADDR_W'(addr);
+  pwdata <= wdata;
+  pstrb <= 4'hF;
+  @(posedge clk);
+  rst_n   <= 1'b1;
+  penable <= 1'b1;
+  @(negedge clk);
+  check(pready === 1'b1, "pready low after a one-cycle reset");
+  check(pslverr === exp_err, $sformatf(
+        "write %03h after a one-cycle reset: pslverr %0d, expected %0d", addr, pslverr, exp_err));
+  @(posedge clk);
+  psel <= 1'b0;
+  penable <= 1'b0;
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    sq_size[q] = 0;
+    cq_size[q] = 0;
+  end
+  reset_counters();
+endtask
+
+task automatic t_short_reset();
+  $display("-- one-cycle reset under a setup phase");
+  setup_queue(2, 3, 3);
+  post(2, 2);
+  run_until_records(2, 2);
+  wait_cycles(100);
+  short_reset_write(qa(2, Q_SQ_BASE_LO), 32'h0000_5000, 1'b0);
+  expect_rd(qa(2, Q_SQ_BASE_LO), 32'h0000_5000);
+  expect_rd(qa(2, Q_CTRL), 32'h0);
+
+  wr('h00C, 32'h1);
+  setup_queue(2, 3, 3);
+  post(2, 2);
+  run_until_records(2, 2, 0);
+  wait_cycles(100);
+  short_reset_write(qa(2, Q_CQ_HEAD), 32'h1, 1'b1);
+  expect_rd(qa(2, Q_CQ_HEAD), 32'h0);
+  wr('h00C, 32'h1);
+endtask
+
 task automatic run_tests();
   int unsigned iterations;
   if (!$value$plusargs("iterations=%d", iterations)) begin
@@ -788,4 +837,5 @@ task automatic run_tests();
   t_stop_combinations();
   t_random(int'(iterations));
   t_reset_mid_traffic();
+  t_short_reset();
 endtask
