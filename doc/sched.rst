@@ -140,6 +140,17 @@ WR_WAIT or later keeps its result when its queue aborts, and an error B that
 arrives while the job is in WR_WAIT changes a result that has no fault yet to
 ``WR_ERR`` without touching the lane, which may be running another job.
 
+The job table registers every lane's done and error reports, and the write
+responses of requesters 1 to 8, before it uses them. A slot therefore sees
+them one cycle after the lane or the write engine raises them. They share
+that delay, so their order and their same-cycle ties are kept. The watchdog
+expiry and the queue's aborting flag are used without delay. A lane fault
+that arrives one cycle before an expiry or an abort then meets it in the same
+cycle, and the lower status code wins. A job also stays in RUN for one cycle
+after its lane reports done, so a stop request can reach a lane one cycle
+after that lane's done. The lanes ignore a stop for a job they no longer
+hold.
+
 During VRUN, error reports and the done status of the verify lane are the
 verify status, not job faults. An abort or a watchdog expiry during verify is
 a job fault, so the job ends as ``ABORTED`` or ``TIMEOUT``.
@@ -316,3 +327,8 @@ an encoding outside its enum can reach are excluded. One-line faults put into th
 weights, saturation, write wait, overflow, error bit, stop once, lane
 selection and others) were each caught by a failing check or assertion in
 the simulator.
+
+The coverage and fault figures above were taken before the input register of
+the job table was added. With that register, the testbench passes with seeds
+1 to 24 in the simulator and seeds 1 to 4 in Verilator, and coverage was not
+measured again.

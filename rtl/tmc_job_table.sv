@@ -69,28 +69,43 @@ module tmc_job_table
     output logic                  o_idle
 );
 
-  slot_ctl_t                 ctl_r            [NUM_JOBS];
-  slot_ctl_t                 ctl_nxt          [NUM_JOBS];
-  slot_info_t                info_r           [NUM_JOBS];
-  slot_info_t                info_nxt         [NUM_JOBS];
+  localparam int unsigned PICK_LEVELS = $clog2(NUM_LANES);
 
-  logic       [NUM_JOBS-1:0] free_vec;
-  logic       [NUM_JOBS-1:0] done_vec;
-  logic       [NUM_JOBS-1:0] stop_vec;
-  logic                      wr_b_err;
+  slot_ctl_t                   ctl_r            [  NUM_JOBS];
+  slot_ctl_t                   ctl_nxt          [  NUM_JOBS];
+  slot_info_t                  info_r           [  NUM_JOBS];
+  slot_info_t                  info_nxt         [  NUM_JOBS];
+
+  logic       [  NUM_JOBS-1:0] free_vec;
+  logic       [  NUM_JOBS-1:0] done_vec;
+  logic       [  NUM_JOBS-1:0] stop_vec;
+  logic                        wr_b_err;
+
+  // lane results and error responses, one cycle late
+  logic       [NUM_CLANES-1:0] cdone_valid_r;
+  lane_done_t                  cdone_r          [NUM_CLANES];
+  logic       [NUM_CLANES-1:0] cerr_valid_r;
+  job_err_t                    cerr_r           [NUM_CLANES];
+  logic       [NUM_DLANES-1:0] ddone_valid_r;
+  lane_done_t                  ddone_r          [NUM_DLANES];
+  logic       [NUM_DLANES-1:0] derr_valid_r;
+  job_err_t                    derr_r           [NUM_DLANES];
+  logic                        wr_b_err_r;
+  job_id_t                     wr_b_job_r;
+  axi_resp_e                   wr_b_resp_r;
 
   // completion output register
-  logic                      cpl_valid_r;
-  cpl_req_t                  cpl_r;
-  logic       [         3:0] cpl_lane_r;
-  logic                      cpl_load;
+  logic                        cpl_valid_r;
+  cpl_req_t                    cpl_r;
+  logic       [           3:0] cpl_lane_r;
+  logic                        cpl_load;
   // the index alone selects the slot
   // verilator lint_off UNUSEDSIGNAL
-  logic       [NUM_JOBS-1:0] cpl_grant;
+  logic       [  NUM_JOBS-1:0] cpl_grant;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [   JOB_W-1:0] cpl_slot;
-  cpl_req_t                  cpl_compose;
-  logic       [         3:0] cpl_compose_lane;
+  logic       [     JOB_W-1:0] cpl_slot;
+  cpl_req_t                    cpl_compose;
+  logic       [           3:0] cpl_compose_lane;
 
   always_comb begin
     for (int s = 0; s < NUM_JOBS; s++) begin
@@ -132,6 +147,35 @@ module tmc_job_table
   assign wr_b_err = (|i_wr_b_valid[NUM_REQ-1:REQ_CLANE0]) &&
                     (i_wr_b_resp == RESP_SLVERR || i_wr_b_resp == RESP_DECERR);
 
+  // The decompression parser's error leaves its lane late in the cycle, and a
+  // slot merge takes most of the next one, so every lane result is registered
+  // here first. Error responses take the same delay to keep their order
+  // against the lane reports.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cdone_valid_r <= '0;
+      cerr_valid_r  <= '0;
+      ddone_valid_r <= '0;
+      derr_valid_r  <= '0;
+      wr_b_err_r    <= 1'b0;
+    end else begin
+      cdone_valid_r <= i_cdone_valid;
+      cerr_valid_r  <= i_cerr_valid;
+      ddone_valid_r <= i_ddone_valid;
+      derr_valid_r  <= i_derr_valid;
+      wr_b_err_r    <= wr_b_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cdone_r     <= i_cdone;
+    cerr_r      <= i_cerr;
+    ddone_r     <= i_ddone;
+    derr_r      <= i_derr;
+    wr_b_job_r  <= i_wr_b_job;
+    wr_b_resp_r <= i_wr_b_resp;
+  end
+
   // per-slot state; the verify detail and the job field of a lane result are not kept
   always_comb begin
     job_fault_t fault_seen;
@@ -140,6 +184,7 @@ module tmc_job_table
     lane_done_t done_val;
     // verilator lint_on UNUSEDSIGNAL
     job_fault_t lane_fault;
+    job_fault_t lane_errors [NUM_LANES];
     logic       done_hit;
     logic       stop_cause;
     logic       on_lane;
@@ -148,28 +193,40 @@ module tmc_job_table
       ctl_nxt[s] = ctl_r[s];
       info_nxt[s] = info_r[s];
 
-      // lane reports for this job
-      lane_fault = '0;
+      // lane reports for this job, one done at most
       done_hit = 1'b0;
       done_val = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        lane_errors[l] = '0;
+      end
       for (int l = 0; l < NUM_CLANES; l++) begin
-        if (i_cerr_valid[l] && i_cerr[l].job == JOB_W'(s)) begin
-          lane_fault = fault_pick(lane_fault, {1'b1, i_cerr[l].status, i_cerr[l].detail});
+        if (cerr_valid_r[l] && cerr_r[l].job == JOB_W'(s)) begin
+          lane_errors[l] = {1'b1, cerr_r[l].status, cerr_r[l].detail};
         end
-        if (i_cdone_valid[l] && i_cdone[l].job == JOB_W'(s)) begin
+        if (cdone_valid_r[l] && cdone_r[l].job == JOB_W'(s)) begin
           done_hit = 1'b1;
-          done_val = i_cdone[l];
+          done_val = done_val | cdone_r[l];
         end
       end
       for (int l = 0; l < NUM_DLANES; l++) begin
-        if (i_derr_valid[l] && i_derr[l].job == JOB_W'(s)) begin
-          lane_fault = fault_pick(lane_fault, {1'b1, i_derr[l].status, i_derr[l].detail});
+        if (derr_valid_r[l] && derr_r[l].job == JOB_W'(s)) begin
+          lane_errors[NUM_CLANES+l] = {1'b1, derr_r[l].status, derr_r[l].detail};
         end
-        if (i_ddone_valid[l] && i_ddone[l].job == JOB_W'(s)) begin
+        if (ddone_valid_r[l] && ddone_r[l].job == JOB_W'(s)) begin
           done_hit = 1'b1;
-          done_val = i_ddone[l];
+          done_val = done_val | ddone_r[l];
         end
       end
+
+      // Same-cycle lane errors are ranked in a tree of picks rather than a
+      // chain, to keep the merge short. A pick keeps the left one on equal
+      // codes, so the outcome is that of the chain in lane order.
+      for (int level = 0; level < PICK_LEVELS; level++) begin
+        for (int l = 0; l < (NUM_LANES >> (level + 1)); l++) begin
+          lane_errors[l] = fault_pick(lane_errors[2*l], lane_errors[2*l+1]);
+        end
+      end
+      lane_fault = lane_errors[0];
       if (done_hit && is_fault(done_val.status)) begin
         lane_fault = fault_pick(lane_fault, {1'b1, done_val.status, done_val.detail});
       end
@@ -177,9 +234,9 @@ module tmc_job_table
       // faults raised here rather than by the lane
       fault_seen = '0;
       stop_cause = 1'b0;
-      if (wr_b_err && i_wr_b_job == JOB_W'(s) &&
+      if (wr_b_err_r && wr_b_job_r == JOB_W'(s) &&
           (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_WR_WAIT)) begin
-        fault_seen = fault_pick(fault_seen, {1'b1, ST_WR_ERR, 2'b00, i_wr_b_resp});
+        fault_seen = fault_pick(fault_seen, {1'b1, ST_WR_ERR, 2'b00, wr_b_resp_r});
         stop_cause = 1'b1;
       end
       if (i_wdog_expired[s] && o_job_active[s]) begin
@@ -508,17 +565,44 @@ module tmc_job_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_valid |-> ctl_r[o_stop_job].state == SLOT_RUN || ctl_r[o_stop_job].state == SLOT_VRUN);
 
+  initial begin
+    assert (NUM_LANES == (1 << PICK_LEVELS))
+    else $fatal(1, "the error pick tree needs a power-of-two lane count");
+  end
+
+  logic    [NUM_LANES-1:0] done_lanes;
+  job_id_t                 done_jobs  [NUM_LANES];
+
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      done_lanes[l] = cdone_valid_r[l];
+      done_jobs[l]  = cdone_r[l].job;
+    end
+    for (int l = 0; l < NUM_DLANES; l++) begin
+      done_lanes[NUM_CLANES+l] = ddone_valid_r[l];
+      done_jobs[NUM_CLANES+l]  = ddone_r[l].job;
+    end
+  end
+
+  for (genvar a = 0; a < NUM_LANES; a++) begin : g_done_once
+    for (genvar b = a + 1; b < NUM_LANES; b++) begin : g_pair
+      a_one_done_per_job :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        done_lanes[a] && done_lanes[b] |-> done_jobs[a] != done_jobs[b]);
+    end
+  end
+
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_cdone_check
     a_cdone_running :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cdone_valid[l] |-> ctl_r[i_cdone[l].job].state == SLOT_RUN);
+      cdone_valid_r[l] |-> ctl_r[cdone_r[l].job].state == SLOT_RUN);
   end
 
   for (genvar l = 0; l < NUM_DLANES; l++) begin : g_ddone_check
     a_ddone_running :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_ddone_valid[l] |-> ctl_r[i_ddone[l].job].state == SLOT_RUN ||
-                           ctl_r[i_ddone[l].job].state == SLOT_VRUN);
+      ddone_valid_r[l] |-> ctl_r[ddone_r[l].job].state == SLOT_RUN ||
+                           ctl_r[ddone_r[l].job].state == SLOT_VRUN);
   end
 `endif
 
