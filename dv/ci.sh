@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# run lint, test, elab and mutants; every step runs, and the last line totals them
+# run lint, elab, formal, test and mutants; every step runs, and the last line totals them
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci
@@ -27,6 +27,8 @@ step() {
 for name in lint elab; do
   if step "$name" make "$name"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 done
+
+if step formal make -j2 formal; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 
 for name in test mutants; do
   step "$name" make "$name"
