@@ -55,7 +55,9 @@ def unit_of(path):
             if prefix == 'tmc_d' and name.startswith(('tmc_desc_fetch', 'tmc_dispatch')):
                 continue
             return unit
-    return 'common' if '/common/' in path else None
+    if '/common/' in path:
+        return name[len('tmc_'):-len('.sv')].replace('_enc', '').replace('_dec', '')
+    return None
 
 
 def candidates():
