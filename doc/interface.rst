@@ -102,8 +102,9 @@ Offset      Name                Access  Reset       Fields
 ``0x048``   ``LOG_POP``         WO      --          any write removes the oldest entry
 ==========  ==================  ======  ==========  ============================================
 
-A counter that is written in the same cycle as it counts is cleared; the event
-is lost. ``LOG_POP`` on an empty log has no effect and no error. An event that
+Writes to ``ERR_STATUS``, the counters, ``LOG_STATUS`` and ``LOG_POP`` take
+effect in the cycle after the access phase. A counter that counts in that
+cycle is cleared, and the event is lost. ``LOG_POP`` on an empty log has no effect and no error. An event that
 finds the log full is dropped and sets the overflow bit.
 
 Error log entry (``LOG_DATA``):

@@ -84,6 +84,15 @@ module tmc_regs
   logic [          31:0] wdog_limit_nxt;
   logic [ NUM_LANES-1:0] lane_oos_r;
   logic [ NUM_LANES-1:0] lane_oos_nxt;
+  localparam int unsigned PULSE_ERR_CLEAR = 0;
+  localparam int unsigned PULSE_ECC_CLEAR = 1;
+  localparam int unsigned PULSE_PARITY_CLEAR = 2;
+  localparam int unsigned PULSE_OVF_CLEAR = 3;
+  localparam int unsigned PULSE_LOG_POP = 4;
+  localparam int unsigned PULSES = 5;
+
+  logic [    PULSES-1:0] ras_pulse_r;
+  logic [    PULSES-1:0] ras_pulse_nxt;
 
   logic                  setup;
   logic                  access;
@@ -213,21 +222,21 @@ module tmc_regs
     enable_nxt = enable_r;
     wdog_limit_nxt = wdog_limit_r;
     lane_oos_nxt = lane_oos_r;
-    o_ras_err_clear = 1'b0;
-    o_ras_cnt_ecc_clear = 1'b0;
-    o_ras_cnt_parity_clear = 1'b0;
-    o_ras_log_ovf_clear = 1'b0;
-    o_ras_log_pop = 1'b0;
+    ras_pulse_nxt[PULSE_ERR_CLEAR] = 1'b0;
+    ras_pulse_nxt[PULSE_ECC_CLEAR] = 1'b0;
+    ras_pulse_nxt[PULSE_PARITY_CLEAR] = 1'b0;
+    ras_pulse_nxt[PULSE_OVF_CLEAR] = 1'b0;
+    ras_pulse_nxt[PULSE_LOG_POP] = 1'b0;
     if (global_write) begin
       unique case (paddr_r)
         ADDR_CTRL:         enable_nxt = merged[0];
         ADDR_WDOG_LIMIT:   wdog_limit_nxt = merged;
         ADDR_LANE_CTRL:    lane_oos_nxt = merged[NUM_LANES-1:0];
-        ADDR_ERR_STATUS:   o_ras_err_clear = pstrb_r[0] && pwdata_r[0];
-        ADDR_CNT_ECC_CORR: o_ras_cnt_ecc_clear = 1'b1;
-        ADDR_CNT_PARITY:   o_ras_cnt_parity_clear = 1'b1;
-        ADDR_LOG_STATUS:   o_ras_log_ovf_clear = pstrb_r[1] && pwdata_r[8];
-        ADDR_LOG_POP:      o_ras_log_pop = 1'b1;
+        ADDR_ERR_STATUS:   ras_pulse_nxt[PULSE_ERR_CLEAR] = pstrb_r[0] && pwdata_r[0];
+        ADDR_CNT_ECC_CORR: ras_pulse_nxt[PULSE_ECC_CLEAR] = 1'b1;
+        ADDR_CNT_PARITY:   ras_pulse_nxt[PULSE_PARITY_CLEAR] = 1'b1;
+        ADDR_LOG_STATUS:   ras_pulse_nxt[PULSE_OVF_CLEAR] = pstrb_r[1] && pwdata_r[8];
+        ADDR_LOG_POP:      ras_pulse_nxt[PULSE_LOG_POP] = 1'b1;
         default:           ;
       endcase
     end
@@ -238,12 +247,21 @@ module tmc_regs
       enable_r <= 1'b0;
       wdog_limit_r <= '0;
       lane_oos_r <= '0;
+      ras_pulse_r <= '0;
     end else begin
       enable_r <= enable_nxt;
       wdog_limit_r <= wdog_limit_nxt;
       lane_oos_r <= lane_oos_nxt;
+      ras_pulse_r <= ras_pulse_nxt;
     end
   end
+
+  // ras pulses leave a cycle after the access, to keep the apb inputs off the log memory
+  assign o_ras_err_clear = ras_pulse_r[PULSE_ERR_CLEAR];
+  assign o_ras_cnt_ecc_clear = ras_pulse_r[PULSE_ECC_CLEAR];
+  assign o_ras_cnt_parity_clear = ras_pulse_r[PULSE_PARITY_CLEAR];
+  assign o_ras_log_ovf_clear = ras_pulse_r[PULSE_OVF_CLEAR];
+  assign o_ras_log_pop = ras_pulse_r[PULSE_LOG_POP];
 
   assign o_cfg_enable = enable_r;
   assign o_cfg_wdog_limit = wdog_limit_r;
