@@ -69,7 +69,9 @@ once. At most eight bursts are outstanding. A request that has been offered
 stays offered until it is taken, also during a drain.
 
 Beats are stored in arrival order and read out to the parser through a
-two-entry FIFO. Room is given back when the parser takes a beat.
+two-entry FIFO. Room is given back when the parser takes a beat. The parser
+places a beat in its window with one shift, which also drops the bytes
+before the source in the first beat.
 
 Parser
 ------
@@ -79,9 +81,11 @@ is appended whenever 32 bytes or fewer are held, so between 33 and 64 bytes
 from the token are visible once the input has arrived. At the end of each
 cycle the window moves by the bytes the step took. Every field is checked
 before it is used, in the order of the numbered rules, and the first failing
-check ends the job with its cause. Checks compare against the stated length,
-never against the bytes that have arrived, and against the room left in the
-page, which is kept in a register beside the output position.
+check ends the job with its cause. Checks compare against the input left of
+the stated length, never against the bytes that have arrived, and against
+the room left in the page. Both are kept in registers beside the input and
+output positions. The token checks compare sums below 512 bytes, so they use
+both values clipped to nine bits.
 
 In the token state a sequence with a literal nibble below 15 is decoded in
 one cycle: token, literals, offset and, when the match nibble is below 15,
@@ -89,10 +93,13 @@ all checks of the match. A second sequence is decoded in the same cycle when
 the first one is whole and the second has no extension byte, lies entirely
 in the window, is not the last sequence and passes the length and position
 checks. Otherwise it is left for the next cycle, where the full checks
-apply. The offset of a second sequence (rules 7 and 9) is checked in the
-following cycle from registers, ahead of any other check. A failure there
-takes back the segments still held at the queue input and ends the job with
-that cause, so the cause never depends on the pairing.
+apply. The second sequence is judged for each of the 16 literal counts of
+the first at once, from the byte where its token would sit, and the literal
+count of the first picks the result. The offset of a second sequence (rules
+7 and 9) is checked in the following cycle from registers, ahead of any
+other check. A failure there takes back the segments still held at the queue
+input and ends the job with that cause, so the cause never depends on the
+pairing.
 
 Longer sequences take these states:
 
@@ -115,6 +122,13 @@ to 16 bytes and a match segment its offset and length. The queue holds the
 pushes of one cycle in a register before it writes them, and it marks a
 match as far there.
 
+The four head entries that the copy engine reads are registers. The next
+head is picked from eight entries that are ready at the start of the cycle
+(the head, the storage behind it and the held pushes), and only the pop
+count of the copy engine steers that pick. A one-hot copy of the entry count
+steers the eight entries, and the parser's room flag comes from its own
+register of stored and held entries, so neither waits for the wide mux.
+
 Copy engine
 -----------
 
@@ -133,6 +147,12 @@ S2     compose      same-cycle references followed to their final source, SECDED
 S3     gather       bytes from literals, the 128-byte window or the far lines
 S4     line         finished line written to the history, the write side and the CRC
 =====  ===========  ==================================================================
+
+Layout places every segment from the lengths of the segments ahead of it,
+each clipped to 16 bytes, so the placement, the byte count and the pop count
+of every slot are formed side by side. In the resolve stage every slot forms
+a candidate source for each of the 16 bytes, and the slot that covers the
+byte selects it.
 
 A byte of a match with an offset of 16 or more comes from an earlier cycle.
 It is read from the window when the offset is at most 128 and from the
@@ -167,8 +187,8 @@ History bank         128 x 576     1R1W      4           16
 ===================  ============  ========  ==========  ======================
 
 Errors are taken only from the words that the cycle uses. A single-bit error
-is corrected and pulses ``o_ecc_corr``. A double-bit error ends the job with
-``ECC_ERR``.
+is corrected and pulses ``o_ecc_corr`` one cycle later. A double-bit error
+ends the job with ``ECC_ERR``.
 
 Write side
 ----------
@@ -231,7 +251,7 @@ Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
 the far-match page comes to about 628 cycles from doorbell to the
 completion's B response, against 700. The top-level latency test, with the
-whole engine, measured 657 cycles for the worst of its six half-size pages.
+whole engine, measured 661 cycles for the worst of its six half-size pages.
 The parser decodes two sequences in 255 of the 256 busy cycles of the
 pointer page. On segments of one to four bytes the copy engine writes 4,096
 bytes in 469 cycles, because it takes at most four segments a cycle.
@@ -239,23 +259,30 @@ bytes in 469 cycles, because it takes at most four segments a cycle.
 Timing
 ------
 
-The lane was synthesized alone at the slow corner (ASAP7 RVT, SS), with the
-2,353 ps clock and the port budget of the top-level constraints, and with the
-RAMs as boxes. It comes to about 143,000 cells and does not meet the clock
-yet.
+The lane is synthesized alone at the slow corner (ASAP7 RVT, SS) with the
+2,353 ps clock, the port budget of the top-level constraints and the RAMs as
+boxes (``make build/synth/units-balanced/tmc_dlane/summary.txt``, the lane's
+line of ``make synth-units``). It comes to about 149,000 cells and meets the
+clock with 57 ps to spare by the layout estimate. The table gives the worst
+path of each group with ideal clocks and wires, or by the layout estimate
+where it says so.
 
-=========================================================  ===========
-Path group                                                 Slack (ps)
-=========================================================  ===========
-segment queue read pointer to copy layout output position  -287
-segment queue read pointer to line reservation             -224
-parser room register to next window                       -188
-copy engine resolve stage to compose stage                 -160
-segment queue read pointer to its count                    -125
-=========================================================  ===========
+==========================================================  ==========
+Path group                                                  Slack (ps)
+==========================================================  ==========
+copy layout to line reservation                             95
+parser token step to window fill                            186
+parser token step to next window                            200
+segment queue count, room and head                          above 266
+history read data to ``o_err`` (layout estimate)            57
+far read address to history bank (layout estimate)          97
+==========================================================  ==========
 
-The layout chain of the copy engine and the token step of the parser are
-loops over one cycle, so they need restructuring rather than another stage.
+The loops of one cycle close without an added stage. The segment queue head
+is a register, the copy layout places all four slots from clipped lengths at
+once, and the parser forms its next window, fill, input position, room and
+output position for every kind of step beside the decoding and only picks
+one.
 
 Verification
 ------------
@@ -283,6 +310,8 @@ Testbench          Checks
 
 The lane testbench checks that no request reads past the beat of the last
 source byte and that no byte is written outside the page. Every testbench
-passed in the simulator on seeds 1 to 9 and in Verilator on seeds 1 to 3.
+passed in the simulator with ``+seed`` 1 to 5 (the lane testbench 1 to 8)
+and in Verilator on seeds 1 to 3. The testbenches take their seed from the
+``+seed`` plusarg, not from the simulator's own seed option.
 Lint is Verilator ``-Wall`` and slang, both clean on the lane's files, and
 the synthesis check finds no latch, loop or undriven net.

@@ -25,6 +25,7 @@ module tmc_dcopy
     output logic                  o_line_valid,
     output logic [LINE_IDX_W-1:0] o_line_idx,
     output logic [    LINE_W-1:0] o_line_data,
+    output logic [    PAIR_W-1:0] o_line_pair,
 
     output logic              o_ecc_corr,
     output logic              o_ecc_err,
@@ -79,6 +80,14 @@ module tmc_dcopy
 
   // layout
   slot_t                    lay              [       SLOTS];
+  logic  [      SIZE_W-1:0] rem_full         [       SLOTS];
+  logic                     rem_long         [       SLOTS];
+  logic  [COPY_COUNT_W-1:0] rem_short        [       SLOTS];
+  logic  [             5:0] placed           [       SLOTS];
+  logic                     ends_in          [       SLOTS];
+  logic  [COPY_COUNT_W-1:0] clipped          [       SLOTS];
+  logic                     take             [       SLOTS];
+  logic                     far_copy         [       SLOTS];
   logic  [COPY_COUNT_W-1:0] lay_count;
   logic  [PUSH_COUNT_W-1:0] lay_pops;
   logic  [  COPY_IDX_W-1:0] lay_done;
@@ -100,8 +109,6 @@ module tmc_dcopy
   ref_t                     s1_ref           [  COPY_BYTES];
   logic  [             7:0] s1_lane          [  COPY_BYTES];
   logic  [  PAIR_WORDS-1:0] s1_used          [  FAR_COPIES];
-  logic  [      SIZE_W-1:0] s1_src_base      [  FAR_COPIES];
-  logic                     s1_far_valid     [  FAR_COPIES];
 
   // compose
   logic                     s2_valid_r;
@@ -127,54 +134,66 @@ module tmc_dcopy
   logic                     s4_valid_r;
   logic  [  LINE_IDX_W-1:0] s4_line_r;
 
-  // layout of up to four segments into 16 output bytes
+  // Layout of up to four segments into 16 output bytes. Every slot is
+  // placed from the clipped lengths of the slots ahead of it, so no slot
+  // waits for the count or the pop decision of the one before.
   always_comb begin
-    logic [COPY_COUNT_W-1:0] cum;
-    logic                    taking;
-    logic [             1:0] far_used;
-    logic [      SIZE_W-1:0] rem;
-    logic [COPY_COUNT_W-1:0] rem_short;
-    logic [COPY_COUNT_W-1:0] room;
-    cum = '0;
+    logic [SIZE_W-1:0] rem;
+    logic [5:0] sum;
+    logic [1:0] far_count;
+    logic taking;
+    sum = '0;
+    far_count = '0;
     taking = 1'b1;
-    far_used = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      rem = (s == 0 && head_partial_r) ? head_rem_r : i_seg[s].len;
+      rem_full[s] = rem;
+      rem_long[s] = (rem > SIZE_W'(COPY_BYTES));
+      rem_short[s] = rem_long[s] ? COPY_COUNT_W'(COPY_BYTES) : COPY_COUNT_W'(rem);
+      placed[s] = sum;
+      sum = sum + 6'(rem_short[s]);
+      ends_in[s] = (sum <= 6'(COPY_BYTES));
+      take[s] = taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES))
+              && !(i_seg[s].far_match && far_count == 2'd2);
+      far_copy[s] = far_count[0];
+      if (i_seg[s].far_match) begin
+        far_count = far_count + 1'b1;
+      end
+      taking = take[s];
+      clipped[s] = ends_in[s] ? sum[COPY_COUNT_W-1:0] : COPY_COUNT_W'(COPY_BYTES);
+    end
+  end
+
+  always_comb begin
+    logic [COPY_COUNT_W-1:0] room;
+    lay_count = '0;
     lay_pops = '0;
     lay_done = '0;
     lay_rem = '0;
     lay_partial = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       lay[s] = '0;
-      rem = (s == 0 && head_partial_r) ? head_rem_r : i_seg[s].len;
-      rem_short = (rem > SIZE_W'(COPY_BYTES)) ? COPY_COUNT_W'(COPY_BYTES) : COPY_COUNT_W'(rem);
-      room = COPY_COUNT_W'(COPY_BYTES) - cum;
-      if (taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (room != '0)
-          && !(i_seg[s].far_match && far_used == 2'd2)) begin
+      room   = COPY_COUNT_W'(COPY_BYTES) - COPY_COUNT_W'(placed[s]);
+      if (take[s]) begin
         lay[s].valid = 1'b1;
         lay[s].is_match = i_seg[s].is_match;
         lay[s].far_match = i_seg[s].far_match;
-        lay[s].far_copy = far_used[0];
-        lay[s].kstart = cum;
-        lay[s].count = (rem_short < room) ? rem_short : room;
+        lay[s].far_copy = far_copy[s];
+        lay[s].kstart = COPY_COUNT_W'(placed[s]);
+        lay[s].count = ends_in[s] ? rem_short[s] : room;
         lay[s].offset = i_seg[s].offset;
         lay[s].lit_base = (s == 0) ? done_r : '0;
         lay[s].data = i_seg[s].data;
-        cum = cum + lay[s].count;
-        if (i_seg[s].far_match) begin
-          far_used = far_used + 1'b1;
-        end
-        if (rem <= SIZE_W'(room)) begin
+        lay_count = clipped[s];
+        if (ends_in[s] && !rem_long[s]) begin
           lay_pops = lay_pops + 1'b1;
         end else begin
-          taking = 1'b0;
           lay_partial = 1'b1;
-          lay_rem = rem - SIZE_W'(room);
+          lay_rem = rem_full[s] - SIZE_W'(room);
           lay_done = ((s == 0) ? done_r : '0) + COPY_IDX_W'(room);
         end
-      end else begin
-        taking = 1'b0;
       end
     end
-    lay_count = cum;
   end
 
   // A line leaves at the write stage three cycles after layout. Room for it
@@ -192,82 +211,84 @@ module tmc_dcopy
   assign o_pop_count = issue ? lay_pops : '0;
   assign o_blocked = active_r && (i_seg_count != '0) && !credit_ok;
 
-  // raw source of every output byte
+  // Source of every output byte. Each slot forms its own candidate for every
+  // byte, and the slot that covers the byte picks one at the end, to keep
+  // the slot choice and the remainder lookup in parallel.
   always_comb begin
-    logic        [3:0] rel;
-    logic        [4:0] reach;
+    logic [COPY_IDX_W-1:0] rel;
+    logic [COPY_IDX_W-1:0] reach;
     logic signed [5:0] back;
-    logic              hit;
-    logic        [1:0] pick;
-    // the chosen slot's valid and count were used to choose it
-    /* verilator lint_off UNUSEDSIGNAL */
-    slot_t             slot;
-    /* verilator lint_on UNUSEDSIGNAL */
-    rel   = '0;
-    reach = '0;
-    back  = '0;
+    logic [WINDOW_IDX_W-1:0] behind;
+    ref_t cand;
+    logic [7:0] lane;
+    logic covers;
     for (int c = 0; c < FAR_COPIES; c++) begin
       s1_used[c] = '0;
-      s1_src_base[c] = '0;
-      s1_far_valid[c] = 1'b0;
-    end
-    for (int s = 0; s < SLOTS; s++) begin
-      if (s1_slot_r[s].valid && s1_slot_r[s].far_match) begin
-        s1_far_valid[s1_slot_r[s].far_copy] = 1'b1;
-        s1_src_base[s1_slot_r[s].far_copy] = s1_op_r + SIZE_W'(s1_slot_r[s].kstart)
-                                           - SIZE_W'(s1_slot_r[s].offset);
-      end
     end
     for (int k = 0; k < COPY_BYTES; k++) begin
-      s1_ref[k] = '0;
+      s1_ref[k]  = '0;
       s1_lane[k] = '0;
-      hit = 1'b0;
-      pick = '0;
       for (int s = 0; s < SLOTS; s++) begin
-        if (s1_slot_r[s].valid && (5'(k) >= s1_slot_r[s].kstart)
-            && (5'(k) < s1_slot_r[s].kstart + s1_slot_r[s].count)) begin
-          hit  = 1'b1;
-          pick = 2'(s);
-        end
-      end
-      slot = s1_slot_r[pick];
-      rel  = 4'(5'(k) - slot.kstart);
-      if (!hit) begin
-        // past the end of this cycle's output
-      end else if (!slot.is_match) begin
-        s1_ref[k].src.src = SRC_LANE;
-        s1_ref[k].src.idx = WINDOW_IDX_W'(k);
-        s1_lane[k] = slot.data[8*COPY_IDX_W'(slot.lit_base+rel)+:8];
-      end else if (slot.far_match) begin
-        s1_ref[k].src.src = slot.far_copy ? SRC_FAR1 : SRC_FAR0;
-        s1_ref[k].src.idx = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(k) - WINDOW_IDX_W'(slot.offset);
-        s1_used[slot.far_copy][s1_ref[k].src.idx[WINDOW_IDX_W-1:3]] = 1'b1;
-      end else if (slot.offset >= OFFSET_W'(COPY_BYTES)) begin
-        s1_ref[k].src.src = SRC_WIN;
-        s1_ref[k].src.idx = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(k) - WINDOW_IDX_W'(slot.offset);
-      end else begin
-        // short offset, the run repeats its last offset bytes
-        reach = 5'(MOD_TABLE[4*{slot.offset[3:0], rel}+:4]);
-        back  = 6'(slot.kstart) - 6'(slot.offset[3:0]) + 6'(reach);
-        if (back < 0) begin
-          s1_ref[k].src.src = SRC_WIN;
-          s1_ref[k].src.idx = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(back);
+        covers = s1_slot_r[s].valid && (5'(k) >= s1_slot_r[s].kstart)
+               && (5'(k) < s1_slot_r[s].kstart + s1_slot_r[s].count);
+        rel = 4'(5'(k) - s1_slot_r[s].kstart);
+        behind = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(k) - WINDOW_IDX_W'(s1_slot_r[s].offset);
+        reach = MOD_TABLE[4*{s1_slot_r[s].offset[3:0], rel}+:4];
+        back = 6'(s1_slot_r[s].kstart) - 6'(s1_slot_r[s].offset[3:0]) + 6'(reach);
+        cand = '0;
+        lane = '0;
+        if (!s1_slot_r[s].is_match) begin
+          cand.src.src = SRC_LANE;
+          cand.src.idx = WINDOW_IDX_W'(k);
+          lane = s1_slot_r[s].data[8*COPY_IDX_W'(s1_slot_r[s].lit_base+rel)+:8];
+        end else if (s1_slot_r[s].far_match) begin
+          cand.src.src = s1_slot_r[s].far_copy ? SRC_FAR1 : SRC_FAR0;
+          cand.src.idx = behind;
+        end else if (s1_slot_r[s].offset >= OFFSET_W'(COPY_BYTES)) begin
+          cand.src.src = SRC_WIN;
+          cand.src.idx = behind;
+        end else if (back < 0) begin
+          // short offset, the run repeats its last offset bytes
+          cand.src.src = SRC_WIN;
+          cand.src.idx = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(back);
         end else begin
-          s1_ref[k].intra   = 1'b1;
-          s1_ref[k].src.idx = WINDOW_IDX_W'(back);
+          cand.intra   = 1'b1;
+          cand.src.idx = WINDOW_IDX_W'(back);
+        end
+        if (covers) begin
+          s1_ref[k]  = s1_ref[k] | cand;
+          s1_lane[k] = s1_lane[k] | lane;
+          if (s1_slot_r[s].is_match && s1_slot_r[s].far_match) begin
+            s1_used[s1_slot_r[s].far_copy][behind[WINDOW_IDX_W-1:3]] = 1'b1;
+          end
         end
       end
     end
   end
 
-  // far reads, two lines of each copy
+  // Far reads, two lines of each copy. The even bank is read at line
+  // (base + 64) / 128 and the odd bank at base / 128, so each address is one
+  // three-term sum per slot and the slot is picked after the sums.
   always_comb begin
-    logic [LINE_IDX_W-1:0] line;
+    // the bits below the line only carry into the sums
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SIZE_W-1:0] odd_base;
+    logic [SIZE_W-1:0] even_base;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int c = 0; c < FAR_COPIES; c++) begin
-      line = s1_src_base[c][SIZE_W-2:6];
-      o_rd_en[c] = s1_valid_r && s1_far_valid[c];
-      o_rd_odd_addr[c] = line[LINE_IDX_W-1:1];
-      o_rd_even_addr[c] = line[LINE_IDX_W-1:1] + BANK_ADDR_W'(line[0]);
+      o_rd_en[c] = 1'b0;
+      o_rd_odd_addr[c] = '0;
+      o_rd_even_addr[c] = '0;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      odd_base = s1_op_r + SIZE_W'(s1_slot_r[s].kstart) - SIZE_W'(s1_slot_r[s].offset);
+      even_base = s1_op_r + (SIZE_W'(s1_slot_r[s].kstart) | SIZE_W'(LINE_BYTES))
+                - SIZE_W'(s1_slot_r[s].offset);
+      if (s1_slot_r[s].valid && s1_slot_r[s].far_match) begin
+        o_rd_en[s1_slot_r[s].far_copy] = s1_valid_r;
+        o_rd_odd_addr[s1_slot_r[s].far_copy] = odd_base[SIZE_W-2:7];
+        o_rd_even_addr[s1_slot_r[s].far_copy] = even_base[SIZE_W-2:7];
+      end
     end
   end
 
@@ -402,6 +423,9 @@ module tmc_dcopy
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
       o_line_data[8*b+:8] = win_r[{s4_line_r[0], 6'(b)}];
+    end
+    for (int b = 0; b < WINDOW_BYTES; b++) begin
+      o_line_pair[8*b+:8] = win_r[b];
     end
   end
 

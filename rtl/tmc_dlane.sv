@@ -96,7 +96,9 @@ module tmc_dlane
   logic                            line_valid;
   logic       [    LINE_IDX_W-1:0] line_idx;
   logic       [        LINE_W-1:0] line_data;
+  logic       [        PAIR_W-1:0] line_pair;
   logic                            ecc_corr;
+  logic                            ecc_corr_r;
   logic                            ecc_err;
   logic                            copy_blocked;
   logic                            copy_idle;
@@ -230,7 +232,17 @@ module tmc_dlane
   assign o_err.detail = new_detail;
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
-  assign o_ecc_corr = ecc_corr && (state_r == LS_RUN);
+  // A corrected error only counts, so its pulse is registered to keep the
+  // history RAM and the SECDED decode off the path into the error log.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corr_r <= 1'b0;
+    end else begin
+      ecc_corr_r <= ecc_corr && (state_r == LS_RUN);
+    end
+  end
+
+  assign o_ecc_corr = ecc_corr_r;
 
   tmc_dibuf u_dibuf (
       .i_clk           (i_clk),
@@ -314,6 +326,7 @@ module tmc_dlane
       .o_line_valid  (line_valid),
       .o_line_idx    (line_idx),
       .o_line_data   (line_data),
+      .o_line_pair   (line_pair),
       .o_ecc_corr    (ecc_corr),
       .o_ecc_err     (ecc_err),
       .o_blocked     (copy_blocked),
@@ -325,7 +338,7 @@ module tmc_dlane
       .i_clk         (i_clk),
       .i_wr_en       (line_valid),
       .i_wr_line     (line_idx),
-      .i_wr_data     (line_data),
+      .i_wr_pair     (line_pair),
       .i_rd_en       (rd_en),
       .i_rd_even_addr(rd_even_addr),
       .i_rd_odd_addr (rd_odd_addr),

@@ -6,7 +6,7 @@ module tmc_dobuf
 
     input logic                  i_wr_en,
     input logic [LINE_IDX_W-1:0] i_wr_line,
-    input logic [    LINE_W-1:0] i_wr_data,
+    input logic [    PAIR_W-1:0] i_wr_pair,
 
     input  logic                   i_rd_en       [FAR_COPIES],
     input  logic [BANK_ADDR_W-1:0] i_rd_even_addr[FAR_COPIES],
@@ -16,15 +16,19 @@ module tmc_dobuf
     output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_COPIES]
 );
 
-  logic [BANK_W-1:0] wr_code;
-  logic [BANK_W-1:0] rd_code [FAR_COPIES][2];
+  logic [BANK_W-1:0] wr_code[2];
+  logic [BANK_W-1:0] rd_code[FAR_COPIES][2];
 
-  // encode
-  for (genvar word = 0; word < LINE_WORDS; word++) begin : g_enc
-    tmc_secded_enc u_enc (
-        .i_data(i_wr_data[ECC_DATA_W*word+:ECC_DATA_W]),
-        .o_code(wr_code[ECC_CODE_W*word+:ECC_CODE_W])
-    );
+  // An even line is always in the lower half of the pair and an odd line in
+  // the upper half, so each bank encodes its own half and the line select of
+  // the write side stays off the RAM inputs.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_enc
+    for (genvar word = 0; word < LINE_WORDS; word++) begin : g_word
+      tmc_secded_enc u_enc (
+          .i_data(i_wr_pair[LINE_W*bank+ECC_DATA_W*word+:ECC_DATA_W]),
+          .o_code(wr_code[bank][ECC_CODE_W*word+:ECC_CODE_W])
+      );
+    end
   end
 
   // Every line is written to both copies so that two far matches can read in
@@ -39,7 +43,7 @@ module tmc_dobuf
           .i_clk    (i_clk),
           .i_wr_en  (i_wr_en && (i_wr_line[0] == 1'(bank))),
           .i_wr_addr(i_wr_line[LINE_IDX_W-1:1]),
-          .i_wr_data(wr_code),
+          .i_wr_data(wr_code[bank]),
           .i_rd_en  (i_rd_en[copy]),
           .i_rd_addr((bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy]),
           .o_rd_data(rd_code[copy][bank])

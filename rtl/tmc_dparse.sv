@@ -49,88 +49,120 @@ module tmc_dparse
     STEP_CHUNK = 3'd6
   } step_e;
 
+  // output bytes made by one step
+  typedef enum logic [2:0] {
+    MADE_NONE  = 3'd0,
+    MADE_LITS  = 3'd1,
+    MADE_ONE   = 3'd2,
+    MADE_TWO   = 3'd3,
+    MADE_CHUNK = 3'd4,
+    MADE_SHORT = 3'd5,
+    MADE_RUN   = 3'd6
+  } made_e;
+
   localparam int unsigned CALC_W = RUN_W + 2;
+  localparam int unsigned CLIP_W = 9;
+  localparam int unsigned LIMIT_W = CLIP_W + 2;
+  localparam int unsigned NIBBLE_VALUES = 16;
   localparam int unsigned STEPS = 8;
   localparam int unsigned WIN_W = 8 * WIN_BYTES;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
-  pstate_e                    state_r;
-  pstate_e                    state_nxt;
-  logic    [       WIN_W-1:0] win_r;
-  logic    [       WIN_W-1:0] win_merged;
-  logic    [       WIN_W-1:0] win_last;
-  logic    [       WIN_W-1:0] win_one;
-  logic    [       WIN_W-1:0] win_two;
-  logic    [       WIN_W-1:0] win_chunk;
-  logic    [       WIN_W-1:0] win_nxt;
-  logic    [     WIN_IDX_W:0] avail_r;
-  logic    [     WIN_IDX_W:0] avail_nxt;
-  logic                       first_beat_r;
-  logic    [  BEAT_OFS_W-1:0] head_r;
-  logic    [       LEN_W-1:0] len_r;
-  logic    [      SIZE_W-1:0] page_r;
-  logic    [       LEN_W-1:0] ip_r;
-  logic    [       LEN_W-1:0] ip_nxt;
-  logic    [      SIZE_W-1:0] op_r;
-  logic    [      SIZE_W-1:0] room_r;
-  logic    [      SIZE_W-1:0] room_nxt;
-  logic    [      CALC_W-1:0] room;
-  logic    [             5:0] sum_a;
-  logic    [             5:0] sum_b;
-  logic    [      SIZE_W-1:0] op_nxt;
-  logic    [             3:0] match_nibble_r;
-  logic    [             3:0] match_nibble_nxt;
-  logic    [       RUN_W-1:0] run_r;
-  logic    [       RUN_W-1:0] run_nxt;
-  logic    [    OFFSET_W-1:0] offset_r;
-  logic    [    OFFSET_W-1:0] offset_nxt;
+  pstate_e                        state_r;
+  pstate_e                        state_nxt;
+  logic        [       WIN_W-1:0] win_r;
+  logic        [       WIN_W-1:0] win_merged;
+  logic        [       WIN_W-1:0] win_last;
+  logic        [       WIN_W-1:0] win_one;
+  logic        [       WIN_W-1:0] win_two;
+  logic        [       WIN_W-1:0] win_chunk;
+  logic        [       WIN_W-1:0] win_nxt;
+  logic        [     WIN_IDX_W:0] avail_r;
+  logic        [     WIN_IDX_W:0] avail_nxt;
+  logic        [  BEAT_OFS_W-1:0] skip_r;
+  logic        [             5:0] beat_shift;
+  logic        [       LEN_W-1:0] len_r;
+  logic        [      SIZE_W-1:0] page_r;
+  logic        [       LEN_W-1:0] ip_r;
+  logic        [       LEN_W-1:0] ip_nxt;
+  logic        [      SIZE_W-1:0] op_r;
+  logic        [      SIZE_W-1:0] room_r;
+  logic        [      SIZE_W-1:0] room_nxt;
+  logic        [      CALC_W-1:0] room;
+  logic        [             5:0] sum_a;
+  logic        [      SIZE_W-1:0] op_nxt;
+  made_e                          made;
+  logic        [      SIZE_W-1:0] made_bytes       [        STEPS];
+  logic        [      SIZE_W-1:0] op_made          [        STEPS];
+  logic        [      SIZE_W-1:0] room_made        [        STEPS];
+  logic        [             3:0] match_nibble_r;
+  logic        [             3:0] match_nibble_nxt;
+  logic        [       RUN_W-1:0] run_r;
+  logic        [       RUN_W-1:0] run_nxt;
+  logic        [    OFFSET_W-1:0] offset_r;
+  logic        [    OFFSET_W-1:0] offset_nxt;
 
-  logic    [             7:0] peek             [PEEK_BYTES];
-  logic    [       LEN_W-1:0] rem;
-  logic    [             5:0] consume;
-  logic    [             5:0] step_bytes       [     STEPS];
-  logic    [       LEN_W-1:0] ip_step          [     STEPS];
-  logic    [     WIN_IDX_W:0] avail_step       [     STEPS];
-  logic                       beat_take;
-  logic                       err;
-  cause_e                     cause;
-  logic                       starved;
-  step_e                      step;
-  logic    [     WIN_IDX_W:0] beat_bytes;
+  logic        [             7:0] peek             [   PEEK_BYTES];
+  logic        [       LEN_W-1:0] rem_r;
+  logic        [       LEN_W-1:0] rem_nxt;
+  logic        [      CLIP_W-1:0] rem_clip;
+  logic        [      CLIP_W-1:0] room_clip;
+  logic        [             5:0] consume;
+  logic        [             5:0] step_bytes       [        STEPS];
+  logic        [       LEN_W-1:0] ip_step          [        STEPS];
+  logic        [       LEN_W-1:0] rem_step         [        STEPS];
+  logic        [     WIN_IDX_W:0] avail_step       [        STEPS];
+  logic        [     WIN_IDX_W:0] avail_base;
+  logic        [     WIN_IDX_W:0] avail_two_at     [NIBBLE_VALUES];
+  logic                           beat_take;
+  logic                           err;
+  cause_e                         cause;
+  logic                           starved;
+  step_e                          step;
+  logic        [     WIN_IDX_W:0] beat_bytes;
 
   // sequence a at the token
-  logic    [             3:0] lit_a;
-  logic    [             3:0] mat_a;
-  logic    [            15:0] off_a;
-  logic    [      CALC_W-1:0] op_lit_a;
-  logic    [             5:0] need_a;
+  logic        [             3:0] lit_a;
+  logic        [             3:0] mat_a;
+  logic        [            15:0] off_a;
+  logic        [      CALC_W-1:0] op_lit_a;
+  logic        [             5:0] need_a;
 
   // sequence b behind it
-  logic    [             7:0] tok_b;
-  logic    [             3:0] lit_b;
-  logic    [             3:0] mat_b;
-  logic    [            15:0] off_b;
-  logic    [      CALC_W-1:0] op_b;
-  logic    [      CALC_W-1:0] op_lit_b;
-  logic    [       LEN_W-1:0] rem_b;
-  logic                       take_b;
-  dseg_t                      seg_a_match;
-  dseg_t                      seg_b_match;
-  dseg_t                      seg_b_first;
-  dseg_t                      seg_b_second;
-  logic    [PUSH_COUNT_W-1:0] count_one;
-  logic    [PUSH_COUNT_W-1:0] count_two;
-  logic                       bchk_r;
-  logic                       bchk_nxt;
-  logic    [    OFFSET_W-1:0] bchk_off_r;
-  logic    [      SIZE_W-1:0] bchk_op_r;
-  logic                       late_err;
+  logic        [             7:0] tok_b;
+  logic        [             3:0] lit_b;
+  logic        [             3:0] mat_b;
+  logic        [            15:0] off_b;
+  logic        [      SIZE_W-1:0] op_lit_b;
+  logic                           take_b;
+  logic        [             5:0] bytes_two;
+  logic        [             6:0] out_two;
+  logic signed [     LIMIT_W-1:0] lits_avail;
+  logic signed [     LIMIT_W-1:0] lits_rem;
+  logic signed [     LIMIT_W-1:0] lits_room;
+  logic signed [     LIMIT_W-1:0] lens_room;
+  logic signed [     LIMIT_W-1:0] lits_room_at     [NIBBLE_VALUES];
+  logic signed [     LIMIT_W-1:0] lens_room_at     [NIBBLE_VALUES];
+  logic                           take_b_at        [NIBBLE_VALUES];
+  logic        [             5:0] bytes_two_at     [NIBBLE_VALUES];
+  logic        [             5:0] lens_two_at      [NIBBLE_VALUES];
+  dseg_t                          seg_a_match;
+  dseg_t                          seg_b_match;
+  dseg_t                          seg_b_first;
+  dseg_t                          seg_b_second;
+  logic        [PUSH_COUNT_W-1:0] count_one;
+  logic        [PUSH_COUNT_W-1:0] count_two;
+  logic                           bchk_r;
+  logic                           bchk_nxt;
+  logic        [    OFFSET_W-1:0] bchk_off_r;
+  logic        [      SIZE_W-1:0] bchk_op_r;
+  logic                           late_err;
 
   // extension bytes and literal runs
-  logic    [       RUN_W-1:0] run_sum;
-  logic    [      CALC_W-1:0] ext_run;
-  logic    [             4:0] lit_chunk;
-  logic    [            15:0] off_here;
+  logic        [       RUN_W-1:0] run_sum;
+  logic        [      CALC_W-1:0] ext_run;
+  logic        [             4:0] lit_chunk;
+  logic        [            15:0] off_here;
 
   // The window is kept with the token in byte 0, so decoding starts from a
   // register. It moves by the bytes a step takes at the end of the cycle.
@@ -140,7 +172,10 @@ module tmc_dparse
     end
   end
 
-  assign rem = len_r - ip_r;
+  // The token checks compare sums below 512 bytes, so they see the room and
+  // the remaining input clipped to nine bits instead of full-width compares.
+  assign rem_clip = (rem_r > LEN_W'(2 ** CLIP_W - 1)) ? '1 : CLIP_W'(rem_r);
+  assign room_clip = (room_r > SIZE_W'(2 ** CLIP_W - 1)) ? '1 : CLIP_W'(room_r);
 
   // token step, sequence a
   assign lit_a = peek[0][7:4];
@@ -150,7 +185,6 @@ module tmc_dparse
   // kept in a register, so no adder over op sits in the token step.
   assign room = CALC_W'(room_r);
   assign sum_a = 6'(lit_a) + 6'(mat_a) + 6'(MIN_MATCH);
-  assign sum_b = sum_a + 6'(lit_b);
   assign op_lit_a = CALC_W'(op_r) + CALC_W'(lit_a);
   assign need_a = (lit_a == 4'd15) ? 6'd2 : 6'd3 + 6'(lit_a);
 
@@ -159,17 +193,44 @@ module tmc_dparse
   assign lit_b = tok_b[7:4];
   assign mat_b = tok_b[3:0];
   assign off_b = {peek[5+lit_a+lit_b], peek[4+lit_a+lit_b]};
-  assign op_b = op_lit_a + CALC_W'(mat_a) + CALC_W'(MIN_MATCH);
-  assign op_lit_b = op_b + CALC_W'(lit_b);
-  assign rem_b = rem - LEN_W'(3) - LEN_W'(lit_a);
+  assign op_lit_b = op_r + SIZE_W'(sum_a) + SIZE_W'(lit_b);
 
-  assign take_b = (lit_b != 4'd15) && (mat_b != 4'd15)
-               && (7'(avail_r) >= 7'd6 + 7'(lit_a) + 7'(lit_b))
-               && (rem_b >= LEN_W'(3) + LEN_W'(lit_b))
-               && (CALC_W'(sum_b) + CALC_W'(MFLIMIT) <= room)
-               && (CALC_W'(sum_b) + CALC_W'(mat_b) + CALC_W'(MIN_MATCH + LAST_LITERALS) <= room);
+  // limits on the bytes of sequence b, shared by the judgements below
+  assign lits_avail = LIMIT_W'(avail_r) - LIMIT_W'(6);
+  assign lits_rem = LIMIT_W'(rem_clip) - LIMIT_W'(6);
 
+  // the room limits are formed for every match nibble and picked by mat_a
+  always_comb begin
+    for (int m = 0; m < NIBBLE_VALUES; m++) begin
+      lits_room_at[m] = LIMIT_W'(room_clip) - LIMIT_W'(m + MIN_MATCH + MFLIMIT);
+      lens_room_at[m] = LIMIT_W'(room_clip) - LIMIT_W'(m + 2 * MIN_MATCH + LAST_LITERALS);
+    end
+  end
 
+  assign lits_room = lits_room_at[mat_a];
+  assign lens_room = lens_room_at[mat_a];
+
+  // Sequence b is judged for every literal count of sequence a at once, from
+  // the window byte where its token would sit, and lit_a picks the result.
+  always_comb begin
+    logic [7:0] token;
+    logic [5:0] lits;
+    logic [5:0] lens;
+    for (int j = 0; j < NIBBLE_VALUES; j++) begin
+      token = peek[3+j];
+      lits = 6'(j) + 6'(token[7:4]);
+      lens = lits + 6'(token[3:0]);
+      bytes_two_at[j] = lits + 6'd6;
+      lens_two_at[j] = lens;
+      take_b_at[j] = (token[7:4] != 4'd15) && (token[3:0] != 4'd15) &&
+          ($signed(LIMIT_W'(lits)) <= lits_avail) && ($signed(LIMIT_W'(lits)) <= lits_rem) &&
+          ($signed(LIMIT_W'(lits)) <= lits_room) && ($signed(LIMIT_W'(lens)) <= lens_room);
+    end
+  end
+
+  assign take_b = (lit_a != 4'd15) && take_b_at[lit_a];
+  assign bytes_two = bytes_two_at[lit_a];
+  assign out_two = 7'(lens_two_at[lit_a]) + 7'(mat_a) + 7'(2 * MIN_MATCH);
 
   // segments of a whole sequence a and of sequence b
   assign seg_a_match = match_seg(off_a, SIZE_W'(CALC_W'(mat_a) + CALC_W'(MIN_MATCH)));
@@ -226,8 +287,8 @@ module tmc_dparse
   always_comb begin
     state_nxt = state_r;
     ip_nxt = ip_r;
-    op_nxt = op_r;
-    room_nxt = room_r;
+    rem_nxt = rem_r;
+    made = MADE_NONE;
     run_nxt = run_r;
     offset_nxt = offset_r;
     match_nibble_nxt = match_nibble_r;
@@ -252,26 +313,26 @@ module tmc_dparse
     end else begin
       case (state_r)
         PS_TOKEN: begin
-          if (rem == '0) begin
+          if (rem_clip == '0) begin
             err   = 1'b1;
             cause = CAUSE_END_OF_BLOCK;
           end else if (avail_r == '0) begin
             starved = 1'b1;
-          end else if (7'(avail_r) < 7'((LEN_W'(need_a) < rem) ? LEN_W'(need_a) : rem)) begin
+          end else if (7'(avail_r) < 7'((CLIP_W'(need_a) < rem_clip) ? CLIP_W'(need_a) : rem_clip)) begin
             starved = 1'b1;
           end else if (lit_a == 4'd15) begin
             match_nibble_nxt = mat_a;
-            if (rem == LEN_W'(1)) begin
+            if (rem_clip == CLIP_W'(1)) begin
               err   = 1'b1;
               cause = CAUSE_TRUNCATED;
             end else if (peek[1] == 8'hff) begin
               step = STEP_PAIR;
               run_nxt = RUN_W'(15 + 255);
               state_nxt = PS_LIT_EXT;
-            end else if (CALC_W'(15) + CALC_W'(peek[1]) > room) begin
+            end else if (CLIP_W'(15) + CLIP_W'(peek[1]) > room_clip) begin
               err   = 1'b1;
               cause = CAUSE_OUT_OVERRUN;
-            end else if (CALC_W'(ip_r) + CALC_W'(2 + 15) + CALC_W'(peek[1]) > CALC_W'(len_r)) begin
+            end else if (CLIP_W'(2 + 15) + CLIP_W'(peek[1]) > rem_clip) begin
               err   = 1'b1;
               cause = CAUSE_IN_OVERRUN;
             end else begin
@@ -279,41 +340,39 @@ module tmc_dparse
               run_nxt = RUN_W'(15) + RUN_W'(peek[1]);
               state_nxt = PS_LITERALS;
             end
-          end else if (CALC_W'(lit_a) > room) begin
+          end else if (CLIP_W'(lit_a) > room_clip) begin
             err   = 1'b1;
             cause = CAUSE_OUT_OVERRUN;
-          end else if (LEN_W'(1) + LEN_W'(lit_a) > rem) begin
+          end else if (CLIP_W'(1) + CLIP_W'(lit_a) > rem_clip) begin
             err   = 1'b1;
             cause = CAUSE_IN_OVERRUN;
-          end else if (LEN_W'(1) + LEN_W'(lit_a) == rem) begin
+          end else if (CLIP_W'(1) + CLIP_W'(lit_a) == rem_clip) begin
             // last sequence, literals only
             step = STEP_LAST;
-            op_nxt = SIZE_W'(op_lit_a);
-            room_nxt = room_r - SIZE_W'(lit_a);
+            made = MADE_LITS;
             if (lit_a != '0) begin
               o_push_count  = 3'd1;
               o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
             end
-            if (CALC_W'(lit_a) == room) begin
+            if (CLIP_W'(lit_a) == room_clip) begin
               state_nxt = PS_DONE;
             end else begin
               err   = 1'b1;
               cause = CAUSE_END_OF_BLOCK;
             end
-          end else if (LEN_W'(2) + LEN_W'(lit_a) == rem) begin
+          end else if (CLIP_W'(2) + CLIP_W'(lit_a) == rem_clip) begin
             err   = 1'b1;
             cause = CAUSE_TRUNCATED;
           end else if (off_a == '0) begin
             err   = 1'b1;
             cause = CAUSE_ZERO_OFFSET;
           end else if (mat_a == 4'd15) begin
-            if (LEN_W'(3) + LEN_W'(lit_a) == rem) begin
+            if (CLIP_W'(3) + CLIP_W'(lit_a) == rem_clip) begin
               err   = 1'b1;
               cause = CAUSE_TRUNCATED;
             end else begin
               step = STEP_ONE;
-              op_nxt = SIZE_W'(op_lit_a);
-              room_nxt = room_r - SIZE_W'(lit_a);
+              made = MADE_LITS;
               offset_nxt = off_a;
               run_nxt = RUN_W'(15 + MIN_MATCH);
               state_nxt = PS_MATCH_EXT;
@@ -325,10 +384,10 @@ module tmc_dparse
           end else if (CALC_W'(off_a) > op_lit_a) begin
             err   = 1'b1;
             cause = CAUSE_OFFSET_BEGIN;
-          end else if (CALC_W'(lit_a) + CALC_W'(MFLIMIT) > room) begin
+          end else if (CLIP_W'(lit_a) + CLIP_W'(MFLIMIT) > room_clip) begin
             err   = 1'b1;
             cause = CAUSE_END_OF_BLOCK;
-          end else if (CALC_W'(sum_a) + CALC_W'(LAST_LITERALS) > room) begin
+          end else if (CLIP_W'(sum_a) + CLIP_W'(LAST_LITERALS) > room_clip) begin
             err   = 1'b1;
             cause = CAUSE_OUT_OVERRUN;
           end else begin
@@ -343,18 +402,16 @@ module tmc_dparse
             if (take_b) begin
               step     = STEP_TWO;
               bchk_nxt = 1'b1;
-              op_nxt   = SIZE_W'(op_lit_b + CALC_W'(mat_b) + CALC_W'(MIN_MATCH));
-              room_nxt = room_r - SIZE_W'(sum_b) - SIZE_W'(mat_b) - SIZE_W'(MIN_MATCH);
+              made     = MADE_TWO;
             end else begin
               step = STEP_ONE;
-              op_nxt = SIZE_W'(op_b);
-              room_nxt = room_r - SIZE_W'(sum_a);
+              made = MADE_ONE;
             end
           end
         end
 
         PS_LIT_EXT: begin
-          if (rem == '0) begin
+          if (rem_r == '0) begin
             err   = 1'b1;
             cause = CAUSE_TRUNCATED;
           end else if (avail_r == '0) begin
@@ -366,7 +423,7 @@ module tmc_dparse
               if (ext_run > room) begin
                 err   = 1'b1;
                 cause = CAUSE_OUT_OVERRUN;
-              end else if (CALC_W'(ip_r) + CALC_W'(1) + ext_run > CALC_W'(len_r)) begin
+              end else if (CALC_W'(1) + ext_run > CALC_W'(rem_r)) begin
                 err   = 1'b1;
                 cause = CAUSE_IN_OVERRUN;
               end else begin
@@ -381,8 +438,7 @@ module tmc_dparse
             starved = 1'b1;
           end else begin
             step = STEP_CHUNK;
-            op_nxt = op_r + SIZE_W'(lit_chunk);
-            room_nxt = room_r - SIZE_W'(lit_chunk);
+            made = MADE_CHUNK;
             run_nxt = run_r - RUN_W'(lit_chunk);
             o_push_count = 3'd1;
             o_push_seg[0] = lit_seg(peek, 0, lit_chunk);
@@ -393,14 +449,14 @@ module tmc_dparse
         end
 
         PS_OFFSET: begin
-          if (rem == '0) begin
+          if (rem_r == '0) begin
             if (room_r == '0) begin
               state_nxt = PS_DONE;
             end else begin
               err   = 1'b1;
               cause = CAUSE_END_OF_BLOCK;
             end
-          end else if (rem < LEN_W'(2)) begin
+          end else if (rem_r < LEN_W'(2)) begin
             err   = 1'b1;
             cause = CAUSE_TRUNCATED;
           end else if (avail_r < 7'd2) begin
@@ -424,8 +480,7 @@ module tmc_dparse
             cause = CAUSE_OUT_OVERRUN;
           end else begin
             step = STEP_PAIR;
-            op_nxt = op_r + SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
-            room_nxt = room_r - SIZE_W'(match_nibble_r) - SIZE_W'(MIN_MATCH);
+            made = MADE_SHORT;
             o_push_count = 3'd1;
             o_push_seg[0] =
                 match_seg(off_here, SIZE_W'(CALC_W'(match_nibble_r) + CALC_W'(MIN_MATCH)));
@@ -434,7 +489,7 @@ module tmc_dparse
         end
 
         PS_MATCH_EXT: begin
-          if (rem == '0) begin
+          if (rem_r == '0) begin
             err   = 1'b1;
             cause = CAUSE_TRUNCATED;
           end else if (avail_r == '0) begin
@@ -453,8 +508,7 @@ module tmc_dparse
                 err   = 1'b1;
                 cause = CAUSE_OUT_OVERRUN;
               end else begin
-                op_nxt = op_r + SIZE_W'(run_sum);
-                room_nxt = room_r - SIZE_W'(run_sum);
+                made = MADE_RUN;
                 o_push_count = 3'd1;
                 o_push_seg[0] = match_seg(offset_r, SIZE_W'(ext_run));
                 state_nxt = PS_TOKEN;
@@ -474,12 +528,34 @@ module tmc_dparse
       step = STEP_NONE;
       o_push_count = '0;
       ip_nxt = ip_r;
-      op_nxt = op_r;
-      room_nxt = room_r;
+      rem_nxt = rem_r;
+      made = MADE_NONE;
     end else begin
-      ip_nxt = ip_step[step];
+      ip_nxt  = ip_step[step];
+      rem_nxt = rem_step[step];
     end
   end
+
+  // Output position and room after each kind of step, formed beside the
+  // decoding like the input position, which only picks one.
+  assign made_bytes[MADE_NONE] = '0;
+  assign made_bytes[MADE_LITS] = SIZE_W'(lit_a);
+  assign made_bytes[MADE_ONE] = SIZE_W'(sum_a);
+  assign made_bytes[MADE_TWO] = SIZE_W'(out_two);
+  assign made_bytes[MADE_CHUNK] = SIZE_W'(lit_chunk);
+  assign made_bytes[MADE_SHORT] = SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
+  assign made_bytes[MADE_RUN] = SIZE_W'(run_sum);
+  assign made_bytes[STEPS-1] = '0;
+
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      op_made[k]   = op_r + made_bytes[k];
+      room_made[k] = room_r - made_bytes[k];
+    end
+  end
+
+  assign op_nxt = op_made[made];
+  assign room_nxt = room_made[made];
 
   // window refill, one beat once no more than a beat is held
   assign beat_take = i_beat_valid && (avail_r <= 7'(BEAT_BYTES)) && (state_r != PS_IDLE)
@@ -488,40 +564,55 @@ module tmc_dparse
   // Every step takes one of a few byte counts. The sums for each are formed
   // beside the decoding, which only picks one, so no adder follows the
   // decision that a second sequence is taken.
-  assign beat_bytes = beat_take ? (first_beat_r ? 7'(BEAT_BYTES) - 7'(head_r) : 7'(BEAT_BYTES)) : '0;
+  assign beat_bytes = beat_take ? 7'(BEAT_BYTES) - 7'(skip_r) : '0;
   assign step_bytes[STEP_NONE] = '0;
   assign step_bytes[STEP_BYTE] = 6'd1;
   assign step_bytes[STEP_PAIR] = 6'd2;
   assign step_bytes[STEP_LAST] = 6'd1 + 6'(lit_a);
   assign step_bytes[STEP_ONE] = 6'd3 + 6'(lit_a);
-  assign step_bytes[STEP_TWO] = 6'd6 + 6'(lit_a) + 6'(lit_b);
+  assign step_bytes[STEP_TWO] = bytes_two;
   assign step_bytes[STEP_CHUNK] = 6'(lit_chunk);
   assign step_bytes[STEPS-1] = '0;
 
   always_comb begin
     for (int k = 0; k < STEPS; k++) begin
       ip_step[k] = ip_r + LEN_W'(step_bytes[k]);
-      avail_step[k] = avail_r - 7'(step_bytes[k]) + beat_bytes;
+      rem_step[k] = rem_r - LEN_W'(step_bytes[k]);
+      avail_step[k] = avail_base - 7'(step_bytes[k]);
+    end
+    avail_step[STEP_TWO] = avail_two_at[lit_a];
+  end
+
+  // The fill after two sequences is formed for every literal count of the
+  // first, as the decision is, to keep a subtractor from following it.
+  assign avail_base = avail_r + beat_bytes;
+  always_comb begin
+    for (int j = 0; j < NIBBLE_VALUES; j++) begin
+      avail_two_at[j] = avail_base - 7'(bytes_two_at[j]);
     end
   end
 
-  assign consume   = step_bytes[step];
+  assign consume = step_bytes[step];
   assign avail_nxt = avail_step[step];
 
-  // a new beat lands behind the bytes still held, and the first one drops
-  // the bytes before the source
+  // A new beat lands behind the bytes still held, and the first one drops
+  // the bytes before the source. Both moves are one shift of the beat from
+  // the upper half of the window, because two shifts in a row did not fit
+  // in front of the step shift. The skipped bytes fall below the held ones.
+  assign beat_shift = 6'(BEAT_BYTES) + 6'(skip_r) - 6'(avail_r);
+
   always_comb begin
     logic [WIN_W-1:0] keep;
     logic [WIN_W-1:0] beat;
     keep = ~({WIN_W{1'b1}} << (8 * avail_r));
-    beat = WIN_W'(i_beat_data >> (8 * (first_beat_r ? head_r : '0))) << (8 * avail_r);
-    win_merged = beat_take ? ((win_r & keep) | beat) : win_r;
+    beat = {i_beat_data, {DATA_W{1'b0}}} >> (8 * beat_shift);
+    win_merged = beat_take ? ((win_r & keep) | (beat & ~keep)) : win_r;
   end
 
   // windows after each step that can take a variable count
   assign win_last  = win_merged >> (8 * (5'd1 + 5'(lit_a)));
   assign win_one   = win_last >> 16;
-  assign win_two   = win_one >> (8 * (5'd3 + 5'(lit_b)));
+  assign win_two   = win_merged >> (8 * bytes_two);
   assign win_chunk = win_merged >> (8 * lit_chunk);
 
   always_comb begin
@@ -545,11 +636,11 @@ module tmc_dparse
     if (!i_rst_n) begin
       state_r <= PS_IDLE;
       avail_r <= '0;
-      first_beat_r <= 1'b0;
-      head_r <= '0;
+      skip_r <= '0;
       len_r <= '0;
       page_r <= '0;
       ip_r <= '0;
+      rem_r <= '0;
       op_r <= '0;
       room_r <= '0;
       run_r <= '0;
@@ -561,11 +652,11 @@ module tmc_dparse
     end else if (i_start) begin
       state_r <= PS_TOKEN;
       avail_r <= '0;
-      first_beat_r <= 1'b1;
-      head_r <= i_head;
+      skip_r <= i_head;
       len_r <= i_src_len;
       page_r <= i_page_size;
       ip_r <= '0;
+      rem_r <= i_src_len;
       op_r <= '0;
       room_r <= i_page_size;
       run_r <= '0;
@@ -580,6 +671,7 @@ module tmc_dparse
       state_r <= state_nxt;
       avail_r <= avail_nxt;
       ip_r <= ip_nxt;
+      rem_r <= rem_nxt;
       op_r <= op_nxt;
       room_r <= room_nxt;
       run_r <= run_nxt;
@@ -587,9 +679,9 @@ module tmc_dparse
       match_nibble_r <= match_nibble_nxt;
       bchk_r <= bchk_nxt;
       bchk_off_r <= off_b;
-      bchk_op_r <= SIZE_W'(op_lit_b);
+      bchk_op_r <= op_lit_b;
       if (beat_take) begin
-        first_beat_r <= 1'b0;
+        skip_r <= '0;
       end
     end
   end
@@ -615,7 +707,14 @@ module tmc_dparse
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 7'(consume) <= avail_r);
 
   a_consume_within_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) LEN_W'(consume) <= rem);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) LEN_W'(consume) <= rem_r);
+
+  a_rem_tracks_ip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != PS_IDLE |-> 32'(rem_r) + 32'(ip_r) == 32'(len_r));
+
+  a_skip_first_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) skip_r != '0 |-> avail_r == '0);
 
   a_avail_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(avail_r) <= WIN_BYTES);

@@ -23,6 +23,7 @@ module tmc_dcopy_tb;
   logic                       line_valid;
   logic  [    LINE_IDX_W-1:0] line_idx;
   logic  [        LINE_W-1:0] line_data;
+  logic  [        PAIR_W-1:0] line_pair;
   logic                       ecc_corr;
   logic                       ecc_err;
   logic                       blocked;
@@ -48,6 +49,7 @@ module tmc_dcopy_tb;
       .o_line_valid  (line_valid),
       .o_line_idx    (line_idx),
       .o_line_data   (line_data),
+      .o_line_pair   (line_pair),
       .o_ecc_corr    (ecc_corr),
       .o_ecc_err     (ecc_err),
       .o_blocked     (blocked),
@@ -59,7 +61,7 @@ module tmc_dcopy_tb;
       .i_clk         (clk),
       .i_wr_en       (line_valid),
       .i_wr_line     (line_idx),
-      .i_wr_data     (line_data),
+      .i_wr_pair     (line_pair),
       .i_rd_en       (rd_en),
       .i_rd_even_addr(rd_even_addr),
       .i_rd_odd_addr (rd_odd_addr),
