@@ -2,6 +2,9 @@ module tmc_dlane_tb;
 
   import tmc_pkg::*;
 
+  // cycle watchdog: a lane that never takes the next job fails the run
+  localparam longint JOB_READY_LIMIT = 200000;
+
   localparam int unsigned MAXB = 16512;
   localparam logic [47:0] SRC_BASE = 48'h0000_1000_0000;
   localparam logic [47:0] DST_BASE = 48'h0000_2000_0000;
@@ -502,7 +505,14 @@ module tmc_dlane_tb;
     job.dst_addr = cur_dst;
     job.page_crc = exp_page;
     job.stream_crc = exp_stream;
-    while (!job_ready) @(negedge clk);
+    start_cycle = cycle;
+    while (!job_ready) begin
+      @(negedge clk);
+      if (cycle - start_cycle > JOB_READY_LIMIT) begin
+        $fatal(1, "TEST FAILED tmc_dlane_tb, %s: lane not ready after %0d cycles", name,
+               JOB_READY_LIMIT);
+      end
+    end
     @(negedge clk);
     job_valid = 1'b0;
     start_cycle = cycle;
