@@ -142,13 +142,14 @@ def run_one(row, args, manifest):
     shutil.rmtree(work, ignore_errors=True)
     for part in ('rtl', 'dv', 'tools'):
         shutil.copytree(os.path.join(ROOT, part), os.path.join(work, part))
-    path = os.path.join(work, row['file'])
-    lines = open(path).read().split('\n')
-    number = int(row['line'])
-    if lines[number - 1].strip() != row['old']:
-        return row, 'line gone', ''
-    lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
-    open(path, 'w').write('\n'.join(lines))
+    if row['file']:
+        path = os.path.join(work, row['file'])
+        lines = open(path).read().split('\n')
+        number = int(row['line'])
+        if lines[number - 1].strip() != row['old']:
+            return row, 'line gone', ''
+        lines[number - 1] = lines[number - 1].replace(row['old'], row['new'])
+        open(path, 'w').write('\n'.join(lines))
     test = manifest[row['test']]
     log = os.path.join(work, 'run.log')
     sim = os.path.join(work, 'tools', os.path.basename(args.sim))
@@ -186,6 +187,19 @@ def run(args):
         print('0 passed, 0 failed')
         return 0
     killed = failed = 0
+    # every test first runs on an unchanged copy, so a failure of the copy itself is never a kill
+    baseline = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        pristine = [dict(id=f'base-{name}', file='', test=name) for name in sorted({r['test'] for r in rows})]
+        for row, verdict, log in pool.map(lambda r: run_one(r, args, manifest), pristine):
+            baseline[row['test']] = verdict
+            print(f'{row["id"]} {"":7s} unchanged copy {verdict}')
+    rows_ok = [r for r in rows if baseline.get(r['test']) == 'survived']
+    for row in rows:
+        if row not in rows_ok:
+            failed += 1
+            print(f'{row["id"]} {row["unit"]:7s} test {row["test"]} fails on an unchanged copy')
+    rows = rows_ok
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         for row, verdict, log in pool.map(lambda r: run_one(r, args, manifest), rows):
             note = ''

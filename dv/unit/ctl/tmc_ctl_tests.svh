@@ -818,12 +818,22 @@ task automatic t_short_reset();
   wr('h00C, 32'h1);
 endtask
 
+// the timer of a queue starts only with a published record
+task automatic t_time_without_record();
+  $display("-- time threshold without a record");
+  wr(qa(12, Q_IRQ_TIME), 32'd20);
+  wait_cycles(100);
+  check(!irq[12], "time interrupt with no record published");
+  wr(qa(12, Q_IRQ_TIME), 32'd0);
+endtask
+
 task automatic run_tests();
   int unsigned iterations;
   if (!$value$plusargs("iterations=%d", iterations)) begin
     iterations = 300;
   end
   t_reset_values();
+  t_time_without_record();
   t_access_rules();
   t_basic();
   t_doorbell_race();
