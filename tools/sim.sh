@@ -3,6 +3,7 @@
 # extra words: plusargs (+name=value), C sources, DPI-C libraries (*.so),
 # and random-init:N for a random two-state start of every tmc_top instance
 set -u
+set -o pipefail
 filelist=$1
 top=$2
 seed=$3
@@ -20,5 +21,6 @@ for word in "$@"; do
     *) args+=("$word") ;;
   esac
 done
+# a run that floods its log with failures is cut at 64 MB; it has failed by then
 poppy sim --timescale 1ns/1ps -f "$filelist" --top "$top" --seed "$seed" \
-  --cache "$build/cache" "${args[@]}" >"$log" 2>&1
+  --cache "$build/cache" "${args[@]}" 2>&1 | head -c 67108864 >"$log"
