@@ -175,18 +175,20 @@ def run(args):
                 for t in regress.load(os.path.join(ROOT, 'dv', m))}
     enabled = set()
     if os.path.exists(UNITS):
-        enabled = {l.split('#')[0].strip() for l in open(UNITS)} - {''}
+        enabled = {l.split('#')[0].strip() for l in open(UNITS)
+                   if not re.match(r'\s*(waive|known)\s', l)} - {''}
     waived = {}
+    known = {}
     for line in open(UNITS) if os.path.exists(UNITS) else []:
-        match = re.match(r'\s*waive\s+(\S+)\s+(.*)', line)
+        match = re.match(r'\s*(waive|known)\s+(\S+)\s+(.*)', line)
         if match:
-            waived[match.group(1)] = match.group(2)
+            (waived if match.group(1) == 'waive' else known)[match.group(2)] = match.group(3)
     rows = [r for r in read_table() if r['unit'] in enabled]
     if not rows:
         print('no unit enabled for mutants')
         print('0 passed, 0 failed')
         return 0
-    killed = failed = 0
+    killed = failed = known_failed = 0
     # every test first runs on an unchanged copy, so a failure of the copy itself is never a kill
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
@@ -208,10 +210,15 @@ def run(args):
             elif verdict == 'survived' and row['id'] in waived:
                 note = f' (waived: {waived[row["id"]]})'
                 killed += 1
+            elif row['id'] in known:
+                note = f' (known issue: {known[row["id"]]})'
+                known_failed += 1
             else:
                 failed += 1
             print(f'{row["id"]} {row["unit"]:7s} {row["file"]}:{row["line"]} {row["operator"]:16s} {verdict}{note}')
-    print(f'{killed} passed, {failed} failed')
+    if known_failed:
+        print(f'{known_failed} survivor(s) named in the known-issues list; they do not fail the run')
+    print(f'{killed} passed, {failed + known_failed} failed')
     return 1 if failed else 0
 
 

@@ -113,5 +113,10 @@ with its reason.
   `CNT_ECC_CORR` can count one bad word more than once.
 - A page-buffer fill assertion of the match finder fired once in a top-level
   drain run and could not be reproduced since.
+- Two of the 30 mutants survive (`dv/mutants.tsv`): M01 changes a reset
+  value that is read only under a valid that is low after reset, and is not
+  yet proved equivalent; M12 only slows the match finder's literal reads, and
+  no test checks that rate. Two more survivors (M05, M10) are waived as
+  equivalent, with the reasons in `dv/mutants_units.txt`.
 - The top-level tests run in the simulator in CI; their Verilator build
   (`make test-top-verilator`) is not part of CI.
