@@ -104,7 +104,15 @@ Every unit was synthesized alone from a copy of the RTL taken at commit
 areas and slacks come from ``make -j3 synth-units``, and the least periods
 from ``make -j3 synth-units SYNTH_GOAL=speed`` on the same copy.
 
-Every unit except ``tmc_dlane`` meets the clock alone. In ``tmc_dlane`` the
+Every unit except ``tmc_dlane`` met the clock alone in that run. The lane's
+parser, segment queue and copy engine were restructured afterwards, and
+``tmc_dlane`` alone then met the clock with 57 ps to spare by the estimate
+(one unit of ``make synth-units``). On the final RTL, ``make synth`` of the
+whole top misses the clock by 25 ps by the estimate; its worst paths run from
+the compression lane's packer to the write engine and through the
+dispatcher's lane reservation. The table below is from the earlier run.
+
+In the earlier run, every unit except ``tmc_dlane`` met the clock alone. In ``tmc_dlane`` the
 path from an output buffer RAM through the SECDED decoder to ``o_err_valid``
 fails by 232 ps. It starts at the guessed RAM output time of about 0.9 ns and
 would meet the clock with a macro that has a clock-to-output time of 220 ps.

@@ -74,7 +74,8 @@ latency of 80 cycles for the throughput and latency figures.
 | Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 661 (worst of 6 pages) | `make test`, test `top_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% | `make test`, test `top_detect` |
-| Clock, ASAP7 slow corner, each unit alone | 2,353 ps | met by every unit except `tmc_dlane` (see known issues) | `make synth-units` |
+| Clock, ASAP7 slow corner, each unit alone | 2,353 ps | met by every unit | `make synth-units` |
+| Clock, ASAP7 slow corner, whole top | 2,353 ps | missed by 25 ps (see known issues) | `make synth` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis in `doc/implementation.rst`.
