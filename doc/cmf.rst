@@ -97,14 +97,18 @@ Stage       Work
 scan out    group register
 route       ``hash_fold`` of each word, bank claims in position order, parity of
             each new entry, each claimed position routed to its bank
-table       read and write of each claimed entry in the same cycle, valid bit read
-            and set
-check       valid, parity, word and ``pos < p``, ``p <= N - 12``, offset
+table       read of each claimed entry, valid bit read and set
+check       insert of each claimed entry, valid, parity, word and ``pos < p``,
+            ``p <= N - 12``, offset
 ==========  ====================================================================
 
-A claimed position reads its entry and writes its own in the same cycle. The
-RAM returns the old entry and the next group reads the new one, so no insert is
-ever in flight and lookups see the sequential order without a forwarding path.
+A claimed position reads its entry in the table stage and writes its own one
+cycle later, so no bank reads and writes one address in the same cycle, and the
+design needs no read-during-write rule of the RAM. When a group looks up an
+entry that the group before it is writing in that cycle, the RAM read is not
+made and the check stage takes the insert data instead. Any later group reads
+the RAM after the write, so lookups see the sequential order of the
+specification.
 Page start clears every valid bit in one cycle, and a page is accepted only
 when the finder is idle, so nothing of an earlier page can hit. An entry with
 bad parity is a miss. Groups with at least one hit enter a 4-entry queue. The
@@ -198,9 +202,13 @@ the page start, matches that end at ``E_max`` (one of them in an extension
 round whose last byte is the limit), a page after two different
 predecessors, abort in mid-page, a parity error forced into a table entry while
 the scan waits for fill, and single and double SECDED errors forced into a
-buffer bank. It counts table entries looked up by consecutive groups and fill
-lines written during an extension, and fails when either is zero. It runs in
-the simulator and in Verilator with the assertions of every module on.
+buffer bank. Pages built from two kinds of block, whose words differ but have
+equal hashes, make each group look up the entries that the group before it is
+inserting, at least 48 cycles in a row. A lookup that returned the entry from
+before that insert would hit where the model misses. The testbench counts
+lookups of an entry being inserted and fill lines written during an
+extension, and fails when either is zero. It runs in the simulator and in
+Verilator with the assertions of every module on.
 
 One case is not reached by the testbench: an extension read held back by the
 fill register, because the extension checks the fill count a cycle late.

@@ -65,7 +65,17 @@ module tmc_cmf_hash
   logic       [HASH_BANKS-1:0]                  bank_en;
   logic       [HASH_BANKS-1:0][ HASH_IDX_W-1:0] bank_idx;
   entry_t     [HASH_BANKS-1:0]                  bank_wdata;
+  logic       [HASH_BANKS-1:0]                  bank_rd_en;
   entry_t     [HASH_BANKS-1:0]                  bank_rdata;
+
+  // insert stage, one cycle behind the lookup
+  logic       [HASH_BANKS-1:0]                  insert_en_r;
+  logic       [HASH_BANKS-1:0][ HASH_IDX_W-1:0] insert_idx_r;
+  entry_t     [HASH_BANKS-1:0]                  insert_data_r;
+  logic       [HASH_BANKS-1:0]                  forward;
+  logic       [HASH_BANKS-1:0]                  c_forward_r;
+  entry_t     [HASH_BANKS-1:0]                  c_forward_data_r;
+  entry_t     [HASH_BANKS-1:0]                  c_entry;
 
   logic       [ GROUP_POS-1:0]                  hit;
   logic       [ GROUP_POS-1:0]                  parity_bad;
@@ -124,9 +134,7 @@ module tmc_cmf_hash
     end
   end
 
-  // Each claimed position is routed to its bank before the table stage. Its
-  // lookup and insert happen in the same cycle. The read returns the old entry
-  // and the next group reads the new one, so no insert is ever in flight.
+  // each claimed position routed to its bank
   always_comb begin
     route_en = '0;
     route_idx = '0;
@@ -159,19 +167,48 @@ module tmc_cmf_hash
     bank_wdata <= route_wdata;
   end
 
+  // The insert is written one cycle after its lookup, so a bank never reads
+  // and writes one address in the same cycle. A lookup of the entry being
+  // inserted takes the insert data instead of a RAM read.
+  always_comb begin
+    for (int bank = 0; bank < HASH_BANKS; bank++) begin
+      forward[bank] = bank_en[bank] && insert_en_r[bank] && insert_idx_r[bank] == bank_idx[bank];
+      bank_rd_en[bank] = bank_en[bank] && !forward[bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      insert_en_r <= '0;
+    end else if (i_flush || i_start) begin
+      insert_en_r <= '0;
+    end else begin
+      insert_en_r <= bank_en;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    insert_idx_r     <= bank_idx;
+    insert_data_r    <= bank_wdata;
+    c_forward_r      <= forward;
+    c_forward_data_r <= insert_data_r;
+  end
+
   for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_bank
     tmc_ram_1r1w #(
         .WIDTH(ENTRY_W),
         .DEPTH(ENTRIES)
     ) u_ram (
         .i_clk    (i_clk),
-        .i_wr_en  (bank_en[bank]),
-        .i_wr_addr(bank_idx[bank]),
-        .i_wr_data(bank_wdata[bank]),
-        .i_rd_en  (bank_en[bank]),
+        .i_wr_en  (insert_en_r[bank]),
+        .i_wr_addr(insert_idx_r[bank]),
+        .i_wr_data(insert_data_r[bank]),
+        .i_rd_en  (bank_rd_en[bank]),
         .i_rd_addr(bank_idx[bank]),
         .o_rd_data(bank_rdata[bank])
     );
+
+    assign c_entry[bank] = c_forward_r[bank] ? c_forward_data_r[bank] : bank_rdata[bank];
   end
 
   // valid bits, cleared in one cycle at page start
@@ -202,7 +239,7 @@ module tmc_cmf_hash
     for (int position = 0; position < GROUP_POS; position++) begin
       entry_t entry;
       logic   valid;
-      entry = bank_rdata[c_bank_r[position]];
+      entry = c_entry[c_bank_r[position]];
       valid = c_claim_r[position] && c_entry_valid_r[c_bank_r[position]];
       c_pos[position] = c_base_r + POS_W'(position * (i_word_mode ? 4 : 1));
       parity_bad[position] = valid && (^entry) != 1'b0;
@@ -290,6 +327,16 @@ module tmc_cmf_hash
 
   a_parity_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) par_cnt_r < 4'd12);
+
+  // the design relies on no read-during-write rule of the RAM
+  for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_assert_bank
+    a_no_read_of_inserted_entry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bank_rd_en[bank] && insert_en_r[bank] |-> bank_idx[bank] != insert_idx_r[bank]);
+
+    a_forward_only_on_lookup :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) forward[bank] |-> bank_en[bank]);
+  end
 
   a_hit_handshake_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -140,3 +140,65 @@ int cmf_parity_target(int word_mode, int boundary, int distance) {
   }
   return -1;
 }
+
+int cmf_hash(int word) { return (int)tmc_hash((uint32_t)word); }
+
+static uint32_t craft_state;
+
+static uint32_t craft_next(void) {
+  craft_state ^= craft_state << 13;
+  craft_state ^= craft_state >> 17;
+  craft_state ^= craft_state << 5;
+  return craft_state;
+}
+
+static void put_word(size_t position, uint32_t word) {
+  for (size_t i = 0; i < 4; i++) {
+    page[position + i] = (uint8_t)(word >> (8 * i));
+  }
+}
+
+/* A page of blocks of one group each. Block X holds the words a[], block Y
+   holds a[] ^ d, and d leaves every hash unchanged, so each group looks up
+   the entries that the group before it inserted. The first quarter strictly
+   alternates X and Y, where every lookup must miss on the entry just
+   inserted; the rest mixes X, Y and rare blocks of random bytes. In word mode
+   the four words of a block fall in four different banks. */
+void cmf_make_same_entry_page(int seed, int word_mode, int size) {
+  size_t words = word_mode ? 4 : 1;
+  size_t block = word_mode ? 16 : 4;
+  uint32_t a[4];
+  uint32_t x;
+  uint32_t d;
+
+  craft_state = 0x9E3779B9u ^ (uint32_t)seed;
+  page_size = (size_t)size;
+  for (;;) {
+    unsigned banks = 0;
+    for (size_t i = 0; i < 4; i++) {
+      a[i] = craft_next();
+      banks |= 1u << (tmc_hash(a[i]) & 3u);
+    }
+    if (!word_mode || banks == 0xFu) {
+      break;
+    }
+  }
+  do {
+    x = craft_next() & 0xFFFu;
+  } while (x == 0);
+  d = x | x << 12;
+
+  for (size_t base = 0, index = 0; base < page_size; base += block, index++) {
+    uint32_t draw = craft_next();
+    int y = (base < page_size / 4) ? (int)(index & 1u) : (int)(draw & 1u);
+    if (base >= page_size / 4 && (draw >> 8) % 32 == 0) {
+      for (size_t i = 0; i < block; i += 4) {
+        put_word(base + i, craft_next());
+      }
+      continue;
+    }
+    for (size_t i = 0; i < words; i++) {
+      put_word(base + 4 * i, y ? a[i] ^ d : a[i]);
+    }
+  }
+}

@@ -27,6 +27,11 @@ module tmc_cmf_tb;
     input int distance
   );
   import "DPI-C" function int cmf_parity_hash();
+  import "DPI-C" function void cmf_make_same_entry_page(
+    input int seed,
+    input int word_mode,
+    input int size
+  );
 
   localparam int unsigned SEED = 7;
   localparam int unsigned PAGE_TIMEOUT = 100000;
@@ -245,22 +250,25 @@ module tmc_cmf_tb;
     end
   end
 
-  // Cover counts read from inside the finder, for a table entry looked up by
-  // a group and by the next one, a fill line written while an extension runs,
+  // Cover counts read from inside the finder, for a table entry looked up in
+  // the cycle it is inserted, a fill line written while an extension runs,
   // and an extension round that is equal up to the end limit.
-  logic [HASH_BANKS-1:0][HASH_IDX_W-1:0] last_idx;
-  logic [HASH_BANKS-1:0] last_en;
-  longint back_to_back;
+  longint forwarded;
+  int forward_run;
+  int forward_run_max;
   longint fill_in_extension;
   longint round_at_limit;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int bank = 0; bank < HASH_BANKS; bank++) begin
-        if (u_dut.u_hash.bank_en[bank] && last_en[bank] &&
-            u_dut.u_hash.bank_idx[bank] == last_idx[bank]) begin
-          back_to_back++;
+      forwarded += longint'($countones(u_dut.u_hash.forward));
+      if (u_dut.u_hash.forward != '0) begin
+        forward_run++;
+        if (forward_run > forward_run_max) begin
+          forward_run_max = forward_run;
         end
+      end else begin
+        forward_run = 0;
       end
       if (u_dut.u_extend.state_r != 0 && fill_valid && fill_ready && fill_beat[0]) begin
         fill_in_extension++;
@@ -270,8 +278,6 @@ module tmc_cmf_tb;
         round_at_limit++;
       end
     end
-    last_en  <= u_dut.u_hash.bank_en;
-    last_idx <= u_dut.u_hash.bank_idx;
   end
 
   task automatic load_image(input bit big, input int slot);
@@ -577,6 +583,32 @@ module tmc_cmf_tb;
     end
   endtask
 
+  // Each group looks up the entries that the group before it inserted, in
+  // every cycle over the first quarter of the page, where each lookup must
+  // miss on the entry just inserted.
+  task automatic test_same_entry();
+    longint cycles;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    for (int i = 0; i < 4; i++) begin
+      bit word_mode;
+      word_mode = 1'(i % 2);
+      cmf_make_same_entry_page(SEED + 9 + i, int'(word_mode), PAGE_4K);
+      forward_run_max = 0;
+      run_page($sformatf("same entry page %0d mode %0d", i, word_mode), 0, 0, KIND_KEEP, word_mode,
+               1'b0, i / 2, 1'b1, cycles);
+      checks++;
+      if (forward_run_max < 48) begin
+        $error("same entry page %0d: lookups of the entry being inserted in %0d cycles in a row",
+               i, forward_run_max);
+        errors++;
+      end
+      $display("FIGURE cmf same-entry page %0d mode %0d: %0d cycles in a row of such lookups", i,
+               word_mode, forward_run_max);
+    end
+  endtask
+
   // an entry corrupted while the scan waits for fill is a miss and one event
   task automatic test_parity();
     longint cycles;
@@ -712,7 +744,9 @@ module tmc_cmf_tb;
     pages = 0;
     cycle = 0;
     skipped_total = 0;
-    back_to_back = 0;
+    forwarded = 0;
+    forward_run = 0;
+    forward_run_max = 0;
     fill_in_extension = 0;
     round_at_limit = 0;
     fill_count = '{0, 0, 0};
@@ -741,6 +775,7 @@ module tmc_cmf_tb;
 
     test_throughput();
     test_predecessor();
+    test_same_entry();
     test_slow_fill();
     test_parity();
     test_ecc();
@@ -756,14 +791,14 @@ module tmc_cmf_tb;
       errors++;
     end
     checks++;
-    if (back_to_back == 0 || fill_in_extension == 0 || round_at_limit == 0) begin
+    if (forwarded == 0 || fill_in_extension == 0 || round_at_limit == 0) begin
       $error(
-          "not covered: %0d back-to-back lookups, %0d fill lines during extension, %0d full rounds at the limit",
-          back_to_back, fill_in_extension, round_at_limit);
+          "not covered: %0d lookups of the entry being inserted, %0d fill lines during extension, %0d full rounds at the limit",
+          forwarded, fill_in_extension, round_at_limit);
       errors++;
     end
     $display("FIGURE cmf pages %0d, positions lost to bank conflicts %0d", pages, skipped_total);
-    $display("FIGURE cmf entries looked up by consecutive groups %0d", back_to_back);
+    $display("FIGURE cmf lookups of the entry being inserted %0d", forwarded);
     $display("FIGURE cmf fill lines written during an extension %0d", fill_in_extension);
     $display("FIGURE cmf extension rounds all equal up to the limit %0d", round_at_limit);
     if (errors != 0) begin
