@@ -382,13 +382,29 @@ module tmc_cmf_pbuf
   assign o_ecc_corr = corr_cnt_r != '0;
 
 `ifndef SYNTHESIS
+  line_t stage_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (fill_take && !i_fill_beat[0]) begin
+      stage_line_r <= i_fill_beat[8:1];
+    end
+  end
+
   a_fill_even_into_empty_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_take && !i_fill_beat[0] |-> !stage_valid_r);
+    fill_take && !i_fill_beat[0] |-> !stage_valid_r)
+  else
+    $error("even fill beat %0d while the even beat of line %0d waits", i_fill_beat, stage_line_r);
 
   a_fill_odd_completes_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_take && i_fill_beat[0] |-> stage_valid_r && !pend_valid_r);
+    fill_take && i_fill_beat[0] |-> stage_valid_r && !pend_valid_r)
+  else $error("odd fill beat %0d without its even beat", i_fill_beat);
+
+  a_fill_odd_same_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_take && i_fill_beat[0] && stage_valid_r |-> i_fill_beat[8:1] == stage_line_r)
+  else $error("odd fill beat %0d after the even beat of line %0d", i_fill_beat, stage_line_r);
 
   a_fill_waits_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
