@@ -42,9 +42,12 @@ any 128-byte window is one access to each bank.
 Fill. The even beat of a line waits in a staging register. The odd beat joins
 it, and the line is encoded into a pending write register, so every RAM write
 is a whole line and no read-modify-write is needed. ``o_fill_ready`` is low
-only while both registers are full. The two beats of a line must arrive even
-beat first. Because ``i_fill_beats`` already counts the pending line, a read of
-that line is held until the line is written.
+only while both registers are full. The two beats of a line must arrive one
+after the other, even beat first, whatever happens to the page they belong
+to. The staging and pending write registers are cleared only by reset, so a
+line in flight at an abort or a page start is completed and written. Because
+``i_fill_beats`` already counts the pending line, a read of that line is held
+until the line is written.
 
 Arbitration. Each bank serves one access a cycle. A request names at most one
 line in each bank, and a two-line request is granted both banks or none. The
@@ -71,6 +74,16 @@ see corrected data and no replay is needed. A literal response follows one
 cycle later, in request order, with ``o_lit_rsp_ecc_err`` set for an
 uncorrectable word in its half line. Literal requests pass a 2-entry queue and
 a head register, so ``o_lit_ready`` does not depend on arbitration.
+
+Literal rate. The literal port serves one beat a cycle. A literal read in the
+head register is granted in that cycle unless a fill write, an extension or
+measurement read, or a scan read that has waited four cycles takes its bank.
+Each of these holds the bank for one cycle and costs the literal port at most
+one accepted request. On a fully written page with no match, the scan's line
+reads are the only other accesses, so requests made in every one of ``W``
+cycles are accepted at least ``W - L`` times, ``L`` being the lines of the
+page (64 for 4 KB). No literal read waits more than two cycles for a finder
+read.
 
 Scan
 ----
@@ -199,16 +212,28 @@ sequence with the reference model through DPI-C. It runs both modes and both
 page sizes, slow fill under long matches, literal reads at the fill front,
 pages of a 2 to 16 symbol alphabet, a match whose backward extension reaches
 the page start, matches that end at ``E_max`` (one of them in an extension
-round whose last byte is the limit), a page after two different
-predecessors, abort in mid-page, a parity error forced into a table entry while
-the scan waits for fill, and single and double SECDED errors forced into a
-buffer bank. Pages built from two kinds of block, whose words differ but have
-equal hashes, make each group look up the entries that the group before it is
+round whose last byte is the limit), a page after two different predecessors,
+abort in mid-page, a parity error forced into a table entry while the scan
+waits for fill, and single and double SECDED errors forced into a buffer bank.
+
+Pages built from two kinds of block, whose words differ but have equal
+hashes, make each group look up the entries that the group before it is
 inserting, at least 48 cycles in a row. A lookup that returned the entry from
-before that insert would hit where the model misses. The testbench counts
-lookups of an entry being inserted and fill lines written during an
-extension, and fails when either is zero. It runs in the simulator and in
-Verilator with the assertions of every module on.
+before that insert would hit where the model misses. Literal requests made in
+every cycle of a page with no match are checked against the literal rate
+above.
+
+Around an aborted page that stops after an even beat, the odd beat is taken in
+the abort cycle, after the next page has started on the other slot, or just
+before a new page on the same slot, and the next page must match the model.
+Reset is applied with a line in the staging or pending write register, and the
+next page and its first beat are taken in the first cycle after reset.
+
+The testbench counts lookups of an entry being inserted, fill lines written
+during an extension, odd beats taken in an abort cycle, page starts with a
+staged beat and resets with a line in flight, and fails when any count is
+zero. It runs in the simulator and in Verilator with the assertions of every
+module on.
 
 One case is not reached by the testbench: an extension read held back by the
 fill register, because the extension checks the fill count a cycle late.

@@ -143,6 +143,12 @@ module tmc_cmf_tb;
 
   assign fill_beats = 10'(fill_count[region]);
 
+  // abort_with_odd aborts in the cycle that an odd fill beat is taken
+  logic abort_req;
+  bit   abort_with_odd;
+
+  assign abort = abort_req || (abort_with_odd && fill_valid && fill_ready && fill_beat[0]);
+
   function automatic logic [DATA_W-1:0] beat_data(input int beat);
     logic [DATA_W-1:0] data;
     for (int i = 0; i < BEAT_BYTES; i++) begin
@@ -160,18 +166,38 @@ module tmc_cmf_tb;
 
   // fill driver
   bit fill_big;
+  bit fill_hold;
+
+  // Under fill_release a beat is offered during reset and held there, so the
+  // finder can take it in the first cycle after reset.
+  bit fill_release;
+  longint reset_end;
+  longint first_page_cycle;
+  longint first_fill_cycle;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst_n) begin
+      reset_end <= cycle;
+      first_page_cycle <= -1;
+      first_fill_cycle <= -1;
+    end else begin
+      if (page_valid && page_ready && first_page_cycle < 0) begin
+        first_page_cycle <= cycle;
+      end
+      if (fill_valid && fill_ready && first_fill_cycle < 0) begin
+        first_fill_cycle <= cycle;
+      end
+    end
+    if (!rst_n && !fill_release) begin
       fill_valid <= 1'b0;
     end else begin
-      if (fill_valid && fill_ready) begin
+      if (fill_valid && fill_ready && rst_n) begin
         fill_count[region_of(int'(fill_beat), fill_big)]++;
       end
-      if (!fill_valid || fill_ready) begin
+      if (!fill_valid || (fill_ready && rst_n)) begin
         fill_valid <= 1'b0;
-        if (fill_queue.size() > 0 && $urandom_range(99) >= fill_gap_pct) begin
+        if (fill_queue.size() > 0 && !fill_hold && $urandom_range(99) >= fill_gap_pct) begin
           int beat;
           beat = fill_queue.pop_front();
           fill_valid <= 1'b1;
@@ -241,6 +267,18 @@ module tmc_cmf_tb;
     end
   end
 
+  // literal request cycles and acceptances, while lit_rate_on is set
+  bit     lit_rate_on;
+  longint lit_rate_cycles;
+  longint lit_rate_accepts;
+
+  always @(posedge clk) begin
+    if (rst_n && lit_rate_on && lit_valid) begin
+      lit_rate_cycles++;
+      lit_rate_accepts += longint'(lit_ready);
+    end
+  end
+
   // event counts
   always @(posedge clk) begin
     if (rst_n) begin
@@ -258,6 +296,17 @@ module tmc_cmf_tb;
   int forward_run_max;
   longint fill_in_extension;
   longint round_at_limit;
+  longint odd_at_abort;
+  longint start_with_stage;
+  longint reset_with_line;
+  logic last_rst_n;
+
+  always @(posedge clk) begin
+    if (!rst_n && last_rst_n && (u_dut.u_pbuf.stage_valid_r || u_dut.u_pbuf.pend_valid_r)) begin
+      reset_with_line++;
+    end
+    last_rst_n <= rst_n;
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -269,6 +318,12 @@ module tmc_cmf_tb;
         end
       end else begin
         forward_run = 0;
+      end
+      if (abort && fill_valid && fill_ready && fill_beat[0]) begin
+        odd_at_abort++;
+      end
+      if (page_valid && page_ready && u_dut.u_pbuf.stage_valid_r) begin
+        start_with_stage++;
       end
       if (u_dut.u_extend.state_r != 0 && fill_valid && fill_ready && fill_beat[0]) begin
         fill_in_extension++;
@@ -396,6 +451,11 @@ module tmc_cmf_tb;
     lit_lo = 0;
     lit_hi = 0;
     start_page(big, slot, word_mode);
+    run_started_page(name, word_mode, big, slot, cycles);
+  endtask
+
+  task automatic run_started_page(input string name, input bit word_mode, input bit big,
+                                  input int slot, output longint cycles);
     lit_lo = big ? 0 : slot * (PAGE_4K / BEAT_BYTES);
     lit_follow = 1'b1;
     wait_last(cycles);
@@ -596,6 +656,9 @@ module tmc_cmf_tb;
       word_mode = 1'(i % 2);
       cmf_make_same_entry_page(SEED + 9 + i, int'(word_mode), PAGE_4K);
       forward_run_max = 0;
+      lit_rate_on = 1'b0;
+      fill_hold = 1'b0;
+      fill_release = 1'b0;
       run_page($sformatf("same entry page %0d mode %0d", i, word_mode), 0, 0, KIND_KEEP, word_mode,
                1'b0, i / 2, 1'b1, cycles);
       checks++;
@@ -606,6 +669,46 @@ module tmc_cmf_tb;
       end
       $display("FIGURE cmf same-entry page %0d mode %0d: %0d cycles in a row of such lookups", i,
                word_mode, forward_run_max);
+    end
+  endtask
+
+  // A literal request every cycle while a fully written page with no match
+  // runs. Only the scan's line reads can take the bank of a literal read, and
+  // each costs at most one acceptance.
+  task automatic test_literal_rate();
+    longint cycles;
+    int index;
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    for (int mode = 0; mode < 2; mode++) begin
+      index = 0;
+      do begin
+        index++;
+        cmf_make_page(SEED + 13, mode * 100 + index, KIND_RANDOM, PAGE_4K);
+      end while (cmf_model(
+          mode, -1
+      ) != 1 && index < 20);
+      lit_pct = 100;
+      lit_rate_cycles = 0;
+      lit_rate_accepts = 0;
+      lit_rate_on = 1'b1;
+      run_page($sformatf("literal rate mode %0d", mode), 0, 0, KIND_KEEP, 1'(mode), 1'b0, mode,
+               1'b1, cycles);
+      lit_rate_on = 1'b0;
+      lit_pct = 0;
+      checks++;
+      if (got.size() != 1) begin
+        $error("literal rate mode %0d: the page has a match", mode);
+        errors++;
+      end
+      checks++;
+      if (lit_rate_accepts < lit_rate_cycles - SLOT_LINES_TB) begin
+        $error("literal rate mode %0d: %0d requests accepted in %0d cycles, at least %0d expected",
+               mode, lit_rate_accepts, lit_rate_cycles, lit_rate_cycles - SLOT_LINES_TB);
+        errors++;
+      end
+      $display("FIGURE cmf literal reads, %s mode page with no match: %0d accepted in %0d cycles",
+               mode != 0 ? "word" : "byte", lit_rate_accepts, lit_rate_cycles);
     end
   endtask
 
@@ -709,6 +812,139 @@ module tmc_cmf_tb;
     pages++;
   endtask
 
+  // Fill orderings around a page that ends early. The lane completes the
+  // line of an even beat whatever happens to its job, so the odd beat of a
+  // killed page may arrive after the abort, after the next page has started,
+  // or after a new page was placed in the same slot.
+  task automatic test_fill_orderings();
+    longint cycles;
+    for (int i = 0; i < 16; i++) begin
+      int split;
+      int old_slot;
+      int new_slot;
+      bit word_mode;
+      old_slot = i % 2;
+      new_slot = (i % 4 < 2) ? 1 - old_slot : old_slot;
+      word_mode = 1'($urandom_range(1));
+      fill_gap_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(60);
+      ready_pct = $urandom_range(100, 50);
+      lit_pct = $urandom_range(1) ? 0 : 40;
+      lit_front = 1'($urandom_range(1));
+      fill_big = 1'b0;
+
+      // the killed page stops after an even beat, which waits in the stage
+      split = 2 * $urandom_range(60, 4) + 1;
+      cmf_make_page(SEED + 10, i, KIND_ANY, PAGE_4K);
+      load_image(1'b0, old_slot);
+      fill_count[old_slot] = 0;
+      queue_fill(1'b0, old_slot, 0, split);
+      start_page(1'b0, old_slot, word_mode);
+      lit_lo = old_slot * (PAGE_4K / BEAT_BYTES);
+      lit_follow = 1'b1;
+      wait_fill_empty();
+      fill_hold = 1'b1;
+      repeat ($urandom_range(40)) @(posedge clk);
+      if (i % 3 == 0) begin
+        // abort in the cycle that the odd beat is taken
+        abort_with_odd = 1'b1;
+        queue_fill(1'b0, old_slot, split, split + 1);
+        fill_hold = 1'b0;
+        wait_fill_empty();
+        abort_with_odd = 1'b0;
+      end else begin
+        abort_req <= 1'b1;
+        @(posedge clk);
+        abort_req <= 1'b0;
+      end
+      lit_follow = 1'b0;
+      while (!page_ready) begin
+        @(posedge clk);
+      end
+      while (lit_valid || lit_expect.size() != 0) begin
+        @(posedge clk);
+      end
+      lit_front = 1'b0;
+
+      // next page, started before the odd beat of the killed one has arrived
+      cmf_make_page(SEED + 10, 100 + i, KIND_ANY, PAGE_4K);
+      load_image(1'b0, new_slot);
+      if (i % 3 != 0) begin
+        queue_fill(1'b0, old_slot, split, split + 1);
+      end
+      if (new_slot == old_slot) begin
+        repeat ($urandom_range(3)) @(posedge clk);
+        fill_hold = 1'b0;
+        wait_fill_empty();
+        fill_hold = 1'b1;
+      end
+      fill_count[new_slot] = 0;
+      queue_fill(1'b0, new_slot, 0, PAGE_4K / BEAT_BYTES);
+      start_page(1'b0, new_slot, !word_mode);
+      fill_hold = 1'b0;
+      lit_lo = new_slot * (PAGE_4K / BEAT_BYTES);
+      lit_follow = 1'b1;
+      wait_last(cycles);
+      lit_follow = 1'b0;
+      check_page($sformatf("fill ordering %0d, page after the killed one", i), !word_mode, -1);
+      while (lit_valid || lit_expect.size() != 0) begin
+        @(posedge clk);
+      end
+    end
+    fill_gap_pct = 0;
+    lit_pct = 0;
+  endtask
+
+  // Reset while a line waits in the stage or the fill register and while
+  // requests are in flight, then a page and its fill from the first cycle.
+  task automatic test_fill_reset();
+    longint cycles;
+    for (int i = 0; i < 6; i++) begin
+      int slot;
+      slot = i % 2;
+      fill_gap_pct = $urandom_range(30);
+      ready_pct = 100;
+      lit_pct = 30;
+      fill_big = 1'b0;
+      cmf_make_page(SEED + 11, i, KIND_ANY, PAGE_4K);
+      load_image(1'b0, slot);
+      fill_count[slot] = 0;
+      queue_fill(1'b0, slot, 0, PAGE_4K / BEAT_BYTES);
+      start_page(1'b0, slot, 1'(i / 2 % 2));
+      lit_lo = slot * (PAGE_4K / BEAT_BYTES);
+      lit_follow = 1'b1;
+      repeat ($urandom_range(100, 2)) @(posedge clk);
+      while (i % 2 == 0 && fill_queue.size() > 0 &&
+             !(u_dut.u_pbuf.stage_valid_r && u_dut.u_pbuf.pend_valid_r)) begin
+        @(posedge clk);
+      end
+      rst_n <= 1'b0;
+      lit_follow = 1'b0;
+      repeat (2) @(posedge clk);
+      fill_queue.delete();
+      lit_expect.delete();
+
+      // the page and its first beat are offered in the first cycle after reset
+      cmf_make_page(SEED + 11, 100 + i, KIND_ANY, PAGE_4K);
+      load_image(1'b0, slot);
+      fill_count = '{0, 0, 0};
+      queue_fill(1'b0, slot, 0, PAGE_4K / BEAT_BYTES);
+      fill_release = 1'b1;
+      @(posedge clk);
+      rst_n <= 1'b1;
+      start_page(1'b0, slot, 1'(i % 2));
+      fill_release = 1'b0;
+      run_started_page($sformatf("page after reset %0d", i), 1'(i % 2), 1'b0, slot, cycles);
+      checks++;
+      if (first_page_cycle != reset_end + 1 || first_fill_cycle != reset_end + 1) begin
+        $error("page after reset %0d: page taken %0d and first beat %0d cycles after reset", i,
+               first_page_cycle - reset_end, first_fill_cycle - reset_end);
+        errors++;
+      end
+    end
+    fill_gap_pct = 0;
+    lit_pct = 0;
+  endtask
+
   // abort in mid-page, then a page that must come out right
   task automatic test_abort();
     longint cycles;
@@ -723,9 +959,9 @@ module tmc_cmf_tb;
       queue_fill(1'b0, 0, 0, PAGE_4K / BEAT_BYTES);
       start_page(1'b0, 0, 1'(i % 2));
       repeat ($urandom_range(400, 5)) @(posedge clk);
-      abort <= 1'b1;
+      abort_req <= 1'b1;
       @(posedge clk);
-      abort <= 1'b0;
+      abort_req <= 1'b0;
       wait_fill_empty();
       while (!page_ready) begin
         @(posedge clk);
@@ -747,6 +983,9 @@ module tmc_cmf_tb;
     forwarded = 0;
     forward_run = 0;
     forward_run_max = 0;
+    odd_at_abort = 0;
+    start_with_stage = 0;
+    reset_with_line = 0;
     fill_in_extension = 0;
     round_at_limit = 0;
     fill_count = '{0, 0, 0};
@@ -762,7 +1001,8 @@ module tmc_cmf_tb;
     page_slot = 1'b0;
     page_16k = 1'b0;
     page_word_mode = 1'b0;
-    abort = 1'b0;
+    abort_req = 1'b0;
+    abort_with_odd = 1'b0;
     fill_big = 1'b0;
     corr_pulses = 0;
     err_pulses = 0;
@@ -776,10 +1016,13 @@ module tmc_cmf_tb;
     test_throughput();
     test_predecessor();
     test_same_entry();
+    test_literal_rate();
     test_slow_fill();
     test_parity();
     test_ecc();
     test_abort();
+    test_fill_orderings();
+    test_fill_reset();
     test_page_start();
     test_end_limit();
     test_alphabet(12);
@@ -797,7 +1040,17 @@ module tmc_cmf_tb;
           forwarded, fill_in_extension, round_at_limit);
       errors++;
     end
+    checks++;
+    if (odd_at_abort == 0 || start_with_stage == 0 || reset_with_line == 0) begin
+      $error(
+          "not covered: %0d odd beats in an abort cycle, %0d page starts with a staged beat, %0d resets with a line in the stage or fill register",
+          odd_at_abort, start_with_stage, reset_with_line);
+      errors++;
+    end
     $display("FIGURE cmf pages %0d, positions lost to bank conflicts %0d", pages, skipped_total);
+    $display("FIGURE cmf odd fill beats taken in an abort cycle %0d", odd_at_abort);
+    $display("FIGURE cmf page starts with an even beat in the stage %0d", start_with_stage);
+    $display("FIGURE cmf resets with a line in the stage or fill register %0d", reset_with_line);
     $display("FIGURE cmf lookups of the entry being inserted %0d", forwarded);
     $display("FIGURE cmf fill lines written during an extension %0d", fill_in_extension);
     $display("FIGURE cmf extension rounds all equal up to the limit %0d", round_at_limit);
