@@ -702,9 +702,9 @@ module tmc_cmf_tb;
         errors++;
       end
       checks++;
-      if (lit_rate_accepts < lit_rate_cycles - SLOT_LINES_TB) begin
+      if (lit_rate_accepts < lit_rate_cycles - longint'(SLOT_LINES_TB)) begin
         $error("literal rate mode %0d: %0d requests accepted in %0d cycles, at least %0d expected",
-               mode, lit_rate_accepts, lit_rate_cycles, lit_rate_cycles - SLOT_LINES_TB);
+               mode, lit_rate_accepts, lit_rate_cycles, lit_rate_cycles - longint'(SLOT_LINES_TB));
         errors++;
       end
       $display("FIGURE cmf literal reads, %s mode page with no match: %0d accepted in %0d cycles",
@@ -828,7 +828,7 @@ module tmc_cmf_tb;
       word_mode = 1'($urandom_range(1));
       fill_gap_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(60);
       ready_pct = $urandom_range(100, 50);
-      lit_pct = $urandom_range(1) ? 0 : 40;
+      lit_pct = ($urandom_range(1) != 0) ? 0 : 40;
       lit_front = 1'($urandom_range(1));
       fill_big = 1'b0;
 
@@ -900,6 +900,7 @@ module tmc_cmf_tb;
     longint cycles;
     for (int i = 0; i < 6; i++) begin
       int slot;
+      int gap;
       slot = i % 2;
       fill_gap_pct = $urandom_range(30);
       ready_pct = 100;
@@ -928,11 +929,14 @@ module tmc_cmf_tb;
       load_image(1'b0, slot);
       fill_count = '{0, 0, 0};
       queue_fill(1'b0, slot, 0, PAGE_4K / BEAT_BYTES);
+      gap = fill_gap_pct;
+      fill_gap_pct = 0;
       fill_release = 1'b1;
       @(posedge clk);
       rst_n <= 1'b1;
       start_page(1'b0, slot, 1'(i % 2));
       fill_release = 1'b0;
+      fill_gap_pct = gap;
       run_started_page($sformatf("page after reset %0d", i), 1'(i % 2), 1'b0, slot, cycles);
       checks++;
       if (first_page_cycle != reset_end + 1 || first_fill_cycle != reset_end + 1) begin
