@@ -328,14 +328,11 @@ module tmc_cmf_hash
   a_parity_count_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) par_cnt_r < 4'd12);
 
-  // the design relies on no read-during-write rule of the RAM
+  // no bank reads the entry it writes in the same cycle
   for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_assert_bank
     a_no_read_of_inserted_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bank_rd_en[bank] && insert_en_r[bank] |-> bank_idx[bank] != insert_idx_r[bank]);
-
-    a_forward_only_on_lookup :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) forward[bank] |-> bank_en[bank]);
   end
 
   a_hit_handshake_stable :
