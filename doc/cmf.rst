@@ -76,10 +76,11 @@ uncorrectable word in its half line. Literal requests pass a 2-entry queue and
 a head register, so ``o_lit_ready`` does not depend on arbitration.
 
 Literal rate. The literal port serves one beat a cycle. A literal read in the
-head register is granted in that cycle unless a fill write, an extension or
-measurement read, or a scan read that has waited four cycles takes its bank.
-Each of these holds the bank for one cycle and costs the literal port at most
-one accepted request. On a fully written page with no match, the scan's line
+head register is granted in that cycle unless its line still waits in the
+pending write register, or a fill write, an extension or measurement read, or
+a scan read that has waited four cycles takes its bank. Each of these accesses
+holds the bank for one cycle and costs the literal port at most one accepted
+request. On a fully written page with no match, the scan's line
 reads are the only other accesses, so requests made in every one of ``W``
 cycles are accepted at least ``W - L`` times, ``L`` being the lines of the
 page (64 for 4 KB). No literal read waits more than two cycles for a finder
