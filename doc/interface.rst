@@ -200,8 +200,7 @@ discarded without being accepted and get no completion; ``SQ_HEAD`` stays at
 the first of them. The queue stops new reads, its accepted jobs run normally,
 and when nothing is left it is disabled with HALTED set and cause 1. A
 completion record write with an error response halts the queue with cause 2
-in the same way. That record is lost and ``CQ_TAIL`` does not advance for it,
-so the queue's next record is written to the same slot.
+in the same way (see Record write errors).
 
 Doorbells. ``SQ_TAIL`` accepts any value below the SQ size while the queue is
 enabled, and the entries from ``SQ_HEAD`` up to the tail are posted. A write
@@ -284,8 +283,24 @@ Bits           Field         Meaning
 ``[127:96]``   stream CRC    CRC-32 of the compressed bytes, or pattern bits 63:32
 =============  ============  ======================================================
 
-The phase bit of a record is the ring's phase when it is written; software
-owns a slot while its phase bit differs from the phase it expects.
+The phase bit of a record is the phase of the ring pass its slot falls in.
+Software owns a slot while its phase bit differs from the phase it expects.
+
+Records of one queue are written in the order the engine finishes their jobs,
+each to the next slot of the ring. A record is published when its write
+response returns OKAY: ``CQ_TAIL`` then advances past it and it counts towards
+interrupt coalescing. Record writes are bursts on write ID 0, and responses
+on one ID return in order, so ``CQ_TAIL`` advances in slot order. One burst
+carries one or more records of one queue in consecutive slots, never more
+than 16 records, never past the end of the ring and never across a 256-byte
+boundary. Its strobes cover exactly the bytes of its records. A burst never
+carries records of two queues.
+
+Up to eight record bursts are outstanding. A record waiting for its write
+response holds back neither later records of its own queue nor records of
+other queues, so several records of one queue can be in flight. The writer
+joins records of one queue into one burst when they are waiting together, so
+its rate is not limited to eight records per write round trip.
 
 ============================  ====  ======================================  ==========================
 Status                        Code  Detail                                  Size and CRC fields
@@ -336,8 +351,69 @@ Order of completions
 Jobs complete in any order, across queues and within one queue. Within one
 queue, descriptors are accepted and dispatched in ring order. When two jobs
 finish in the same cycle, the order of their records is free. Every accepted
-descriptor yields exactly one record; a descriptor discarded after an abort or
-a read error yields none.
+descriptor yields exactly one record, written once and published unless it is
+lost after a record write error; a descriptor discarded after an abort or a
+read error yields none.
+
+Record write errors
+-------------------
+
+A record burst that gets SLVERR or DECERR fails every record it carries. The
+first such burst of a queue stops the queue's completions at its first
+record, at slot ``s``:
+
+* ``CQ_TAIL`` stays at ``s``, with its phase bit unchanged, until the queue is
+  next enabled.
+* Every record of the queue whose write response comes after the failing one
+  is lost. This includes the other records of the failing burst, records
+  already in flight and records of jobs that finish later. A lost record is
+  written like any other record, to the next slot in order (``s + 1``,
+  ``s + 2`` and so on, modulo the CQ size) with the phase bit that slot would
+  have carried, but it is never published.
+* The job of a lost record, and of each record in the failing burst, is
+  complete without a completion. Its job slot is freed and it no longer
+  keeps the queue busy.
+* The queue halts with cause 2 as described under Halt. When it has no job
+  left it is disabled with ``STATUS.HALTED`` set and ``STATUS[9:8]`` = 2.
+* Records of other queues are not affected.
+
+Every record burst with an error response, of any queue and whether or not
+its queue has already failed, logs one event 5. The entry holds the queue,
+the job slot of the burst's first record and the AXI response, and sets
+``ERR_STATUS[0]``. A lost record whose write returns OKAY logs nothing.
+Lost records add nothing to the queue's interrupt count, and
+``CNT_ECC_CORR`` and ``CNT_PARITY`` do not change.
+
+With ``n`` records lost in all (the failed ones included), the CQ holds:
+
+==================================  =========================================
+Slots                               Contents
+==================================  =========================================
+before ``CQ_TAIL``                  published records
+``CQ_TAIL`` to ``CQ_TAIL + n - 1``  lost records, in the order their jobs
+                                    finished; a slot whose write got an error
+                                    response is undefined
+from ``CQ_TAIL + n``                unchanged
+==================================  =========================================
+
+A lost record whose write returned OKAY can carry the expected phase bit. It
+follows slot ``CQ_TAIL``, which holds a record with the expected phase only if
+the failed write stored its data anyway. Software that takes records by their
+phase bits therefore sees lost records only in that case; software that must
+exclude them takes only the records before ``CQ_TAIL``.
+
+To resume after cause 2, software:
+
+1. waits for ``STATUS.HALTED``;
+2. takes the records before ``CQ_TAIL`` and treats every slot from
+   ``CQ_TAIL`` on as empty;
+3. takes each accepted descriptor (before ``SQ_HEAD``) without a published
+   record as ended without completion, its destination possibly written, and
+   posts it again if needed;
+4. pops the log and clears ``ERR_STATUS[0]``;
+5. rewrites every CQ slot with phase bit 0, because enable restarts the CQ at
+   slot 0 with phase 1 and a lost record can carry phase 1;
+6. writes ``CTRL.ENABLE = 1``.
 
 AXI usage
 ---------
