@@ -12,9 +12,14 @@ module tmc_cpl_writer
     output job_id_t  o_cpl_release_job,
 
     // completion ring state
+    input  logic      [NUM_QUEUES-1:0] i_q_restart,
     input  logic      [   ADDR_W-13:0] i_cq_base      [NUM_QUEUES],
+    input  logic      [           3:0] i_cq_log2      [NUM_QUEUES],
+    // tail and phase are only checked against the writer's own slot counters
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      [RING_IDX_W-1:0] i_cq_tail      [NUM_QUEUES],
     input  logic      [NUM_QUEUES-1:0] i_cq_phase,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       o_publish_valid,
     output queue_id_t                  o_publish_queue,
     output logic                       o_cpl_err_valid,
@@ -39,44 +44,126 @@ module tmc_cpl_writer
 );
 
   localparam int unsigned OUTSTANDING = 8;
-  localparam int unsigned STAGE_DEPTH = 2;
+  localparam int unsigned AW_DEPTH = 2;
+  localparam int unsigned W_DEPTH = MAX_BURST_BEATS;
+  localparam int unsigned RECORD_BYTES = 16;
+  localparam int unsigned RECORD_W = 8 * RECORD_BYTES;
   localparam int unsigned HALF_BYTES = BEAT_BYTES / 2;
-  localparam int unsigned RECORD_LOG2 = 4;
+  localparam int unsigned GROUP_MAX = BURST_BYTES / RECORD_BYTES;
+  localparam int unsigned GROUP_W = $clog2(GROUP_MAX);
+  localparam int unsigned BURST_COUNT_W = $clog2(OUTSTANDING + 1);
+  localparam int unsigned BASE_W = ADDR_W - 12;
+  localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_OFS_W;
 
   typedef struct packed {
     queue_id_t queue_id;
     job_id_t   job;
-  } pending_t;
+  } record_info_t;
 
-  logic      [           NUM_QUEUES-1:0] rec_busy_r;
-  logic      [           NUM_QUEUES-1:0] rec_busy_nxt;
+  typedef struct packed {
+    job_id_t            job;
+    logic [GROUP_W-1:0] count_m1;
+  } burst_t;
 
-  logic                                  take;
+  typedef struct packed {
+    burst_t    burst;
+    axi_resp_e resp;
+  } answer_t;
+
+  typedef struct packed {
+    queue_id_t              queue_id;
+    job_id_t                job;
+    cpl_t                   record;
+    logic                   odd;
+    logic [BEAT_ADDR_W-1:0] beat_addr;
+    logic                   joins;
+    logic                   block_end;
+  } staged_t;
+
+  function automatic logic [RING_IDX_W-1:0] ring_mask(input logic [3:0] log2);
+    return RING_IDX_W'((32'd1 << log2) - 32'd1);
+  endfunction
+
+  // input register
   logic                                  cpl_valid_r;
   cpl_req_t                              cpl_r;
-  logic                                  aw_in_ready;
-  logic                                  w_in_ready;
-  logic                                  pending_in_ready;
+
+  // slot assignment
+  logic         [        RING_IDX_W-1:0] wr_slot_r        [NUM_QUEUES];
+  logic         [        RING_IDX_W-1:0] wr_slot_nxt      [NUM_QUEUES];
+  logic         [        NUM_QUEUES-1:0] wr_phase_r;
+  logic         [        NUM_QUEUES-1:0] wr_phase_nxt;
+  queue_id_t                             last_queue_r;
+  logic                                  stage_load;
+  logic         [        RING_IDX_W-1:0] slot;
+  logic         [        RING_IDX_W-1:0] slot_mask;
+  logic                                  ring_end;
+  logic         [            BASE_W-1:0] record_page;
   cpl_t                                  record;
-  logic      [           RING_IDX_W-1:0] slot;
-  logic      [               ADDR_W-1:0] record_addr;
+  staged_t                               staged_in;
+  logic                                  staged_valid_r;
+  staged_t                               staged_r;
+
+  // burst packing
+  logic                                  open_r;
+  logic         [       BEAT_ADDR_W-1:0] group_addr_r;
+  job_id_t                               group_job_r;
+  logic         [           GROUP_W-1:0] group_count_m1_r;
+  logic         [     BURST_BEATS_W-1:0] group_pushed_r;
+  logic         [          RECORD_W-1:0] lower_r;
+  logic         [          RECORD_W-1:0] upper_r;
+  logic                                  lower_valid_r;
+  logic                                  upper_valid_r;
+  logic                                  follow;
+  logic                                  issue_room;
+  logic                                  push_previous;
+  logic                                  consume;
+  logic                                  close_new;
+  logic                                  close_old;
+  logic                                  aw_push;
+  logic                                  aw_room;
+  logic                                  w_push;
+  logic                                  w_room;
+  logic         [     BURST_COUNT_W-1:0] burst_count_r;
   wr_req_t                               aw_in;
   wr_beat_t                              w_in;
-  pending_t                              pending_in;
-  pending_t                              pending_head;
-  logic                                  pending_valid;
+  burst_t                                burst_in;
+
+  // responses and retirement
+  logic                                  info_room;
+  logic                                  info_valid;
+  record_info_t                          info_in;
+  record_info_t                          info_head;
+  logic                                  sent_valid;
+  burst_t                                sent_head;
+  logic                                  answer_valid;
+  answer_t                               answer_in;
+  answer_t                               answer_head;
+  logic                                  retire;
+  logic                                  retire_last;
+  logic                                  retire_err;
+  logic                                  retire_lost;
+  logic         [           GROUP_W-1:0] retire_index_r;
+  logic         [        NUM_QUEUES-1:0] failed_r;
+  logic         [        NUM_QUEUES-1:0] failed_nxt;
+  logic                                  release_valid_r;
+  logic                                  publish_r;
+  logic                                  lost_r;
+  logic                                  evt_r;
+  queue_id_t                             out_queue_r;
+  job_id_t                               out_job_r;
+  axi_resp_e                             out_resp_r;
 
   // occupancy is not needed, the ready outputs gate every push
   /* verilator lint_off UNUSEDSIGNAL */
-  logic      [$clog2(STAGE_DEPTH+1)-1:0] aw_count;
-  logic      [$clog2(STAGE_DEPTH+1)-1:0] w_count;
-  logic      [$clog2(OUTSTANDING+1)-1:0] pending_count;
+  logic         [$clog2(AW_DEPTH+1)-1:0] aw_count;
+  logic         [ $clog2(W_DEPTH+1)-1:0] w_count;
+  logic         [$clog2(NUM_JOBS+1)-1:0] info_count;
+  logic         [     BURST_COUNT_W-1:0] sent_count;
+  logic                                  sent_room;
+  logic         [     BURST_COUNT_W-1:0] answer_count;
+  logic                                  answer_room;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  logic                                  b_valid_r;
-  logic                                  b_ok_r;
-  axi_resp_e                             b_resp_r;
-  pending_t                              b_pending_r;
 
   // input register
   always_ff @(posedge i_clk) begin
@@ -93,13 +180,14 @@ module tmc_cpl_writer
     end
   end
 
-  // one record per queue in flight, so a lost record never has a later one behind it
-  assign take = cpl_valid_r && !rec_busy_r[cpl_r.queue] && aw_in_ready && w_in_ready &&
-                pending_in_ready;
-  assign o_cpl_ready = i_rst_n && (!cpl_valid_r || take);
+  assign stage_load = cpl_valid_r && (!staged_valid_r || consume);
+  assign o_cpl_ready = i_rst_n && (!cpl_valid_r || stage_load);
 
-  // record at the queue's tail
-  assign slot = i_cq_tail[cpl_r.queue];
+  // slot assignment, the queue's next slot and phase
+  assign slot = wr_slot_r[cpl_r.queue];
+  assign slot_mask = ring_mask(i_cq_log2[cpl_r.queue]);
+  assign ring_end = (slot == slot_mask);
+  assign record_page = i_cq_base[cpl_r.queue] + BASE_W'(slot[RING_IDX_W-1:8]);
 
   always_comb begin
     record            = '0;
@@ -108,35 +196,158 @@ module tmc_cpl_writer
     record.status     = cpl_r.status;
     record.detail     = cpl_r.detail;
     record.out_size   = cpl_r.out_size;
-    record.phase      = i_cq_phase[cpl_r.queue];
+    record.phase      = wr_phase_r[cpl_r.queue];
     record.page_crc   = cpl_r.result[31:0];
     record.stream_crc = cpl_r.result[63:32];
   end
 
-  assign record_addr = {i_cq_base[cpl_r.queue], 12'h000} + ADDR_W'({slot, RECORD_LOG2'(0)});
+  assign staged_in.queue_id = cpl_r.queue;
+  assign staged_in.job = cpl_r.job;
+  assign staged_in.record = record;
+  assign staged_in.odd = slot[0];
+  assign staged_in.beat_addr = {record_page, slot[7:1]};
+  assign staged_in.joins = (cpl_r.queue == last_queue_r) && (slot[3:0] != 4'd0);
+  assign staged_in.block_end = (slot[3:0] == 4'hF) || ring_end;
 
-  assign aw_in.job = cpl_r.job;
-  assign aw_in.addr = {record_addr[ADDR_W-1:BEAT_OFS_W], BEAT_OFS_W'(0)};
-  assign aw_in.beats_m1 = '0;
+  always_comb begin
+    wr_slot_nxt  = wr_slot_r;
+    wr_phase_nxt = wr_phase_r;
+    if (stage_load) begin
+      wr_slot_nxt[cpl_r.queue] = ring_end ? '0 : slot + 1'b1;
+      if (ring_end) begin
+        wr_phase_nxt[cpl_r.queue] = !wr_phase_r[cpl_r.queue];
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (i_q_restart[q]) begin
+        wr_slot_nxt[q]  = '0;
+        wr_phase_nxt[q] = 1'b1;
+      end
+    end
+  end
 
-  // a record is half a beat
-  assign w_in.data = {record, record};
-  assign w_in.strb = record_addr[RECORD_LOG2] ? {{HALF_BYTES{1'b1}}, {HALF_BYTES{1'b0}}}
-                                              : {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}};
-  assign w_in.last = 1'b1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        wr_slot_r[q] <= '0;
+      end
+      wr_phase_r     <= '1;
+      last_queue_r   <= '0;
+      staged_valid_r <= 1'b0;
+    end else begin
+      wr_slot_r  <= wr_slot_nxt;
+      wr_phase_r <= wr_phase_nxt;
+      if (stage_load) begin
+        last_queue_r <= cpl_r.queue;
+      end
+      if (stage_load) begin
+        staged_valid_r <= 1'b1;
+      end else if (consume) begin
+        staged_valid_r <= 1'b0;
+      end
+    end
+  end
 
-  assign pending_in.queue_id = cpl_r.queue;
-  assign pending_in.job = cpl_r.job;
+  always_ff @(posedge i_clk) begin
+    if (stage_load) begin
+      staged_r <= staged_in;
+    end
+  end
+
+  // burst packing
+  // a record joins the open burst when it follows the burst's last record in
+  // the same 256-byte block; the burst is closed at once when the record
+  // behind it cannot join, and otherwise stays open while it has no room
+  assign issue_room = aw_room && (burst_count_r < BURST_COUNT_W'(OUTSTANDING));
+  assign follow = cpl_valid_r && (cpl_r.queue == staged_r.queue_id) && !staged_r.block_end;
+  assign push_previous = open_r && !staged_r.odd && upper_valid_r;
+
+  assign consume = staged_valid_r && (!open_r || staged_r.joins) && info_room &&
+                   (!push_previous || w_room);
+  assign close_new = consume && !follow && !push_previous && issue_room && w_room;
+  assign close_old = open_r && !(staged_valid_r && staged_r.joins) && issue_room && w_room;
+
+  assign aw_push = close_new || close_old;
+  assign w_push = close_old || close_new || (consume && push_previous);
+
+  always_comb begin
+    aw_in          = '0;
+    burst_in       = '0;
+    w_in           = '0;
+    w_in.last      = 1'b1;
+    aw_in.job      = open_r ? group_job_r : staged_r.job;
+    aw_in.addr     = {(open_r ? group_addr_r : staged_r.beat_addr), BEAT_OFS_W'(0)};
+    aw_in.beats_m1 = open_r ? group_pushed_r : '0;
+    burst_in.job   = aw_in.job;
+    if (close_old) begin
+      burst_in.count_m1 = group_count_m1_r;
+      w_in.data = {upper_r, lower_r};
+      w_in.strb = {{HALF_BYTES{upper_valid_r}}, {HALF_BYTES{lower_valid_r}}};
+    end else if (push_previous) begin
+      w_in.data = {upper_r, lower_r};
+      w_in.strb = {{HALF_BYTES{upper_valid_r}}, {HALF_BYTES{lower_valid_r}}};
+      w_in.last = 1'b0;
+    end else begin
+      burst_in.count_m1 = open_r ? group_count_m1_r + 1'b1 : '0;
+      w_in.data = {staged_r.record, (lower_valid_r ? lower_r : staged_r.record)};
+      w_in.strb = staged_r.odd ? {{HALF_BYTES{1'b1}}, {HALF_BYTES{lower_valid_r}}}
+                               : {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r        <= 1'b0;
+      lower_valid_r <= 1'b0;
+      upper_valid_r <= 1'b0;
+      burst_count_r <= '0;
+    end else begin
+      if (close_old || close_new) begin
+        open_r        <= 1'b0;
+        lower_valid_r <= 1'b0;
+        upper_valid_r <= 1'b0;
+      end else if (consume) begin
+        open_r <= 1'b1;
+        if (staged_r.odd) begin
+          upper_valid_r <= 1'b1;
+        end else begin
+          lower_valid_r <= 1'b1;
+          upper_valid_r <= 1'b0;
+        end
+      end
+      burst_count_r <= burst_count_r + BURST_COUNT_W'(aw_push)
+          - BURST_COUNT_W'(retire && retire_last);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (consume) begin
+      if (staged_r.odd) begin
+        upper_r <= staged_r.record;
+      end else begin
+        lower_r <= staged_r.record;
+      end
+      if (!open_r) begin
+        group_addr_r     <= staged_r.beat_addr;
+        group_job_r      <= staged_r.job;
+        group_count_m1_r <= '0;
+        group_pushed_r   <= '0;
+      end else begin
+        group_count_m1_r <= group_count_m1_r + 1'b1;
+        group_pushed_r   <= group_pushed_r + BURST_BEATS_W'(push_previous);
+      end
+    end
+  end
 
   tmc_fifo #(
       .WIDTH($bits(wr_req_t)),
-      .DEPTH(STAGE_DEPTH)
+      .DEPTH(AW_DEPTH)
   ) u_aw_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (take),
-      .o_in_ready (aw_in_ready),
+      .i_in_valid (aw_push),
+      .o_in_ready (aw_room),
       .i_in_data  (aw_in),
       .o_out_valid(o_wr_aw_valid),
       .i_out_ready(i_wr_aw_ready),
@@ -146,13 +357,13 @@ module tmc_cpl_writer
 
   tmc_fifo #(
       .WIDTH($bits(wr_beat_t)),
-      .DEPTH(STAGE_DEPTH)
+      .DEPTH(W_DEPTH)
   ) u_w_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (take),
-      .o_in_ready (w_in_ready),
+      .i_in_valid (w_push),
+      .o_in_ready (w_room),
       .i_in_data  (w_in),
       .o_out_valid(o_wr_w_valid),
       .i_out_ready(i_wr_w_ready),
@@ -160,70 +371,135 @@ module tmc_cpl_writer
       .o_count    (w_count)
   );
 
+  // records in write order, popped one a cycle as their bursts are answered
+  assign info_in.queue_id = staged_r.queue_id;
+  assign info_in.job = staged_r.job;
+
   tmc_fifo #(
-      .WIDTH($bits(pending_t)),
-      .DEPTH(OUTSTANDING)
-  ) u_pending_fifo (
+      .WIDTH($bits(record_info_t)),
+      .DEPTH(NUM_JOBS)
+  ) u_info_fifo (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (take),
-      .o_in_ready (pending_in_ready),
-      .i_in_data  (pending_in),
-      .o_out_valid(pending_valid),
-      .i_out_ready(i_wr_b_valid),
-      .o_out_data (pending_head),
-      .o_count    (pending_count)
+      .i_in_valid (consume),
+      .o_in_ready (info_room),
+      .i_in_data  (info_in),
+      .o_out_valid(info_valid),
+      .i_out_ready(retire),
+      .o_out_data (info_head),
+      .o_count    (info_count)
   );
 
-  // write responses
+  // bursts waiting for their response, then waiting to retire
+  tmc_fifo #(
+      .WIDTH($bits(burst_t)),
+      .DEPTH(OUTSTANDING)
+  ) u_sent_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_in_valid (aw_push),
+      .o_in_ready (sent_room),
+      .i_in_data  (burst_in),
+      .o_out_valid(sent_valid),
+      .i_out_ready(i_wr_b_valid),
+      .o_out_data (sent_head),
+      .o_count    (sent_count)
+  );
+
+  assign answer_in.burst = sent_head;
+  assign answer_in.resp  = i_wr_b_resp;
+
+  tmc_fifo #(
+      .WIDTH($bits(answer_t)),
+      .DEPTH(OUTSTANDING)
+  ) u_answer_fifo (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_flush    (1'b0),
+      .i_in_valid (i_wr_b_valid),
+      .o_in_ready (answer_room),
+      .i_in_data  (answer_in),
+      .o_out_valid(answer_valid),
+      .i_out_ready(retire && retire_last),
+      .o_out_data (answer_head),
+      .o_count    (answer_count)
+  );
+
+  // retirement, one record a cycle
+  // a queue whose record failed publishes nothing more until it is enabled again
+  assign retire = answer_valid && info_valid;
+  assign retire_last = (retire_index_r == answer_head.burst.count_m1);
+  assign retire_err = answer_head.resp[1];
+  assign retire_lost = retire_err || failed_r[info_head.queue_id];
+
+  always_comb begin
+    failed_nxt = failed_r & ~i_q_restart;
+    if (retire && retire_err) begin
+      failed_nxt[info_head.queue_id] = 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      b_valid_r   <= 1'b0;
-      b_ok_r      <= 1'b0;
-      b_resp_r    <= RESP_OKAY;
-      b_pending_r <= '0;
+      retire_index_r  <= '0;
+      failed_r        <= '0;
+      release_valid_r <= 1'b0;
+      publish_r       <= 1'b0;
+      lost_r          <= 1'b0;
+      evt_r           <= 1'b0;
     end else begin
-      b_valid_r <= i_wr_b_valid;
-      if (i_wr_b_valid) begin
-        b_ok_r      <= !i_wr_b_resp[1];
-        b_resp_r    <= i_wr_b_resp;
-        b_pending_r <= pending_head;
+      if (retire) begin
+        retire_index_r <= retire_last ? '0 : retire_index_r + 1'b1;
+      end
+      failed_r        <= failed_nxt;
+      release_valid_r <= retire;
+      publish_r       <= retire && !retire_lost;
+      lost_r          <= retire && retire_lost;
+      evt_r           <= retire && retire_err && (retire_index_r == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (retire) begin
+      out_queue_r <= info_head.queue_id;
+      out_job_r   <= info_head.job;
+      out_resp_r  <= answer_head.resp;
+    end
+  end
+
+  assign o_cpl_release_valid = release_valid_r;
+  assign o_cpl_release_job = out_job_r;
+  assign o_publish_valid = publish_r;
+  assign o_publish_queue = out_queue_r;
+  assign o_cpl_err_valid = lost_r;
+  assign o_cpl_err_queue = out_queue_r;
+
+  assign o_evt_cpl_err_valid = evt_r;
+  assign o_evt_cpl_err_queue = out_queue_r;
+  assign o_evt_cpl_err_job = out_job_r;
+  assign o_evt_cpl_err_resp = out_resp_r;
+
+`ifndef SYNTHESIS
+  // records of each queue between slot assignment and release
+  localparam int unsigned HELD_W = $clog2(NUM_JOBS + 1);
+
+  logic [HELD_W-1:0] held_r[NUM_QUEUES];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        held_r[q] <= '0;
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        held_r[q] <= held_r[q] + HELD_W'(stage_load && cpl_r.queue == queue_id_t'(q))
+            - HELD_W'(release_valid_r && out_queue_r == queue_id_t'(q));
       end
     end
   end
 
-  always_comb begin
-    rec_busy_nxt = rec_busy_r;
-    if (b_valid_r) begin
-      rec_busy_nxt[b_pending_r.queue_id] = 1'b0;
-    end
-    if (take) begin
-      rec_busy_nxt[cpl_r.queue] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rec_busy_r <= '0;
-    end else begin
-      rec_busy_r <= rec_busy_nxt;
-    end
-  end
-
-  assign o_publish_valid = b_valid_r && b_ok_r;
-  assign o_publish_queue = b_pending_r.queue_id;
-  assign o_cpl_err_valid = b_valid_r && !b_ok_r;
-  assign o_cpl_err_queue = b_pending_r.queue_id;
-  assign o_cpl_release_valid = b_valid_r;
-  assign o_cpl_release_job = b_pending_r.job;
-
-  assign o_evt_cpl_err_valid = b_valid_r && !b_ok_r;
-  assign o_evt_cpl_err_queue = b_pending_r.queue_id;
-  assign o_evt_cpl_err_job = b_pending_r.job;
-  assign o_evt_cpl_err_resp = b_resp_r;
-
-`ifndef SYNTHESIS
   a_cpl_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_cpl_valid && !o_cpl_ready |=> i_cpl_valid && $stable(
@@ -243,15 +519,65 @@ module tmc_cpl_writer
   ));
 
   a_b_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_b_valid |-> pending_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_b_valid |-> sent_valid);
 
   a_b_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_wr_b_valid |-> i_wr_b_job == pending_head.job);
+    i_wr_b_valid |-> i_wr_b_job == sent_head.job);
 
-  a_b_queue_busy :
+  a_burst_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_valid_r |-> rec_busy_r[b_pending_r.queue_id]);
+    burst_count_r <= BURST_COUNT_W'(OUTSTANDING) &&
+      32'(burst_count_r) == 32'(sent_count) + 32'(answer_count));
+
+  a_info_never_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_valid_r |-> info_room);
+
+  a_answer_has_records :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_valid |-> info_valid);
+
+  a_burst_first_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retire && retire_index_r == '0 |-> info_head.job == answer_head.burst.job);
+
+  a_burst_one_queue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    retire && retire_index_r != '0 |-> info_head.queue_id == out_queue_r);
+
+  a_nothing_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_count_r == '0 && !open_r |-> !info_valid);
+
+  a_joins_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    consume && open_r |-> staged_r.beat_addr ==
+      group_addr_r + BEAT_ADDR_W'(group_pushed_r) + BEAT_ADDR_W'(push_previous));
+
+  a_half_beats :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    consume && open_r && staged_r.odd |-> lower_valid_r && !upper_valid_r);
+
+  a_open_has_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r |-> lower_valid_r || upper_valid_r);
+
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    // with no failed record the writer's slot is CQ_TAIL plus the records held
+    a_slot_follows_tail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !failed_r[q] |-> ((wr_slot_r[q] - i_cq_tail[q]) & ring_mask(
+        i_cq_log2[q]
+    )) == RING_IDX_W'(held_r[q]) &&
+        wr_phase_r[q] == (i_cq_phase[q] ^ (wr_slot_r[q] < i_cq_tail[q])));
+
+    a_restart_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_q_restart[q] |-> held_r[q] == '0 && !(cpl_valid_r && cpl_r.queue == queue_id_t'(q)));
+
+    a_publish_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      release_valid_r && out_queue_r == queue_id_t'(q) |-> held_r[q] != '0);
+  end
 `endif
 
 endmodule

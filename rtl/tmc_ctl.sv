@@ -111,6 +111,7 @@ module tmc_ctl
   logic      [RING_IDX_W-1:0] sq_tail         [NUM_QUEUES];
   logic      [RING_IDX_W-1:0] sq_head         [NUM_QUEUES];
   logic      [   ADDR_W-13:0] cq_base         [NUM_QUEUES];
+  logic      [           3:0] cq_log2         [NUM_QUEUES];
   logic      [RING_IDX_W-1:0] cq_tail         [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] cq_phase;
   logic      [  RING_IDX_W:0] credits         [NUM_QUEUES];
@@ -217,6 +218,7 @@ module tmc_ctl
       .o_sq_tail        (sq_tail),
       .o_sq_head        (sq_head),
       .o_cq_base        (cq_base),
+      .o_cq_log2        (cq_log2),
       .o_cq_tail        (cq_tail),
       .o_cq_phase       (cq_phase),
       .o_credits        (credits),
@@ -272,7 +274,9 @@ module tmc_ctl
       .o_cpl_ready        (o_cpl_ready),
       .o_cpl_release_valid(o_cpl_release_valid),
       .o_cpl_release_job  (o_cpl_release_job),
+      .i_q_restart        (q_restart),
       .i_cq_base          (cq_base),
+      .i_cq_log2          (cq_log2),
       .i_cq_tail          (cq_tail),
       .i_cq_phase         (cq_phase),
       .o_publish_valid    (publish_valid),

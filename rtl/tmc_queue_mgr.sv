@@ -35,7 +35,6 @@ module tmc_queue_mgr
     input queue_id_t i_publish_queue,
     input logic      i_cpl_err_valid,
     input queue_id_t i_cpl_err_queue,
-
     input logic [NUM_QUEUES-1:0] i_q_jobs_busy,
 
     // queue state
@@ -48,6 +47,7 @@ module tmc_queue_mgr
     output logic [RING_IDX_W-1:0] o_sq_tail        [NUM_QUEUES],
     output logic [RING_IDX_W-1:0] o_sq_head        [NUM_QUEUES],
     output logic [   ADDR_W-13:0] o_cq_base        [NUM_QUEUES],
+    output logic [           3:0] o_cq_log2        [NUM_QUEUES],
     output logic [RING_IDX_W-1:0] o_cq_tail        [NUM_QUEUES],
     output logic [NUM_QUEUES-1:0] o_cq_phase,
     output logic [  RING_IDX_W:0] o_credits        [NUM_QUEUES],
@@ -561,6 +561,7 @@ module tmc_queue_mgr
       o_sq_tail[q] = sq_tail_r[q];
       o_sq_head[q] = sq_head_r[q];
       o_cq_base[q] = cq_base_r[q];
+      o_cq_log2[q] = cq_log2_r[q];
       o_cq_tail[q] = cq_tail_r[q];
       o_credits[q] = credits_r[q];
       o_weight[q]  = weight_r[q];
