@@ -247,6 +247,9 @@ module tmc_ctl_tb;
   job_id_t         last_cpl_err_job;
   axi_resp_e       last_cpl_err_resp;
   int unsigned     seq_counter;
+  int              inject_list         [         $];
+  longint unsigned first_b_cycle       [NUM_QUEUES];
+  longint unsigned last_write_cycle    [NUM_QUEUES];
 
   // responder settings
   int unsigned     rd_latency;
@@ -358,6 +361,7 @@ module tmc_ctl_tb;
   typedef struct {
     job_id_t         job;
     longint unsigned addr;
+    int unsigned     beats;
   } aw_t;
 
   typedef struct {
@@ -365,48 +369,50 @@ module tmc_ctl_tb;
     axi_resp_e       resp;
     longint unsigned due;
     int              queue;
-    int unsigned     slot;
+    int unsigned     slots[$];
+    job_id_t         jobs[$];
   } b_t;
 
-  aw_t             aw_pending    [       $];
-  wr_beat_t        w_pending     [       $];
-  b_t              b_pending     [       $];
-  job_id_t         release_expect[       $];
-  int unsigned     aw_count;
+  aw_t             aw_pending      [         $];
+  wr_beat_t        w_pending       [         $];
+  b_t              b_pending       [         $];
+  job_id_t         release_expect  [         $];
+  int unsigned     aw_beats;
   int unsigned     w_count;
   job_id_t         last_lost_job;
+  job_id_t         first_failed_job[NUM_QUEUES];
+  bit              q_failed        [NUM_QUEUES];
+  int unsigned     wr_abs          [NUM_QUEUES];
+  int unsigned     written_at_fail [NUM_QUEUES];
+  int unsigned     max_inflight    [NUM_QUEUES];
+  int unsigned     bursts          [NUM_QUEUES];
+  int unsigned     multi_bursts;
+  job_id_t         cpl_order       [NUM_QUEUES] [$];
+  job_id_t         lost_order      [NUM_QUEUES] [$];
 
   // jobs in the sched stand-in
-  bit              job_used      [NUM_JOBS];
-  bit              job_done_offer[NUM_JOBS];
-  longint unsigned job_ready_at  [NUM_JOBS];
-  cpl_req_t        job_cpl       [NUM_JOBS];
+  bit              job_used        [  NUM_JOBS];
+  bit              job_done_offer  [  NUM_JOBS];
+  longint unsigned job_ready_at    [  NUM_JOBS];
+  cpl_req_t        job_cpl         [  NUM_JOBS];
 
-  task automatic check_record(input aw_t aw, input wr_beat_t beat, output int queue,
-                              output int unsigned slot);
-    int q;
-    longint unsigned rec_addr;
-    cpl_t rec;
+  // a record is the next one of its queue, in the order the writer took the
+  // completions, at the queue's next slot
+  task automatic check_record(input int q, input longint unsigned rec_addr, input cpl_t rec,
+                              output job_id_t job, output int unsigned slot);
     cpl_req_t exp;
     int unsigned abs_index;
-    bit upper;
-    queue = -1;
-    slot = 0;
-    exp = job_cpl[aw.job];
-    q = int'(exp.queue);
-    check(job_used[aw.job] && job_done_offer[aw.job], $sformatf("record for unknown job %0d", aw.job
-          ));
-    abs_index = pub_abs[q] + rec_inflight[q];
+    job = '0;
+    abs_index = wr_abs[q];
     slot = abs_index % cq_size[q];
-    rec_addr = cq_base[q] + 16 * slot;
-    check(aw.addr == (rec_addr & ~longint'(31)), $sformatf(
-          "q%0d record address %h, expected slot %0d at %h", q, aw.addr, slot, rec_addr));
-    check(queue_of_cq_addr(aw.addr) == q, "record outside its CQ");
-    upper = rec_addr[4];
-    check(beat.strb == (upper ? {{16{1'b1}}, {16{1'b0}}} : {{16{1'b0}}, {16{1'b1}}}), $sformatf(
-          "record strobes %h", beat.strb));
-    check(beat.last, "record beat without last");
-    rec = upper ? cpl_t'(beat.data[255:128]) : cpl_t'(beat.data[127:0]);
+    check(cpl_order[q].size() != 0, $sformatf("q%0d record with no completion taken", q));
+    if (cpl_order[q].size() != 0) begin
+      job = cpl_order[q].pop_front();
+    end
+    exp = job_cpl[job];
+    check(job_used[job] && job_done_offer[job], $sformatf("record for unknown job %0d", job));
+    check(rec_addr == cq_base[q] + 16 * slot, $sformatf(
+          "q%0d record at %h, expected slot %0d at %h", q, rec_addr, slot, cq_base[q] + 16 * slot));
     check(rec.tag == exp.tag, "record tag");
     check(rec.sq_index == exp.sq_index, "record sq index");
     check(rec.status == exp.status, "record status");
@@ -418,7 +424,75 @@ module tmc_ctl_tb;
     check(rec.phase == !((abs_index / cq_size[q]) % 2), $sformatf(
           "q%0d record phase %0d at pass %0d", q, rec.phase, abs_index / cq_size[q]));
     check(!unconsumed[q][slot], $sformatf("q%0d record overwrites unconsumed slot %0d", q, slot));
-    queue = q;
+    wr_abs[q]++;
+  endtask
+
+  // one burst: records of one queue in consecutive halves of its beats
+  task automatic check_burst(input aw_t aw, input wr_beat_t beats[$], output b_t b);
+    int q;
+    int halves;
+    bit seen_gap;
+    longint unsigned first_addr;
+    b.job   = aw.job;
+    b.resp  = RESP_OKAY;
+    b.queue = -1;
+    b.slots.delete();
+    b.jobs.delete();
+    check(aw.addr[4:0] == '0, "record burst not beat aligned");
+    check(aw.beats <= 8 && (aw.addr % 256) + 32 * aw.beats <= 256, $sformatf(
+          "record burst of %0d beats at %h crosses 256 bytes", aw.beats, aw.addr));
+    q = queue_of_cq_addr(aw.addr);
+    check(q >= 0, $sformatf("record burst outside every CQ at %h", aw.addr));
+    if (q < 0) begin
+      return;
+    end
+    b.queue  = q;
+    halves   = 0;
+    seen_gap = 0;
+    for (int i = 0; i < aw.beats; i++) begin
+      check(beats[i].last == (i == aw.beats - 1), "record beat last flag");
+      for (int h = 0; h < 2; h++) begin
+        logic [15:0] strb;
+        strb = beats[i].strb[16*h+:16];
+        check(strb == '0 || strb == '1, $sformatf("record strobes %h", beats[i].strb));
+        if (strb == '1) begin
+          longint unsigned rec_addr;
+          job_id_t job;
+          int unsigned slot;
+          check(!seen_gap, "record burst with a gap between records");
+          rec_addr = aw.addr + 32 * i + 16 * h;
+          check(queue_of_cq_addr(rec_addr) == q, "record burst spans two CQs");
+          check_record(q, rec_addr, cpl_t'(beats[i].data[128*h+:128]), job, slot);
+          if (halves == 0) begin
+            check(job == aw.job, "burst job is not its first record's job");
+          end
+          if (wr_err_at.exists(rec_addr)) begin
+            b.resp = wr_err_at[rec_addr];
+            wr_err_at.delete(rec_addr);
+          end
+          b.slots.push_back(slot);
+          b.jobs.push_back(job);
+          halves++;
+        end else if (halves != 0) begin
+          seen_gap = 1;
+        end
+      end
+    end
+    check(halves != 0, "record burst without a record");
+    check(!(beats[0].strb[15:0] == '0 && beats[0].strb[31:16] == '0), "empty first beat");
+    if (halves > 1) begin
+      multi_bursts++;
+    end
+    bursts[q]++;
+    if (b.resp == RESP_OKAY) begin
+      for (int i = 0; i < aw.beats; i++) begin
+        for (int k = 0; k < BEAT_BYTES; k++) begin
+          if (beats[i].strb[k]) begin
+            mem[aw.addr+32*i+k] = beats[i].data[8*k+:8];
+          end
+        end
+      end
+    end
   endtask
 
   always @(posedge clk) begin
@@ -432,57 +506,47 @@ module tmc_ctl_tb;
       wr_b_valid <= 1'b0;
       wr_b_job <= '0;
       wr_b_resp <= RESP_OKAY;
-      aw_count = 0;
+      aw_beats = 0;
       w_count  = 0;
     end else begin
       wr_aw_ready <= ($urandom_range(99) < wr_ready_pct);
       wr_w_ready  <= ($urandom_range(99) < wr_ready_pct);
 
-      // a burst is offered only with its beat ready
-      if (wr_aw_valid && aw_count >= w_count) begin
-        check(wr_w_valid, "record AW offered before its beat");
+      // a burst is offered only with its beats ready
+      if (wr_aw_valid && aw_beats >= w_count) begin
+        check(wr_w_valid, "record AW offered before its beats");
       end
 
       if (wr_aw_valid && wr_aw_ready) begin
         aw_t aw;
-        aw.job  = wr_aw.job;
-        aw.addr = longint'(wr_aw.addr);
-        check(wr_aw.beats_m1 == '0, "record burst longer than one beat");
+        aw.job   = wr_aw.job;
+        aw.addr  = longint'(wr_aw.addr);
+        aw.beats = int'(wr_aw.beats_m1) + 1;
         aw_pending.push_back(aw);
-        aw_count++;
+        aw_beats += aw.beats;
       end
       if (wr_w_valid && wr_w_ready) begin
         w_pending.push_back(wr_w);
         w_count++;
       end
 
-      while (aw_pending.size() != 0 && w_pending.size() != 0) begin
+      while (aw_pending.size() != 0 && w_pending.size() >= aw_pending[0].beats) begin
         aw_t aw;
-        wr_beat_t beat;
+        wr_beat_t beats[$];
         b_t b;
-        int q;
-        int unsigned slot;
-        aw   = aw_pending.pop_front();
-        beat = w_pending.pop_front();
-        check_record(aw, beat, q, slot);
-        b.job   = aw.job;
-        b.resp  = RESP_OKAY;
-        b.due   = cycle + wr_latency;
-        b.queue = q;
-        b.slot  = slot;
-        if (wr_err_at.exists(aw.addr + (beat.strb[16] ? 16 : 0))) begin
-          b.resp = wr_err_at[aw.addr+(beat.strb[16]?16 : 0)];
-          wr_err_at.delete(aw.addr + (beat.strb[16] ? 16 : 0));
+        aw = aw_pending.pop_front();
+        beats.delete();
+        for (int i = 0; i < aw.beats; i++) begin
+          beats.push_back(w_pending.pop_front());
         end
-        if (b.resp == RESP_OKAY) begin
-          for (int i = 0; i < BEAT_BYTES; i++) begin
-            if (beat.strb[i]) begin
-              mem[aw.addr+i] = beat.data[8*i+:8];
-            end
+        check_burst(aw, beats, b);
+        b.due = cycle + wr_latency;
+        if (b.queue >= 0) begin
+          last_write_cycle[b.queue] = cycle;
+          rec_inflight[b.queue] += b.jobs.size();
+          if (rec_inflight[b.queue] > max_inflight[b.queue]) begin
+            max_inflight[b.queue] = rec_inflight[b.queue];
           end
-        end
-        if (q >= 0) begin
-          rec_inflight[q]++;
         end
         b_pending.push_back(b);
       end
@@ -490,20 +554,34 @@ module tmc_ctl_tb;
       wr_b_valid <= 1'b0;
       if (b_pending.size() != 0 && b_pending[0].due <= cycle) begin
         b_t b;
+        int q;
         b = b_pending.pop_front();
         wr_b_valid <= 1'b1;
         wr_b_job   <= b.job;
         wr_b_resp  <= b.resp;
-        release_expect.push_back(b.job);
-        if (b.queue >= 0) begin
-          rec_inflight[b.queue]--;
-          if (b.resp == RESP_OKAY) begin
-            unconsumed[b.queue][b.slot] = 1'b1;
-            pub_abs[b.queue]++;
-            records_ok[b.queue]++;
-          end else begin
-            records_lost[b.queue]++;
-            last_lost_job = b.job;
+        q = b.queue;
+        if (q >= 0) begin
+          if (first_b_cycle[q] == 0) begin
+            first_b_cycle[q] = cycle;
+          end
+          // the first failed burst stops the queue at its first record
+          if (b.resp != RESP_OKAY && !q_failed[q]) begin
+            q_failed[q] = 1'b1;
+            first_failed_job[q] = b.jobs[0];
+            written_at_fail[q] = rec_inflight[q];
+          end
+          rec_inflight[q] -= b.jobs.size();
+          foreach (b.jobs[i]) begin
+            release_expect.push_back(b.jobs[i]);
+            if (q_failed[q]) begin
+              records_lost[q]++;
+              last_lost_job = b.jobs[i];
+              lost_order[q].push_back(b.jobs[i]);
+            end else begin
+              unconsumed[q][b.slots[i]] = 1'b1;
+              pub_abs[q]++;
+              records_ok[q]++;
+            end
           end
         end
       end
@@ -518,6 +596,8 @@ module tmc_ctl_tb;
   logic        pop_capture_abort;
   job_id_t     pop_capture_job;
   int unsigned offer_ptr;
+  int unsigned offer_gap;
+  int unsigned offer_hold;
   logic        job_avail;
 
   function automatic int free_job();
@@ -558,6 +638,7 @@ module tmc_ctl_tb;
       pop_ptr <= 0;
       cpl_valid <= 1'b0;
       cpl <= '0;
+      offer_hold = 0;
       for (int j = 0; j < NUM_JOBS; j++) begin
         job_used[j] = 1'b0;
         job_done_offer[j] = 1'b0;
@@ -625,12 +706,37 @@ module tmc_ctl_tb;
         pop_ptr <= (q + 1) % NUM_QUEUES;
       end
 
+      // jobs without descriptors, to load the completion writer alone
+      if (inject_list.size() != 0 && free_job() >= 0) begin
+        int q;
+        int j;
+        q = inject_list.pop_front();
+        j = free_job();
+        seq_counter++;
+        job_used[j] = 1'b1;
+        job_done_offer[j] = 1'b0;
+        job_cpl[j] = '0;
+        job_cpl[j].job = job_id_t'(j);
+        job_cpl[j].queue = queue_id_t'(q);
+        job_cpl[j].tag = 16'(seq_counter);
+        job_cpl[j].sq_index = 12'(seq_counter);
+        job_cpl[j].status = ST_SUCCESS;
+        job_cpl[j].out_size = SIZE_W'($urandom_range(4096, 1));
+        job_cpl[j].result = {$urandom, $urandom};
+        job_ready_at[j] = cycle;
+        jobs_held[q]++;
+      end
+
       // one completion offered at a time
       if (cpl_valid && cpl_ready) begin
         job_done_offer[cpl.job] = 1'b1;
+        cpl_order[cpl.queue].push_back(cpl.job);
         cpl_valid <= 1'b0;
+        offer_hold = offer_gap;
+      end else if (offer_hold != 0) begin
+        offer_hold--;
       end
-      if (!cpl_valid || cpl_ready) begin
+      if ((!cpl_valid || cpl_ready) && offer_hold == 0) begin
         for (int k = 0; k < NUM_JOBS; k++) begin
           int j;
           j = (offer_ptr + k) % NUM_JOBS;
@@ -781,6 +887,9 @@ module tmc_ctl_tb;
     next_pop[q] = 0;
     fetch_model[q] = 0;
     pub_abs[q] = 0;
+    wr_abs[q] = 0;
+    q_failed[q] = 1'b0;
+    cpl_order[q].delete();
     posted_total[q] = 0;
     posted_desc[q].delete();
     posted_class[q].delete();
@@ -855,9 +964,19 @@ module tmc_ctl_tb;
       ar_descs[q] = 0;
       aborted_cpls[q] = 0;
       rec_inflight[q] = 0;
+      max_inflight[q] = 0;
+      first_b_cycle[q] = 0;
+      last_write_cycle[q] = 0;
+      bursts[q] = 0;
+      wr_abs[q] = 0;
+      q_failed[q] = 1'b0;
+      cpl_order[q].delete();
+      lost_order[q].delete();
     end
     desc_err_events = 0;
     cpl_err_events  = 0;
+    multi_bursts    = 0;
+    inject_list.delete();
   endtask
 
   task automatic default_settings();
@@ -870,6 +989,7 @@ module tmc_ctl_tb;
     job_delay_min = 5;
     job_delay_max = 30;
     pop_pct = 100;
+    offer_gap = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       pop_enable[q] = 1'b1;
     end

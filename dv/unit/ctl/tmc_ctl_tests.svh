@@ -51,6 +51,48 @@ task automatic clear_timing(input int q);
   irq_rise[q] = 0;
 endtask
 
+// one CQ slot in host memory
+function automatic logic [127:0] slot_record(input int q, input int unsigned slot);
+  logic [127:0] value;
+  longint unsigned addr;
+  addr = cq_base[q] + 16 * slot;
+  for (int b = 0; b < 16; b++) begin
+    value[8*b+:8] = mem.exists(addr + b) ? mem[addr+b] : 8'h00;
+  end
+  return value;
+endfunction
+
+function automatic logic [15:0] slot_tag(input int q, input int unsigned slot);
+  cpl_t rec;
+  rec = cpl_t'(slot_record(q, slot));
+  return rec.tag;
+endfunction
+
+function automatic logic slot_phase(input int q, input int unsigned slot);
+  cpl_t rec;
+  rec = cpl_t'(slot_record(q, slot));
+  return rec.phase;
+endfunction
+
+task automatic put_slot(input int q, input int unsigned slot, input logic [127:0] value);
+  for (int b = 0; b < 16; b++) begin
+    mem[cq_base[q]+16*slot+b] = value[8*b+:8];
+  end
+endtask
+
+task automatic clear_queue_counts(input int q);
+  pops[q] = 0;
+  records_ok[q] = 0;
+  records_lost[q] = 0;
+  ar_descs[q] = 0;
+  aborted_cpls[q] = 0;
+  max_inflight[q] = 0;
+  bursts[q] = 0;
+  first_b_cycle[q] = 0;
+  last_write_cycle[q] = 0;
+  lost_order[q].delete();
+endtask
+
 // an access whose setup phase is in the last reset cycle
 task automatic first_cycle_access(input bit write, input int unsigned addr,
                                   input logic [31:0] wdata, input logic [31:0] exp_rdata);
@@ -654,16 +696,193 @@ task automatic t_cpl_err();
   check(status[ST_HALTING] && status[ST_ENABLED] && status[9:8] == 2'd2, $sformatf(
         "status %03h after the error", status));
   expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0000);
+  check(last_cpl_err_job == first_failed_job[9], "job of the completion error event");
   post(9, 1);
   job_delay_min = 5;
   job_delay_max = 30;
   wait_status(9, ST_HALTED, 1'b1);
-  check(records_ok[9] == 1, "second record written to the same slot");
+
+  // the later record is written to the next slot and not published
+  check(records_ok[9] == 0 && records_lost[9] == 2, $sformatf(
+        "%0d published, %0d lost after the error", records_ok[9], records_lost[9]));
+  check(slot_tag(9, 1) == job_cpl[last_lost_job].tag && slot_phase(9, 1) == 1'b1,
+        "lost record in the next slot");
+  check(cpl_err_events == 1, "one event for one failed write");
   check(ar_descs[9] == 2, "read issued by a halting queue");
-  expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0001);
+  expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0000);
   expect_rd(qa(9, Q_SQ_HEAD), 32'h2);
   expect_rd(qa(9, Q_STATUS), 32'h0000_0240);
-  check(last_cpl_err_job == last_lost_job, "job of the completion error event");
+endtask
+
+// the writer alone: one queue, completions waiting, 80-cycle responses
+task automatic t_writer_rate();
+  localparam int unsigned TOTAL = 512;
+  localparam int unsigned FIRST = 64;
+  localparam int unsigned LAST = 448;
+  longint unsigned start;
+  longint unsigned stop;
+  int unsigned waiting;
+  real per_record;
+  $display("-- completion writer rate, one queue");
+  wr_latency = 80;
+  setup_queue(3, 1, 10);
+  clear_queue_counts(3);
+  for (int i = 0; i < TOTAL; i++) begin
+    inject_list.push_back(3);
+  end
+  while (records_ok[3] < FIRST) begin
+    wait_cycles(1);
+  end
+  start = cycle;
+  while (records_ok[3] < LAST) begin
+    wait_cycles(1);
+  end
+  stop = cycle;
+  waiting = inject_list.size();
+  per_record = real'(stop - start) / real'(LAST - FIRST);
+  $display("   %0d records in %0d cycles, %.2f cycles a record, %0d records at most in flight",
+           LAST - FIRST, stop - start, per_record, max_inflight[3]);
+  check(waiting != 0, "no completion waiting at the end of the measurement");
+  check(stop - start <= 4 * (LAST - FIRST), $sformatf(
+        "%.2f cycles a record, at most 4 allowed", per_record));
+  check(max_inflight[3] >= 4, $sformatf("%0d records of one queue in flight", max_inflight[3]));
+  while (records_ok[3] < TOTAL && cycle < stop + 20000) begin
+    wait_cycles(10);
+  end
+  check(records_ok[3] == TOTAL && records_lost[3] == 0, $sformatf(
+        "%0d of %0d records published", records_ok[3], TOTAL));
+  while (jobs_held[3] != 0 && cycle < stop + 20000) begin
+    wait_cycles(1);
+  end
+  expect_rd(qa(3, Q_CQ_TAIL), 32'h1_0000 | TOTAL);
+  wr(qa(3, Q_CTRL), 32'h0);
+  wait_status(3, ST_DRAINED, 1'b1);
+  default_settings();
+endtask
+
+// records of another queue are written while the first waits for its responses
+task automatic t_writer_pass();
+  $display("-- records of one queue pass those of a blocked queue");
+  wr_latency = 80;
+  offer_gap  = 6;
+  setup_queue(5, 1, 4);
+  setup_queue(6, 1, 4);
+  clear_queue_counts(5);
+  clear_queue_counts(6);
+  for (int i = 0; i < 4; i++) begin
+    inject_list.push_back(5);
+  end
+  for (int i = 0; i < 4; i++) begin
+    inject_list.push_back(6);
+  end
+  while ((records_ok[5] < 4 || records_ok[6] < 4) && cycle < 400000) begin
+    wait_cycles(10);
+  end
+  check(bursts[5] == 4, $sformatf("q5 written in %0d bursts, spacing gives 4", bursts[5]));
+  check(max_inflight[5] == 4, $sformatf("%0d records of q5 in flight", max_inflight[5]));
+  check(last_write_cycle[6] != 0 && last_write_cycle[6] < first_b_cycle[5], $sformatf(
+        "q6 records written by %0d, q5 first response at %0d", last_write_cycle[6], first_b_cycle[5]
+        ));
+  wait_cycles(10);
+  expect_rd(qa(5, Q_CQ_TAIL), 32'h1_0004);
+  expect_rd(qa(6, Q_CQ_TAIL), 32'h1_0004);
+  wr(qa(5, Q_CTRL), 32'h0);
+  wr(qa(6, Q_CTRL), 32'h0);
+  wait_status(5, ST_DRAINED, 1'b1);
+  wait_status(6, ST_DRAINED, 1'b1);
+  default_settings();
+endtask
+
+// a failed record with three later records of its queue in flight
+task automatic t_cpl_err_inflight();
+  job_id_t lost_jobs[$];
+  logic [31:0] status;
+  int unsigned bursts_before;
+  $display("-- completion write error with later records in flight");
+  wr_latency = 80;
+  setup_queue(9, 4, 4);
+  setup_queue(15, 4, 4);
+  clear_queue_counts(9);
+  clear_queue_counts(15);
+  wr(qa(9, Q_IRQ_COUNT), 32'd3);
+  wr(qa(9, Q_IRQ_STATUS), 32'h1);
+  for (int i = 0; i < 16; i++) begin
+    put_slot(9, i, 128'h0);
+  end
+  cpl_err_events = 0;
+  post(9, 2);
+  run_until_records(9, 2, 1'b0);
+  wait_cycles(100);
+  bursts_before = bursts[9];
+
+  // four records of q9 a burst each, two of q15 among them
+  offer_gap = 6;
+  job_delay_min = 40;
+  job_delay_max = 40;
+  wr_err_at[cq_base[9]+16*2] = RESP_SLVERR;
+  post(9, 4);
+  post(15, 2);
+  wait_status(9, ST_HALTED, 1'b1);
+  wait_status(15, ST_BUSY, 1'b0);
+  check(written_at_fail[9] == 4, $sformatf(
+        "%0d records of q9 in flight at the failed response", written_at_fail[9]));
+  check(bursts[9] - bursts_before == 4, $sformatf(
+        "q9 written in %0d bursts, spacing gives 4", bursts[9] - bursts_before));
+
+  // CQ_TAIL stays at the failed record, the queue halts with cause 2
+  expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0002);
+  expect_rd(qa(9, Q_STATUS), 32'h0000_0240);
+  expect_rd(qa(9, Q_SQ_HEAD), 32'h6);
+  check(records_ok[9] == 2 && records_lost[9] == 4, $sformatf(
+        "q9: %0d published, %0d lost", records_ok[9], records_lost[9]));
+  check(jobs_held[9] == 0, "jobs of the lost records not complete");
+  check(!irq[9], "lost records counted for the interrupt");
+
+  // one event, for the failed record
+  check(
+      cpl_err_events == 1 && last_cpl_err_queue == 9 && last_cpl_err_resp == RESP_SLVERR &&
+        last_cpl_err_job == first_failed_job[9],
+      $sformatf(
+      "%0d events, last for q%0d job %0d", cpl_err_events, last_cpl_err_queue, last_cpl_err_job));
+
+  // slots 3 to 5 hold the later records with phase 1, slot 6 is untouched
+  for (int i = 0; i < 2; i++) begin
+    check(slot_phase(9, i) == 1'b1, $sformatf("published slot %0d", i));
+  end
+  check(slot_record(9, 2) == 128'h0, "slot of the failed record written again");
+  lost_jobs = lost_order[9];
+  check(lost_jobs.size() == 4 && lost_jobs[0] == first_failed_job[9], "lost record order");
+  for (int i = 1; i < 4 && i < lost_jobs.size(); i++) begin
+    check(slot_tag(9, 2 + i) == job_cpl[lost_jobs[i]].tag && slot_phase(9, 2 + i) == 1'b1,
+          $sformatf("lost record in slot %0d", 2 + i));
+  end
+  check(slot_record(9, 6) == 128'h0, "slot past the lost records written");
+
+  // the other queue is not affected
+  check(records_ok[15] == 2 && records_lost[15] == 0, "records of the other queue");
+  expect_rd(qa(15, Q_CQ_TAIL), 32'h1_0002);
+
+  // resume: clear the ring and enable again
+  for (int i = 0; i < 16; i++) begin
+    put_slot(9, i, 128'h0);
+  end
+  offer_gap = 0;
+  job_delay_min = 5;
+  job_delay_max = 30;
+  wr(qa(9, Q_IRQ_COUNT), 32'd0);
+  setup_queue(9, 4, 4);
+  clear_queue_counts(9);
+  post(9, 2);
+  run_until_records(9, 2, 1'b0);
+  wait_cycles(10);
+  expect_rd(qa(9, Q_CQ_TAIL), 32'h1_0002);
+  check(slot_phase(9, 0) && slot_phase(9, 1), "records after the restart");
+  rd(qa(9, Q_STATUS), status);
+  check(status[ST_ENABLED] && status[9:8] == 2'd0, $sformatf("status %03h after enable", status));
+  wr(qa(15, Q_CTRL), 32'h0);
+  wait_status(15, ST_DRAINED, 1'b1);
+  clear_queue_counts(15);
+  default_settings();
 endtask
 
 task automatic t_random(input int iterations);
@@ -844,6 +1063,9 @@ task automatic run_tests();
   t_cq_wrap();
   t_coalesce();
   t_cpl_err();
+  t_writer_rate();
+  t_writer_pass();
+  t_cpl_err_inflight();
   t_stop_combinations();
   t_random(int'(iterations));
   t_reset_mid_traffic();
