@@ -292,8 +292,8 @@ response returns OKAY: ``CQ_TAIL`` then advances past it and it counts towards
 interrupt coalescing. Record writes are bursts on write ID 0, and responses
 on one ID return in order, so ``CQ_TAIL`` advances in slot order. One burst
 carries one or more records of one queue in consecutive slots, never more
-than 16 records, never past the end of the ring and never across a 256-byte
-boundary. Its strobes cover exactly the bytes of its records. A burst never
+than eight records, never past the end of the ring and never across a
+128-byte boundary. Its strobes cover exactly the bytes of its records. A burst never
 carries records of two queues.
 
 Up to eight record bursts are outstanding. A record waiting for its write
@@ -374,7 +374,8 @@ record, at slot ``s``:
   complete without a completion. Its job slot is freed and it no longer
   keeps the queue busy.
 * The queue halts with cause 2 as described under Halt. When it has no job
-  left it is disabled with ``STATUS.HALTED`` set and ``STATUS[9:8]`` = 2.
+  left it is disabled with ``STATUS.HALTED`` set and ``STATUS[9:8]`` = 2. A
+  queue already halting for a descriptor read error keeps cause 1.
 * Records of other queues are not affected.
 
 Every record burst with an error response, of any queue and whether or not
