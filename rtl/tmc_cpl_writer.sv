@@ -45,11 +45,12 @@ module tmc_cpl_writer
 
   localparam int unsigned OUTSTANDING = 8;
   localparam int unsigned AW_DEPTH = 2;
-  localparam int unsigned W_DEPTH = MAX_BURST_BEATS;
+  localparam int unsigned GROUP_BEATS = 4;
+  localparam int unsigned W_DEPTH = GROUP_BEATS;
   localparam int unsigned RECORD_BYTES = 16;
   localparam int unsigned RECORD_W = 8 * RECORD_BYTES;
   localparam int unsigned HALF_BYTES = BEAT_BYTES / 2;
-  localparam int unsigned GROUP_MAX = BURST_BYTES / RECORD_BYTES;
+  localparam int unsigned GROUP_MAX = GROUP_BEATS * BEAT_BYTES / RECORD_BYTES;
   localparam int unsigned GROUP_W = $clog2(GROUP_MAX);
   localparam int unsigned BURST_COUNT_W = $clog2(OUTSTANDING + 1);
   localparam int unsigned BASE_W = ADDR_W - 12;
@@ -69,6 +70,15 @@ module tmc_cpl_writer
     burst_t    burst;
     axi_resp_e resp;
   } answer_t;
+
+  // a beat as two records and their halves' strobes
+  typedef struct packed {
+    logic [RECORD_W-1:0] upper;
+    logic [RECORD_W-1:0] lower;
+    logic                upper_valid;
+    logic                lower_valid;
+    logic                last;
+  } beat_t;
 
   typedef struct packed {
     queue_id_t              queue_id;
@@ -126,7 +136,8 @@ module tmc_cpl_writer
   logic                                  w_room;
   logic         [     BURST_COUNT_W-1:0] burst_count_r;
   wr_req_t                               aw_in;
-  wr_beat_t                              w_in;
+  beat_t                                 w_in;
+  beat_t                                 w_out;
   burst_t                                burst_in;
 
   // responses and retirement
@@ -206,8 +217,8 @@ module tmc_cpl_writer
   assign staged_in.record = record;
   assign staged_in.odd = slot[0];
   assign staged_in.beat_addr = {record_page, slot[7:1]};
-  assign staged_in.joins = (cpl_r.queue == last_queue_r) && (slot[3:0] != 4'd0);
-  assign staged_in.block_end = (slot[3:0] == 4'hF) || ring_end;
+  assign staged_in.joins = (cpl_r.queue == last_queue_r) && (slot[GROUP_W-1:0] != '0);
+  assign staged_in.block_end = (slot[GROUP_W-1:0] == '1) || ring_end;
 
   always_comb begin
     wr_slot_nxt  = wr_slot_r;
@@ -256,7 +267,7 @@ module tmc_cpl_writer
 
   // burst packing
   // a record joins the open burst when it follows the burst's last record in
-  // the same 256-byte block; the burst is closed at once when the record
+  // the same 128-byte block; the burst is closed at once when the record
   // behind it cannot join, and otherwise stays open while it has no room
   assign issue_room = aw_room && (burst_count_r < BURST_COUNT_W'(OUTSTANDING));
   assign follow = cpl_valid_r && (cpl_r.queue == staged_r.queue_id) && !staged_r.block_end;
@@ -279,19 +290,19 @@ module tmc_cpl_writer
     aw_in.addr     = {(open_r ? group_addr_r : staged_r.beat_addr), BEAT_OFS_W'(0)};
     aw_in.beats_m1 = open_r ? group_pushed_r : '0;
     burst_in.job   = aw_in.job;
-    if (close_old) begin
+    if (close_old || push_previous) begin
       burst_in.count_m1 = group_count_m1_r;
-      w_in.data = {upper_r, lower_r};
-      w_in.strb = {{HALF_BYTES{upper_valid_r}}, {HALF_BYTES{lower_valid_r}}};
-    end else if (push_previous) begin
-      w_in.data = {upper_r, lower_r};
-      w_in.strb = {{HALF_BYTES{upper_valid_r}}, {HALF_BYTES{lower_valid_r}}};
-      w_in.last = 1'b0;
+      w_in.upper = upper_r;
+      w_in.lower = lower_r;
+      w_in.upper_valid = upper_valid_r;
+      w_in.lower_valid = lower_valid_r;
+      w_in.last = close_old;
     end else begin
       burst_in.count_m1 = open_r ? group_count_m1_r + 1'b1 : '0;
-      w_in.data = {staged_r.record, (lower_valid_r ? lower_r : staged_r.record)};
-      w_in.strb = staged_r.odd ? {{HALF_BYTES{1'b1}}, {HALF_BYTES{lower_valid_r}}}
-                               : {{HALF_BYTES{1'b0}}, {HALF_BYTES{1'b1}}};
+      w_in.upper = staged_r.record;
+      w_in.lower = lower_valid_r ? lower_r : staged_r.record;
+      w_in.upper_valid = staged_r.odd;
+      w_in.lower_valid = !staged_r.odd || lower_valid_r;
     end
   end
 
@@ -356,7 +367,7 @@ module tmc_cpl_writer
   );
 
   tmc_fifo #(
-      .WIDTH($bits(wr_beat_t)),
+      .WIDTH($bits(beat_t)),
       .DEPTH(W_DEPTH)
   ) u_w_fifo (
       .i_clk      (i_clk),
@@ -367,9 +378,13 @@ module tmc_cpl_writer
       .i_in_data  (w_in),
       .o_out_valid(o_wr_w_valid),
       .i_out_ready(i_wr_w_ready),
-      .o_out_data (o_wr_w),
+      .o_out_data (w_out),
       .o_count    (w_count)
   );
+
+  assign o_wr_w.data = {w_out.upper, w_out.lower};
+  assign o_wr_w.strb = {{HALF_BYTES{w_out.upper_valid}}, {HALF_BYTES{w_out.lower_valid}}};
+  assign o_wr_w.last = w_out.last;
 
   // records in write order, popped one a cycle as their bursts are answered
   assign info_in.queue_id = staged_r.queue_id;
