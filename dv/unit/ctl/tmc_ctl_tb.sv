@@ -439,8 +439,8 @@ module tmc_ctl_tb;
     b.slots.delete();
     b.jobs.delete();
     check(aw.addr[4:0] == '0, "record burst not beat aligned");
-    check(aw.beats <= 8 && (aw.addr % 256) + 32 * aw.beats <= 256, $sformatf(
-          "record burst of %0d beats at %h crosses 256 bytes", aw.beats, aw.addr));
+    check(aw.beats <= 4 && (aw.addr % 128) + 32 * aw.beats <= 128, $sformatf(
+          "record burst of %0d beats at %h crosses 128 bytes", aw.beats, aw.addr));
     q = queue_of_cq_addr(aw.addr);
     check(q >= 0, $sformatf("record burst outside every CQ at %h", aw.addr));
     if (q < 0) begin
