@@ -150,6 +150,8 @@ module tmc_cpl_writer
   logic                                  answer_valid;
   answer_t                               answer_in;
   answer_t                               answer_head;
+  answer_t                               retire_head;
+  logic                                  answer_push;
   logic                                  retire;
   logic                                  retire_last;
   logic                                  retire_err;
@@ -433,20 +435,24 @@ module tmc_cpl_writer
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_flush    (1'b0),
-      .i_in_valid (i_wr_b_valid),
+      .i_in_valid (answer_push),
       .o_in_ready (answer_room),
       .i_in_data  (answer_in),
       .o_out_valid(answer_valid),
-      .i_out_ready(retire && retire_last),
+      .i_out_ready(retire && retire_last && answer_valid),
       .o_out_data (answer_head),
       .o_count    (answer_count)
   );
 
   // retirement, one record a cycle
+  // a response with no burst ahead of it retires its first record at once,
+  // and it is queued only if records are left
   // a queue whose record failed publishes nothing more until it is enabled again
-  assign retire = answer_valid && info_valid;
-  assign retire_last = (retire_index_r == answer_head.burst.count_m1);
-  assign retire_err = answer_head.resp[1];
+  assign retire_head = answer_valid ? answer_head : answer_in;
+  assign retire = (answer_valid || i_wr_b_valid) && info_valid;
+  assign retire_last = (retire_index_r == retire_head.burst.count_m1);
+  assign retire_err = retire_head.resp[1];
+  assign answer_push = i_wr_b_valid && !(retire && retire_last && !answer_valid);
   assign retire_lost = retire_err || failed_r[info_head.queue_id];
 
   always_comb begin
@@ -480,7 +486,7 @@ module tmc_cpl_writer
     if (retire) begin
       out_queue_r <= info_head.queue_id;
       out_job_r   <= info_head.job;
-      out_resp_r  <= answer_head.resp;
+      out_resp_r  <= retire_head.resp;
     end
   end
 
@@ -549,11 +555,12 @@ module tmc_cpl_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n) staged_valid_r |-> info_room);
 
   a_answer_has_records :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) answer_valid |-> info_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    answer_valid || i_wr_b_valid |-> info_valid);
 
   a_burst_first_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    retire && retire_index_r == '0 |-> info_head.job == answer_head.burst.job);
+    retire && retire_index_r == '0 |-> info_head.job == retire_head.burst.job);
 
   a_burst_one_queue :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
