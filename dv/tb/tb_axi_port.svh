@@ -20,6 +20,12 @@ class tb_b_listener;
   virtual function void write_done(int instance_id, int id, longint unsigned addr, int resp,
                                    longint unsigned cycle);
   endfunction
+
+  // records: 16-byte halves of the burst with strobes, for listeners that count records
+  virtual function void write_done_records(int instance_id, int id, longint unsigned addr,
+                                           int resp, int records, longint unsigned cycle);
+    write_done(instance_id, id, addr, resp, cycle);
+  endfunction
 endclass
 
 class tb_axi_port;
@@ -329,6 +335,7 @@ class tb_axi_port;
 
   function void sample();
     int index;
+    int records;
     if (vif.arvalid === 1'b1 && vif.arready) begin
       accept_ar();
     end
@@ -388,8 +395,12 @@ class tb_axi_port;
           mem.write_beat((done.addr >> 5) + 64'(i), done.data[i], done.strb[i]);
         end
       end
+      records = 0;
+      for (int i = 0; i <= done.len; i++) begin
+        records += int'(done.strb[i][15:0] != '0) + int'(done.strb[i][31:16] != '0);
+      end
       foreach (listeners[i]) begin
-        listeners[i].write_done(instance_id, done.id, done.addr, done.resp, cycle);
+        listeners[i].write_done_records(instance_id, done.id, done.addr, done.resp, records, cycle);
       end
     end
   endfunction

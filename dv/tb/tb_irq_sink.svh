@@ -17,6 +17,7 @@ class tb_irq_sink extends tb_b_listener;
   longint unsigned predicted[NUM_QUEUES][$];
   bit previous[NUM_QUEUES];
   bit clearing[NUM_QUEUES];
+  longint unsigned last_high[NUM_QUEUES];
   int raises[NUM_QUEUES];
   int hidden[NUM_QUEUES];
 
@@ -38,6 +39,7 @@ class tb_irq_sink extends tb_b_listener;
     foreach (count[q]) begin
       configure(q, 0, 0);
       previous[q] = 0;
+      last_high[q] = 0;
     end
   endfunction
 
@@ -57,8 +59,9 @@ class tb_irq_sink extends tb_b_listener;
     timing[q] = 0;
   endfunction
 
-  virtual function void write_done(int instance_id, int id, longint unsigned addr, int resp,
-                                   longint unsigned cycle);
+  // the records of one burst are published one a cycle after its response
+  virtual function void write_done_records(int instance_id, int id, longint unsigned addr,
+                                           int resp, int records, longint unsigned cycle);
     int q;
     if (instance_id != this.instance_id || id != 0 || resp != 0) begin
       return;
@@ -67,13 +70,15 @@ class tb_irq_sink extends tb_b_listener;
     if (q < 0) begin
       return;
     end
-    count[q]++;
-    if (!timing[q]) begin
-      timing[q] = 1;
-      timer_start[q] = cycle;
-    end
-    if (count_limit[q] != 0 && count[q] >= count_limit[q]) begin
-      raise(q, cycle);
+    for (int r = 0; r < records; r++) begin
+      count[q]++;
+      if (!timing[q]) begin
+        timing[q] = 1;
+        timer_start[q] = cycle + 64'(r);
+      end
+      if (count_limit[q] != 0 && count[q] >= count_limit[q]) begin
+        raise(q, cycle + 64'(r));
+      end
     end
   endfunction
 
@@ -110,8 +115,13 @@ class tb_irq_sink extends tb_b_listener;
       end
     end
 
-    // a raise while the interrupt is still pending cannot be seen
-    while (predicted[q].size() > 0 && (level || clearing[q])
+    // a raise while the interrupt is still pending cannot be seen, also when
+    // the clear lands between the raise and this check
+    if (level) begin
+      last_high[q] = now;
+    end
+    while (predicted[q].size() > 0
+           && (level || clearing[q] || last_high[q] + 64'(RAISE_EARLY) >= predicted[q][0])
            && predicted[q][0] + 64'(RAISE_LATE) < now) begin
       void'(predicted[q].pop_front());
       hidden[q]++;
