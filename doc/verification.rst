@@ -83,12 +83,15 @@ hands each to the scoreboard, and writes ``CQ_HEAD`` no further than the
 ``CQ_TAIL`` that it reads back. Setting up or enabling a queue clears its CQ
 memory first.
 
-The interrupt sink counts the B responses of record writes per queue and
-predicts each raise from ``IRQ_COUNT`` and ``IRQ_TIME``. Because ``CQ_TAIL``
-moves a few cycles after the B response, a raise is accepted from 2 cycles
-before to 12 cycles after the predicted cycle. A raise with no prediction in
-that window, or a predicted raise that does not come while the line is low,
-is an error. The sink clears ``IRQ_STATUS`` as soon as it sees the line high.
+The interrupt sink counts the records of each record burst with an OKAY
+response per queue, one a cycle from the B response, and predicts each raise
+from ``IRQ_COUNT`` and ``IRQ_TIME``. Because ``CQ_TAIL`` moves a few cycles
+after the B response, a raise is accepted from 2 cycles before to 12 cycles
+after the predicted cycle. A raise with no prediction in that window is an
+error, and so is a predicted raise that does not come while the line stays
+low through the window. A predicted raise in a window where the line was high
+is counted as hidden. The sink clears ``IRQ_STATUS`` as soon as it sees the
+line high.
 
 Scoreboard
 ~~~~~~~~~~
