@@ -22,7 +22,8 @@ Module                 State
 ``tmc_desc_fetch``     per queue: fetch index, descriptors in flight, prefetch
                        head and count, slot classes; burst FIFO, request FIFO,
                        prefetch RAM (64 x 256, 1R1W)
-``tmc_cpl_writer``     per queue: record in flight; AW, W and response FIFOs
+``tmc_cpl_writer``     per queue: next slot, phase, failed flag; open burst;
+                       AW, W, record, sent and answer FIFOs
 =====================  ========================================================
 
 All per-queue state is in flops. The only RAM is the prefetch RAM, behind
@@ -101,7 +102,7 @@ enable                                 set to CQ size - 1
 descriptor burst issued for the queue  minus the burst length
 descriptor discarded on return         plus 1
 ``CQ_HEAD`` write accepted             plus the head advance
-completion record write error          plus 1
+record lost after a write error        plus 1
 =====================================  ==================
 
 All changes of one cycle are summed into one update. Only the reservation
@@ -140,8 +141,8 @@ the write is applied has no effect, and it is not refused.
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
 
-A record is published in the cycle in which ``o_cpl_release_valid`` is high
-without a write error. ``CQ_TAIL`` and the record count change at the end of
+A record is published in the cycle in which the writer's
+``o_publish_valid`` is high. ``CQ_TAIL`` and the record count change at the end of
 that cycle. The first record after an interrupt also starts the timer. The
 count and timer saturate at their maximum values.
 
@@ -247,28 +248,144 @@ while the head was still held.
 Completion writer
 -----------------
 
-The writer registers one completion at a time from ``tmc_sched``. From the
-register it builds the record at the queue's ``CQ_TAIL`` with the queue's
-current phase and offers one 1-beat burst on write ID 0. ``o_cpl_ready`` is
-high while the register is empty or its record is being taken. The beat
-holds the record in both halves, and ``WSTRB`` selects the upper 16 bytes
-for an odd slot and the lower 16 bytes for an even one. AW and W are pushed together into their own FIFOs, so
-a burst is never offered before its beat. Up to eight records are in flight.
+The writer turns completions from ``tmc_sched`` into records, packs records of
+one queue into bursts on write ID 0 and publishes them in order as their
+responses return. It is write requester 0 of the write engine. Up to eight
+bursts are outstanding, the write engine's limit for one ID, and a burst
+carries up to eight records in four beats.
 
-Each queue has at most one record in flight. A completion for a queue whose
-record is still in flight waits in the input register. This follows from the
-rule that a lost record's slot is reused. If a later record of the same queue were
-already written past the lost slot, software would find a valid record after
-a stale one, and the rewrite of the lost slot would be followed by a second
-copy of that later record. The cost is a limit of one record per queue per
-write round trip (about 85 cycles with an 80-cycle memory), and a completion
-of a busy queue holds back the completions behind it.
+==========  =================================================================
+Stage       Work
+==========  =================================================================
+input       completion registered
+slot        the queue's next slot and phase are read, the record and its beat
+            address are built, and the slot counter advances
+pack        the record joins the open burst or starts a new one; beats go to
+            the W FIFO, a closed burst goes to the AW FIFO and the sent FIFO
+response    a B response pops the oldest sent burst, which retires at once
+            or waits in the answer FIFO
+retire      one record a cycle: release, then publication or loss
+==========  =================================================================
 
-Write responses are registered. In the next cycle the writer pulses
-``o_cpl_release_valid`` and either publishes the record (``CQ_TAIL``
-advance, phase toggle on wrap, coalescer count) or, on SLVERR or DECERR,
-pulses ``o_evt_cpl_err_valid``, halts the queue with cause 2 and returns the
-record's credit. The queue's next record goes to the same slot.
+Slot counters
+~~~~~~~~~~~~~
+
+Each queue has a slot counter and a phase bit in the writer, set to 0 and 1 by
+the queue's enable pulse (``i_q_restart``). The slot stage reads them for the
+queue of the completion, and advances the counter modulo the CQ size given by
+``i_cq_log2``, toggling the phase on the wrap. The counter therefore runs
+ahead of ``CQ_TAIL`` by the records that the writer holds. Because the
+counter belongs to the writer, a record does not wait for earlier records of
+its queue to be answered. The beat address is ``CQ base + 16 * slot`` with
+the low five bits cleared. Since the base is 4 KB aligned, only the slot bits
+above bit 7 are added to the base, which is a 36-bit add after a 16-way
+select.
+
+A completion joins the record before it when both belong to one queue and
+its slot is not the first of a 128-byte block (slot bits 2 to 0 not 0). A
+ring wrap always lands on such a first slot, so a burst never wraps. The
+flag is computed in the slot stage against the previous record's queue.
+
+Packing
+~~~~~~~
+
+The open burst keeps its last beat in two 128-bit half registers. A beat is
+pushed into the W FIFO only when a record starts the next beat or the burst
+closes, so every beat is pushed with its final ``last`` flag. A record at an
+odd slot fills the upper half, and one at an even slot the lower half.
+Strobes are set for the filled halves only.
+
+A burst closes in the cycle that packs its last record when the input
+register holds no record that could join it (empty, another queue, or the
+end of a block). Otherwise it stays open, and it closes in a later cycle in
+which the record behind it cannot join. Closing needs room in the AW FIFO,
+in the W FIFO and below the limit of eight outstanding bursts. Without room
+the burst stays open and collects further records of its queue, which is how
+bursts grow when records wait. A record of another queue waits in the pack
+stage until the open burst has closed. A lone record therefore reaches the
+AW FIFO three cycles after ``tmc_sched`` offers it.
+
+The AW entry is pushed after every beat of its burst, because the write
+engine pulls a requester's beats once it has granted the burst and a missing
+beat would stall the shared W channel. The W FIFO holds four beats, each
+stored as two records and two half strobes. An open burst keeps at most three
+of its beats there (the fourth is in the half registers), so it can always
+close once earlier bursts have drained. Bursts are kept to four beats because
+eight bursts of eight records already cover the 32 jobs that can wait for a
+record, and longer bursts would only deepen the W FIFO.
+
+==================  ========  ============================================
+FIFO                Depth     Entry
+==================  ========  ============================================
+AW                  2         job of the first record, address, length
+W                   4         beat
+record              32        queue and job of every packed record
+sent                8         job of the first record, records minus 1
+answer              8         sent entry and response, for bursts
+                              with records left to retire
+==================  ========  ============================================
+
+The record FIFO never fills, because each of its records holds one of the 32
+job slots until it retires.
+
+Responses and retirement
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+B responses of ID 0 return in order and without backpressure. Each one pops
+the sent FIFO. The retire stage takes one record a cycle from the record FIFO
+while a burst is answered, and pops the burst with its last record. A
+response that finds the answer FIFO empty retires its first record in the
+cycle it arrives, and its burst enters the answer FIFO only if records are
+left. The retire outputs are registered. In the next cycle the writer pulses
+``o_cpl_release_valid`` with the job, and either ``o_publish_valid`` or
+``o_cpl_err_valid`` with the queue, so a lone record is published in the
+cycle after the write engine's response.
+
+A record is lost when its burst has an error response or when its queue has
+a failed flag. The flag is set by a retiring record with an error response
+and cleared by the queue's enable pulse. Every later record of the queue is
+therefore lost, and ``CQ_TAIL`` stays at the first failed record. The first
+record of each burst with an error response also pulses
+``o_evt_cpl_err_valid`` with its job and the response. The queue manager
+treats ``o_cpl_err_valid`` as a halt with cause 2 (unless the queue is
+already halting) and returns the record's credit.
+
+Rates
+~~~~~
+
+The pack stage takes one record a cycle and the retire stage retires one a
+cycle. With records of one queue waiting, bursts fill up to a block and the
+eight outstanding bursts carry up to 64 records, so the rate is set by the 32
+job slots, each held from the completion to the record's release. The unit
+test ``completion writer rate`` (``make test ONLY=ctl_unit``) measured 2.94
+cycles a record at an 80-cycle response latency, against a limit of 4. When
+consecutive records belong to different queues, every record is its own
+burst and the writer is limited to eight records per write round trip.
+
+Assertions
+~~~~~~~~~~
+
+=========================  ==================================================
+Assertion                  Property
+=========================  ==================================================
+``a_slot_follows_tail``    for a queue without a failed record, the slot
+                           counter is ``CQ_TAIL`` plus the records held, and
+                           its phase matches
+``a_restart_idle``         no record of a queue is held at its enable pulse
+``a_publish_held``         a release belongs to a held record
+``a_burst_limit``          at most eight bursts, equal to sent plus answered
+``a_info_never_full``      the record FIFO has room whenever a record waits
+``a_answer_has_records``   an answered burst or a response has its records
+                           in the record FIFO
+``a_burst_first_record``   a burst retires starting with its first record
+``a_burst_one_queue``      every record of a burst has the burst's queue
+``a_nothing_left``         no record is queued with no burst open or out
+``a_joins_in_block``       a joining record lands in the burst's next half
+``a_half_beats``           an odd record joins a beat holding only its lower
+                           half
+``a_b_expected``,          every response has a sent burst with the same job
+``a_b_job``
+=========================  ==================================================
 
 Verification
 ------------
@@ -279,14 +396,21 @@ simulator and in Verilator. It contains a host memory, a read responder and
 a write responder for ID 0 with set latency, jitter, random ready and gaps,
 and error injection by address, and a stand-in for ``tmc_sched`` that pops
 prefetch heads, runs jobs for a random time and offers their completions.
-Its checks are written from ``interface.rst`` and this section:
+The stand-in can also make jobs without descriptors, to load the completion
+writer alone, and can space its offers. Its checks are written from
+``interface.rst`` and this section:
 
 * every descriptor read starts at the next unread ring entry, stays within
   the posted entries, the ring, four descriptors and one 256-byte block;
 * every pop returns the next posted descriptor, its ring index and its class;
-* every record is written at the expected slot with the expected phase,
-  strobes and fields, and never over a slot that software has not consumed;
-* releases follow the record responses in order.
+* every record burst stays within eight records, one queue and one 128-byte
+  block, with strobes on exactly its records and ``last`` on its last beat;
+* every record is the next completion of its queue in the order the writer
+  took them, at the queue's next slot with the expected phase and fields, and
+  never over a slot that software has not consumed;
+* after a failed burst, every later record of the queue is lost and
+  ``CQ_TAIL`` stays at the failed record;
+* releases follow the record responses in order, one per record.
 
 ======================================  ======================================
 Test                                    Main checks
@@ -312,7 +436,24 @@ CQ wrap                                 phase over three passes of a 4-entry CQ
 coalescing                              count, time, timer from the first
                                         record, both limits 0
 completion write error                  event, release, halt cause 2, next
-                                        record in the same slot
+                                        record lost in the next slot
+completion writer rate                  one queue, 512 jobs without
+                                        descriptors, 80-cycle responses; at
+                                        most 4 cycles a record while
+                                        completions wait, 4 or more records
+                                        of the queue in flight, ``CQ_TAIL``
+queues passing a blocked queue          four single-record bursts of one
+                                        queue in flight, another queue's
+                                        records written before the first
+                                        response
+write error with records in flight      failed record with three later
+                                        records of its queue in flight and
+                                        two of another queue: ``CQ_TAIL``,
+                                        ``STATUS``, one event, lost records
+                                        in the next slots with phase 1, the
+                                        slot after them untouched, no
+                                        interrupt count, the other queue
+                                        published, restart by enable
 stop combinations                       abort of a halting queue, halt
                                         during a drain
 random traffic                          four queues with random ring sizes,
@@ -325,9 +466,9 @@ one-cycle reset                         a write whose setup phase is the only
                                         refused ``CQ_HEAD``)
 ======================================  ======================================
 
-The random phase runs 300 iterations unless ``+iterations=N`` is given. The
-testbench passed in the simulator on seeds 1 to 6, on seed 11 with 2,000
-iterations, and on seed 3 from a random two-state start of ``tmc_ctl``. It
-passed in Verilator on seeds 1 to 8. The design's assertions were on in
-every run. These runs were repeated after the setup-phase checks were added.
-Line and branch coverage were not measured.
+The random phase runs 300 iterations unless ``+iterations=N`` is given. With
+the pipelined completion writer, the testbench passed in the simulator on
+seeds 1 to 6, on seed 11 with 2,000 iterations, and on seed 3 from a random
+two-state start of ``tmc_ctl``. It passed in Verilator on seeds 1 to 8. The
+design's assertions were on in every run. Line and branch coverage were not
+measured.
