@@ -281,10 +281,16 @@ the low five bits cleared. Since the base is 4 KB aligned, only the slot bits
 above bit 7 are added to the base, which is a 36-bit add after a 16-way
 select.
 
-A completion joins the record before it when both belong to one queue and
-its slot is not the first of a 128-byte block (slot bits 2 to 0 not 0). A
-ring wrap always lands on such a first slot, so a burst never wraps. The
-flag is computed in the slot stage against the previous record's queue.
+The slot stage flags a record as joining when the record before it belongs to
+the same queue and its slot is not the first of a 128-byte block (slot bits 2
+to 0 not 0). A ring wrap always lands on such a first slot, so a burst never
+wraps. The pack stage acts on the flag only while a burst is open, and an open
+burst always ends with the record packed just before. A record is packed into
+an open burst only when it is flagged, and a burst is opened only by a record
+that finds none open, so no record can be packed between the two. A flagged
+record therefore lands in the open burst's next slot. A flagged record that
+finds no burst open, because the previous record's burst has already closed,
+starts a burst of its own.
 
 Packing
 ~~~~~~~
@@ -380,7 +386,8 @@ Assertion                  Property
 ``a_burst_first_record``   a burst retires starting with its first record
 ``a_burst_one_queue``      every record of a burst has the burst's queue
 ``a_nothing_left``         no record is queued with no burst open or out
-``a_joins_in_block``       a joining record lands in the burst's next half
+``a_joins_in_block``       a joining record has the open burst's queue and
+                           lands in the burst's next half
 ``a_half_beats``           an odd record joins a beat holding only its lower
                            half
 ``a_b_expected``,          every response has a sent burst with the same job
@@ -442,6 +449,11 @@ completion writer rate                  one queue, 512 jobs without
                                         most 4 cycles a record while
                                         completions wait, 4 or more records
                                         of the queue in flight, ``CQ_TAIL``
+record after a closed burst             records of one queue 10 and 40
+                                        cycles apart, while the previous
+                                        burst waits for its response, each
+                                        in a burst of its own; pairs 0 to 8
+                                        cycles apart
 queues passing a blocked queue          four single-record bursts of one
                                         queue in flight, another queue's
                                         records written before the first

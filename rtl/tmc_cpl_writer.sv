@@ -508,6 +508,15 @@ module tmc_cpl_writer
 
   logic [HELD_W-1:0] held_r[NUM_QUEUES];
 
+  // queue of the open burst
+  queue_id_t open_queue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (consume && !open_r) begin
+      open_queue_r <= staged_r.queue_id;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -570,9 +579,10 @@ module tmc_cpl_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     burst_count_r == '0 && !open_r |-> !info_valid);
 
+  // a record joins only an open burst of its own queue, at the burst's next slot
   a_joins_in_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    consume && open_r |-> staged_r.beat_addr ==
+    consume && open_r |-> staged_r.queue_id == open_queue_r && staged_r.beat_addr ==
       group_addr_r + BEAT_ADDR_W'(group_pushed_r) + BEAT_ADDR_W'(push_previous));
 
   a_half_beats :

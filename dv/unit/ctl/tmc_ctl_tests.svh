@@ -793,6 +793,43 @@ task automatic t_writer_pass();
   default_settings();
 endtask
 
+// A record whose queue's previous record has left in a closed burst, still
+// unanswered, starts a burst of its own. Records made without descriptors
+// hold no credits, so the ring is sized for all of them and never consumed.
+task automatic t_writer_closed_burst();
+  int unsigned total;
+  $display("-- a record after its queue's burst has closed");
+  wr_latency = 80;
+  setup_queue(11, 1, 5);
+  clear_queue_counts(11);
+  for (int i = 0; i < 3; i++) begin
+    inject_list.push_back(11);
+    wait_cycles(10);
+  end
+  wait_cycles(30);
+  inject_list.push_back(11);
+  run_until_records(11, 4, 1'b0);
+  check(bursts[11] == 4, $sformatf("slots 0 to 3 written in %0d bursts, not 4", bursts[11]));
+  check(max_inflight[11] >= 2, $sformatf("%0d records of q11 in flight", max_inflight[11]));
+  expect_rd(qa(11, Q_CQ_TAIL), 32'h1_0004);
+
+  // pairs of records 0 to 8 cycles apart, around the cycle a burst closes
+  total = 4;
+  for (int gap = 0; gap <= 8; gap++) begin
+    inject_list.push_back(11);
+    wait_cycles(gap);
+    inject_list.push_back(11);
+    total += 2;
+    run_until_records(11, total, 1'b0);
+  end
+  check(records_lost[11] == 0, "records lost without a write error");
+  expect_rd(qa(11, Q_CQ_TAIL), 32'h1_0000 | total);
+  wr(qa(11, Q_CTRL), 32'h0);
+  wait_status(11, ST_DRAINED, 1'b1);
+  clear_queue_counts(11);
+  default_settings();
+endtask
+
 // a failed record with three later records of its queue in flight
 task automatic t_cpl_err_inflight();
   job_id_t lost_jobs[$];
@@ -1065,6 +1102,7 @@ task automatic run_tests();
   t_cpl_err();
   t_writer_rate();
   t_writer_pass();
+  t_writer_closed_burst();
   t_cpl_err_inflight();
   t_stop_combinations();
   t_random(int'(iterations));
