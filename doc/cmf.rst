@@ -172,9 +172,19 @@ are the whole loop, so a short match is accepted every cycle while the run
 queue holds one. Three stages behind the loop find the first position of the
 run at or after the old anchor, clip its backward length to the distance from
 the anchor, and form the literal length, match length and offset. A 4-entry
-queue holds the sequences for ``i_seq_ready``. When the scan and the
-measurement are empty, the final sequence carries ``N - a`` literals,
-with zero match length and a zero offset.
+queue holds the sequences for ``i_seq_ready``.
+
+The final sequence carries ``N - a`` literals, with zero match length and a
+zero offset. It is formed when ``tmc_cmf_hash`` reports the page done, the
+measurement is empty and no run waits. The table sets its done flag in the
+cycle after the page's last group leaves the check stage, when any hit of
+that group is already in the group queue, and the measurement counts the
+group queue, its own stages and the run queue as busy. A hit of the last
+group therefore always reaches the selector before the final sequence. The
+finder returns to idle only when the final sequence is accepted, so no group
+of the page is left in the table stages when the next page starts. Page start
+also clears the stage valid bits and the table write enables together with
+the entry valid bits.
 
 A run marked for extension stops the loop until its end is known. The
 extension engine compares from ``p + 32`` and ``c + 32`` in rounds of 64 bytes.
@@ -216,6 +226,14 @@ the page start, matches that end at ``E_max`` (one of them in an extension
 round whose last byte is the limit), a page after two different predecessors,
 abort in mid-page, a parity error forced into a table entry while the scan
 waits for fill, and single and double SECDED errors forced into a buffer bank.
+
+In three preloaded pages (byte mode 4 KB, word mode 4 KB and 16 KB) the only
+match starts in the last group, at ``N - 12``, on the bytes at 100, so the
+last hit is still in the table stages when the scan and the measurement are
+empty. The testbench requires at least one such cycle on each page. A 16 KB
+page of zeros holding those eight bytes at 4,100 is started at once after
+each, so an entry left valid from the earlier page would give a hit that the
+model does not have.
 
 Pages built from two kinds of block, whose words differ but have equal
 hashes, make each group look up the entries that the group before it is

@@ -335,6 +335,16 @@ module tmc_cmf_tb;
     end
   end
 
+  // the last group in the check stage with a hit and the measurement empty
+  longint last_group_idle;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_hash.c_valid_r && u_dut.u_hash.c_last_r && u_dut.u_hash.hit != '0 &&
+        !u_dut.u_measure.o_busy) begin
+      last_group_idle++;
+    end
+  end
+
   task automatic load_image(input bit big, input int slot);
     int base;
     int size;
@@ -949,6 +959,66 @@ module tmc_cmf_tb;
     lit_pct = 0;
   endtask
 
+  // The only match of the page starts in its last group, at N - 12, on the
+  // bytes at 100. The scan and the measurement are empty while that group is
+  // still in the table stages, and the final sequence must wait for it. The
+  // next page starts at once and holds the group's words past its position.
+  task automatic test_last_group();
+    longint cycles;
+    int size;
+    int position;
+    int index;
+    bit planted;
+    logic [7:0] words[8];
+    fill_gap_pct = 0;
+    ready_pct = 100;
+    lit_pct = 0;
+    for (int variant = 0; variant < 3; variant++) begin
+      bit word_mode;
+      bit big;
+      word_mode = variant != 0;
+      big = variant == 2;
+      size = big ? PAGE_16K : PAGE_4K;
+      position = size - int'(MFLIMIT);
+      index = 0;
+      do begin
+        cmf_make_page(SEED + 14, variant * 100 + index, KIND_RANDOM, size);
+        for (int i = 0; i < 8; i++) begin
+          cmf_set_page_byte(position + i, cmf_page_byte(100 + i));
+        end
+        planted = cmf_model(int'(word_mode), -1) == 2 && cmf_model_offset(0) == position - 100;
+        index++;
+      end while (!planted && index < 50);
+      checks++;
+      if (!planted) begin
+        $error("last group %0d: no page whose one match starts at %0d", variant, position);
+        errors++;
+        continue;
+      end
+      for (int i = 0; i < 8; i++) begin
+        words[i] = 8'(cmf_page_byte(position + i));
+      end
+      last_group_idle = 0;
+      run_page($sformatf("last group word %0d 16k %0d", word_mode, big), 0, 0, KIND_KEEP, word_mode,
+               big, 0, 1'b1, cycles);
+      checks++;
+      if (last_group_idle == 0) begin
+        $error("last group %0d: the measurement was never idle with the last hit in the table",
+               variant);
+        errors++;
+      end
+      $display("FIGURE cmf last group word %0d 16k %0d: match at %0d, %0d idle cycles", word_mode,
+               big, position, last_group_idle);
+
+      cmf_make_page(SEED + 14, 0, KIND_ZERO, PAGE_16K);
+      for (int i = 0; i < 8; i++) begin
+        cmf_set_page_byte(PAGE_4K + 4 + i, int'(words[i]));
+      end
+      run_page($sformatf("page after last group word %0d 16k %0d", word_mode, big), 0, 0, KIND_KEEP,
+               word_mode, 1'b1, 0, 1'b0, cycles);
+    end
+  endtask
+
   // abort in mid-page, then a page that must come out right
   task automatic test_abort();
     longint cycles;
@@ -1029,6 +1099,7 @@ module tmc_cmf_tb;
     test_fill_reset();
     test_page_start();
     test_end_limit();
+    test_last_group();
     test_alphabet(12);
     test_random(40);
 
