@@ -454,6 +454,10 @@ record after a closed burst             records of one queue 10 and 40
                                         burst waits for its response, each
                                         in a burst of its own; pairs 0 to 8
                                         cycles apart
+CQ_HEAD before publication              a ``CQ_HEAD`` write past ``CQ_TAIL``
+                                        for a record already in memory is
+                                        refused, and accepted once the
+                                        record is published
 queues passing a blocked queue          four single-record bursts of one
                                         queue in flight, another queue's
                                         records written before the first

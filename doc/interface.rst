@@ -206,10 +206,18 @@ Doorbells. ``SQ_TAIL`` accepts any value below the SQ size while the queue is
 enabled, and the entries from ``SQ_HEAD`` up to the tail are posted. A write
 while the queue is disabled, or of a value not below the size, is refused.
 ``CQ_HEAD`` accepts a value that moves the head forward by at most the number
-of records written (``CQ_TAIL - CQ_HEAD`` modulo the size); any other value is
-refused. A doorbell written in the same cycle as the fetcher reads the queue's
-state takes effect from the next cycle. A ``CQ_HEAD`` write in the same cycle
-as a credit reservation is applied after it, so the reservation sees the
+of published records (``CQ_TAIL - CQ_HEAD`` modulo the size). Any other value
+is refused and leaves the head unchanged. A record can be in memory, with its
+phase bit, before its write response returns and ``CQ_TAIL`` passes it, so
+software that takes records by their phase bits can hold a record that is not
+yet published. Software must not move ``CQ_HEAD`` beyond ``CQ_TAIL``. It
+reads ``CQ_TAIL``, moves the head at most that far, and frees the remaining
+slots with a later write once ``CQ_TAIL`` has passed them (at the next
+interrupt, for example). The limit is kept because an unpublished record still
+holds its credit and can still be lost after a record write error. A doorbell
+written in the same cycle as the fetcher reads the queue's state takes effect
+from the next cycle. A ``CQ_HEAD`` write in the same cycle as a credit
+reservation is applied after it, so the reservation sees the
 smaller number of free credits.
 
 Interrupt coalescing. Each published record (``CQ_TAIL`` advance) adds one to
@@ -284,7 +292,9 @@ Bits           Field         Meaning
 =============  ============  ======================================================
 
 The phase bit of a record is the phase of the ring pass its slot falls in.
-Software owns a slot while its phase bit differs from the phase it expects.
+A slot holds a new record when its phase bit equals the phase that software
+expects for the current pass, which is 1 on the first pass and toggles at each
+wrap.
 
 Records of one queue are written in the order the engine finishes their jobs,
 each to the next slot of the ring. A record is published when its write

@@ -830,6 +830,32 @@ task automatic t_writer_closed_burst();
   default_settings();
 endtask
 
+// software takes a record by its phase bit before the write response returns
+task automatic t_head_before_publish();
+  int waited;
+  $display("-- CQ_HEAD write for a record not yet published");
+  wr_latency = 300;
+  setup_queue(12, 3, 3);
+  clear_queue_counts(12);
+  post(12, 1);
+  for (waited = 0; waited < 2000 && !slot_phase(12, 0); waited++) begin
+    wait_cycles(1);
+  end
+  check(slot_phase(12, 0) == 1'b1, "record of slot 0 never written");
+  expect_rd(qa(12, Q_CQ_TAIL), 32'h1_0000);
+  wr(qa(12, Q_CQ_HEAD), 32'h1, 1);
+  expect_rd(qa(12, Q_CQ_HEAD), 32'h0);
+  run_until_records(12, 1, 1'b0);
+  wait_cycles(2);
+  expect_rd(qa(12, Q_CQ_TAIL), 32'h1_0001);
+  consume(12);
+  expect_rd(qa(12, Q_CQ_HEAD), 32'h1);
+  wr(qa(12, Q_CTRL), 32'h0);
+  wait_status(12, ST_DRAINED, 1'b1);
+  clear_queue_counts(12);
+  default_settings();
+endtask
+
 // a failed record with three later records of its queue in flight
 task automatic t_cpl_err_inflight();
   job_id_t lost_jobs[$];
@@ -1103,6 +1129,7 @@ task automatic run_tests();
   t_writer_rate();
   t_writer_pass();
   t_writer_closed_burst();
+  t_head_before_publish();
   t_cpl_err_inflight();
   t_stop_combinations();
   t_random(int'(iterations));
