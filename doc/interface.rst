@@ -360,10 +360,16 @@ Order of completions
 
 Jobs complete in any order, across queues and within one queue. Within one
 queue, descriptors are accepted and dispatched in ring order. When two jobs
-finish in the same cycle, the order of their records is free. Every accepted
-descriptor yields exactly one record, written once and published unless it is
-lost after a record write error; a descriptor discarded after an abort or a
-read error yields none.
+finish in the same cycle, the order of their records is free.
+
+Every accepted descriptor yields exactly one record, written once to the next
+slot of its queue. The record is published unless its own write, or the write
+of an earlier record of its queue, got an error response (see Record write
+errors). Such a record is lost. This is the one exception to the rule that
+every accepted descriptor yields exactly one completion, and it is signalled by
+halt cause 2 in ``STATUS`` and by event 5 in the error log. A descriptor
+discarded after an abort or a read error is never accepted and yields no
+record.
 
 Record write errors
 -------------------
