@@ -6,7 +6,10 @@ only the requirements and the plan, and a second time later in the same way.
 Each finding below is a concrete case that broke the plan, the fix that was
 made, and the test that covers it, by its name in ``dv/tests.txt`` or
 ``dv/tests/top_tests.txt``. Findings R2-1 to R2-4 come from the second
-review.
+review. Findings R3-1 to R3-5 come from a third review of two later changes,
+the completion writer that keeps several records of a queue in flight and the
+hash table insert that is written one cycle after its lookup. Its reviewers
+read only the requirements and the changed plan.
 
 .. list-table::
    :header-rows: 1
@@ -145,3 +148,46 @@ review.
        through the classifier, then INCOMPRESSIBLE with the full page CRC, or
        RD_ERR if a read failed.
      - ``clane_unit``
+   * - R3-1
+     - Records of one queue joined into bursts of up to 16 in a 256-byte
+       block overrun the four-beat W buffer before the AW is pushed, and the
+       writer hangs with every job slot held.
+     - high
+     - None needed. The plan limits a burst to eight records in one 128-byte
+       block (four beats); the 16-record text belonged to a superseded draft.
+     - ``ctl_unit``
+   * - R3-2
+     - A record of a queue whose previous record's burst has already closed
+       is flagged to join it by slot alone, and its beat enters W with no AW.
+     - medium
+     - No fault in the design: a record joins only while a burst of its own
+       queue is open and ends with the record just before it. The packing
+       text and the join assertion now state that condition.
+     - ``ctl_unit``
+   * - R3-3
+     - The final sequence leaves once the scan and the measurement are empty
+       while a hit of the last group is still in the hash stages, and a
+       following page can see that group's table write after its clear.
+     - medium
+     - No fault in the design: the final sequence waits for the hash unit's
+       done flag, set after the last group leaves the check stage, and for
+       an empty group queue and measurement. The selector text now says so.
+     - ``cmf_unit``
+   * - R3-4
+     - After a record write error, later records of the queue are written
+       but never published, so their descriptors get no completion although
+       no error touched them.
+     - medium
+     - None in the design, because the queue must stop publishing at the
+       first failed record. The interface states this as the one exception
+       to one completion per accepted descriptor, signalled by halt cause 2
+       and log event 5, and the formal property is stated the same way.
+     - ``ctl_unit``, ``top_cpl_err``
+   * - R3-5
+     - Software takes a record by its phase bit before its write response
+       has returned and writes ``CQ_HEAD`` past ``CQ_TAIL``, which is refused.
+     - low
+     - The interface now says that ``CQ_HEAD`` counts published records and
+       must not pass ``CQ_TAIL``. Accepting it would free the credit of a
+       record that can still be lost.
+     - ``ctl_unit``
