@@ -20,6 +20,7 @@ class tb_job;
   bit allow_aborted;
   bit may_vanish;
   bit check_untouched;
+  bit any_stream;
 
   // result
   bit done;

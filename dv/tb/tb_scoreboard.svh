@@ -117,6 +117,10 @@ class tb_scoreboard;
       end
       return;
     end
+    if (job.any_stream) begin
+      check_any_stream(job);
+      return;
+    end
 
     if (got.status != want.status || got.detail != want.detail || got.out_size != want.out_size
         || got.page_crc != want.page_crc || got.stream_crc != want.stream_crc) begin
@@ -149,6 +153,37 @@ class tb_scoreboard;
     produced = tb_ref::lz4_decompress(written, job.page_size(), decoded);
     fail(job, $sformatf("stream leaves the model's at byte %0d; the lz4 library decodes it to %0d bytes, %s the page",
                         first, produced, decoded == job.page ? "equal to" : "not equal to"));
+  endfunction
+
+  // A hash table parity error may cost a match, so the bytes can differ from
+  // the model's. The stream must still decode to the page, carry zlib's CRCs
+  // and fit in the limit.
+  function void check_any_stream(tb_job job);
+    byte unsigned written[];
+    byte unsigned decoded[];
+    int produced;
+    if (job.record.status != ST_SUCCESS || job.record.detail != 0) begin
+      fail(job, $sformatf("status %0d detail %0d, expected SUCCESS", job.record.status,
+                          job.record.detail));
+      return;
+    end
+    if (int'(job.record.out_size) == 0 || int'(job.record.out_size) > int'(job.desc.length)) begin
+      fail(job, $sformatf("size %0d outside 1 to the limit %0d", job.record.out_size,
+                          job.desc.length));
+      return;
+    end
+    mem.read_bytes(64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    produced = tb_ref::lz4_decompress(written, job.page_size(), decoded);
+    if (produced != job.page_size() || decoded != job.page) begin
+      fail(job, $sformatf("the lz4 library decodes the output to %0d bytes that differ from the page",
+                          produced));
+    end
+    if (tb_ref::crc32(written) != job.record.stream_crc) begin
+      fail(job, "stream CRC differs from zlib's");
+    end
+    if (tb_ref::crc32(job.page) != job.record.page_crc) begin
+      fail(job, "page CRC differs from zlib's");
+    end
   endfunction
 
   function void check_zero_fields(tb_job job);
