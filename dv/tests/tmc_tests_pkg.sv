@@ -38,6 +38,10 @@ package tmc_tests_pkg;
   `include "test_ratio.svh"
   `include "test_latency.svh"
   `include "test_detect.svh"
+  `include "test_ras_base.svh"
+  `include "test_ras_parity.svh"
+  `include "test_ras_pbuf.svh"
+  `include "test_ras_dobuf.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -123,6 +127,18 @@ package tmc_tests_pkg;
       end
       "detect": begin
         test_detect test = new(env);
+        return test;
+      end
+      "ras_parity": begin
+        test_ras_parity test = new(env);
+        return test;
+      end
+      "ras_pbuf": begin
+        test_ras_pbuf test = new(env);
+        return test;
+      end
+      "ras_dobuf": begin
+        test_ras_dobuf test = new(env);
         return test;
       end
       default: return null;
