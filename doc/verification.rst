@@ -142,15 +142,81 @@ abort and drain                                   ``abort``, ``drain``, ``regs``
 verify mode                                       ``verify``, ``dual``
 weighted round-robin                              ``wrr``
 interrupt coalescing                              ``irq``, and the sink in every test
-error log, ``ERR_STATUS``, ``o_irq_err``          ``axi_err``, ``watchdog``
+error log, ``ERR_STATUS``, ``o_irq_err``          ``axi_err``, ``watchdog``, ``ras_parity``,
+                                                  ``ras_pbuf``, ``ras_dobuf``
+hash table parity                                 ``ras_parity``
+page buffer and history SECDED, ``CNT_ECC_CORR``  ``ras_pbuf``, ``ras_dobuf``
 reset under traffic, access after reset           ``reset``
 random initial state                              ``rand_init``
 two instances on one fabric                       ``dual``, ``reset``, ``detect``
 lanes out of service                              ``lanes``
 ================================================  ==========================================
 
-Hash table parity errors and SECDED errors are not driven by any top-level
-test, because the ports give no way to inject them.
+Hash table parity errors and SECDED errors are driven by the testbench's RAM
+fault hooks, described below.
+
+Injected RAM errors
+~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/tb_ram_inject.sv`` binds a hook into every ``tmc_ram_sp`` and
+``tmc_ram_1r1w`` instance. The hook sees only the wrapper's ports, so it
+keeps working when a wrapper holds a PDK macro model instead of its array,
+and the product has no port or switch for it. A test arms the hooks whose
+instance paths contain given parts (``u_dut0.`` and ``u_pbuf.``, for example)
+with a mask, a value and a flip mask through ``tb_inject_pkg``. The first read
+through an armed hook whose data equals the value under the mask is returned
+with the flip bits inverted, and the fault is then disarmed. Matching on data
+written only by the target page makes the fault land on that page, whatever
+lane it runs on and whatever else runs beside it, and the path of the hook
+that fired gives the lane to expect in the error log. A fault that never
+fires fails the test.
+
+The corrupted word is forced on the wrapper's read data output from half a
+cycle after the read until the next clock edge has been sampled, and the
+clean word is then forced back and released, so the next read comes through
+unchanged. The hooks use only bind, force and release with an upward module
+reference, which the simulator and Verilator 5.052 both accept.
+
+The word and entry layouts come from the unit documents: 64-bit words with
+the check byte above them (``{check, data}``, word ``w`` at bits ``72w`` of a
+line), and hash entries as ``{parity, word, pos}``.
+
+=================  =====================================================================
+Test               Fault and checks
+=================  =====================================================================
+``ras_parity``     Parity bit flipped in the hash entry that a mid-page position reads
+                   back from an earlier position holding the same random word, chosen by
+                   the table's bank and order rules, once in byte mode and once in word
+                   mode. The job must end ``SUCCESS`` within the limit (set to the
+                   4 KB bound), the lz4 library must decode the output to the page, and
+                   both CRCs must equal zlib's. The bytes are not compared with the
+                   model's, because the lost match may change them. ``CNT_PARITY`` is
+                   1, the log holds one parity entry for the lane, and ``ERR_STATUS``
+                   stays clear.
+``ras_pbuf``       One flipped bit, then two, in one word of a random line in the middle
+                   of a compression page. One bit: record and output equal the model's,
+                   ``CNT_ECC_CORR`` is 1, one corrected entry for the lane, and
+                   ``ERR_STATUS`` stays clear. Two bits: ``ECC_ERR`` with zero size and
+                   CRCs, one job error entry (``{ECC_ERR, 0}``), ``ERR_STATUS`` and
+                   ``o_irq_err`` set. That lane then runs four pages alone, with the
+                   other compression lanes out of service.
+``ras_dobuf``      The same two faults in the first word of a decompression history
+                   line read by the page's only far match (offset 1,216, 64 bytes, in
+                   a hand-built stream). One bit: the page equals the original and the
+                   model's. Two bits: ``ECC_ERR``. The lane then decodes four pages
+                   alone, one of them with the same far match.
+=================  =====================================================================
+
+Every fault is injected under traffic on all eight lanes. A background of
+corpus jobs in both directions and both modes runs on three other queues, and
+the test fails if ``LANE_STATUS`` has not shown every lane busy during the
+run.
+
+The input buffer of a decompression lane and the fill queue of a compression
+lane carry no protection in the specification, so they get no fault test. An
+error there is caught only end to end: by the page CRC in decompression, and
+in compression only when verify mode decompresses the output and compares
+the page CRC that was taken as the page arrived.
 
 Cover points
 ~~~~~~~~~~~~
