@@ -173,6 +173,29 @@ Testbench                   Harnesses                    Result (seed 1)
 
 The three testbenches also pass in Verilator 5.052 (``--binary --assert``).
 
+Mutant M01
+----------
+
+Mutant M01 of ``dv/mutants.tsv`` resets the classifier's done slot
+(``done_slot_r`` in ``tmc_classify``) to 1 instead of 0, and no test kills
+it. ``make formal-m01`` (``formal/m01_equiv.sh``) builds the mutant copy from
+its table row in ``build/formal/m01`` and runs eqy on the classifier with and
+without the change. Every register starts from its reset value, as after a
+reset in the first cycle. The harness ``formal/tmc_classify_eq.sv`` passes
+every output through except the done slot, which it shows only as the
+compression lane reads it: one compare per page slot, under done valid. That
+compare in ``tmc_clane`` is the only reader of ``o_done_slot``. The done flag
+and slot are left unmatched, so they are proved together as one sequential
+partition, and every other register is matched by name.
+
+On the bare module the proof fails in exactly one partition, the done slot
+register, because ``o_done_slot`` differs between reset and the first page
+while done valid is low. Through the harness, eqy proves all 834 partitions
+equal with ``smtbmc yices`` at depth 4. The run took 31 minutes with two jobs
+on a shared machine (16 minutes of processor time), so the target is not part
+of ``make formal``. M01 is still listed as known in ``dv/mutants_units.txt``,
+because the two waivers that the mutant rules allow are held by M05 and M10.
+
 Limits
 ------
 

@@ -31,3 +31,8 @@ formal-sim:
 			grep -m5 -E 'ERROR|FATAL' $(FORMAL_BUILD)/sim/$$top.log; exit 1; \
 		fi; \
 	done
+
+# equivalence of surviving mutant M01, outside make formal (about half an hour)
+.PHONY: formal-m01
+formal-m01:
+	bash formal/m01_equiv.sh $(abspath $(FORMAL_BUILD))/m01
