@@ -78,7 +78,7 @@ package tb_inject_pkg;
       if (path.substr(i, i + name.len()) == {name, "["}) begin
         value = 0;
         for (int k = i + name.len() + 1; k < path.len() && path[k] != "]"; k++) begin
-          value = value * 10 + (path[k] - "0");
+          value = value * 10 + int'(path[k]) - int'("0");
         end
         return value;
       end

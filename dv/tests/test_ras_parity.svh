@@ -64,13 +64,14 @@ class test_ras_parity extends test_ras_base;
   // says whether the fault cost the model's stream a match
   function void report_stream(tb_job job);
     byte unsigned written[];
+    string verdict;
     if (!job.done || job.record.status != ST_SUCCESS) begin
       return;
     end
     env.mem.read_bytes(64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    verdict = written == job.expected_data ? "is the same" : "differs";
     $display("[%0t] %s: %0d bytes, the model's stream has %0d and %s", $time, job.label,
-             written.size(), job.expected_data.size(),
-             written == job.expected_data ? "is the same" : "differs");
+             written.size(), job.expected_data.size(), verdict);
   endfunction
 
   task run_one(int kind, bit word_mode, string label);
@@ -107,7 +108,7 @@ class test_ras_parity extends test_ras_base;
       tb_report::error("expected 16 hash table banks to arm");
     end
 
-    target = new_compress(0, page, word_mode, tmc_model_pkg::MODEL_BOUND_4K);
+    target = new_compress(0, page, int'(word_mode), tmc_model_pkg::MODEL_BOUND_4K);
     target.label = label;
     target.any_stream = 1;
     run_under_traffic(target);
