@@ -213,10 +213,11 @@ the test fails if ``LANE_STATUS`` has not shown every lane busy during the
 run.
 
 The input buffer of a decompression lane and the fill queue of a compression
-lane carry no protection in the specification, so they get no fault test. An
-error there is caught only end to end: by the page CRC in decompression, and
-in compression only when verify mode decompresses the output and compares
-the page CRC that was taken as the page arrived.
+lane carry no protection in the specification, so no test injects errors
+there. An error in the input buffer ends as a decode error or fails the page
+CRC. An error in the fill queue changes the page that is encoded but not its
+page CRC, which is taken as the page arrives, so it is found by verify mode or
+when the page is decompressed.
 
 Cover points
 ~~~~~~~~~~~~
