@@ -212,6 +212,14 @@ corpus jobs in both directions and both modes runs on three other queues, and
 the test fails if ``LANE_STATUS`` has not shown every lane busy during the
 run.
 
+The three tests pass in the simulator on the seeds of their rows (17, 18 and
+19) and on seeds 21 and 22, and in Verilator 5.052 on the seeds of their rows.
+Every parity fault cost its page one match, so the stream came out one to
+eight bytes longer than the model's, and the lz4 library decoded each one to
+its page. Each row took 55 to 100 s in the simulator on a shared machine and
+10 to 17 s in Verilator (``make test-top ONLY=ras``, ``make
+test-top-verilator ONLY=ras``).
+
 The input buffer of a decompression lane and the fill queue of a compression
 lane carry no protection in the specification, so no test injects errors
 there. An error in the input buffer ends as a decode error or fails the page
