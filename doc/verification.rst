@@ -158,10 +158,10 @@ fault hooks, described below.
 Injected RAM errors
 ~~~~~~~~~~~~~~~~~~~
 
-``dv/tb/tb_ram_inject.sv`` binds a hook into every ``tmc_ram_sp`` and
-``tmc_ram_1r1w`` instance. The hook sees only the wrapper's ports, so it
-keeps working when a wrapper holds a PDK macro model instead of its array,
-and the product has no port or switch for it. A test arms the hooks whose
+``dv/tb/tb_ram_sp_inject.sv`` and ``tb_ram_1r1w_inject.sv`` bind a hook into
+every ``tmc_ram_sp`` and ``tmc_ram_1r1w`` instance. The hook sees only the
+wrapper's ports, so it keeps working when a wrapper holds a PDK macro model
+instead of its array, and the product has no port or switch for it. A test arms the hooks whose
 instance paths contain given parts (``u_dut0.`` and ``u_pbuf.``, for example)
 with a mask, a value and a flip mask through ``tb_inject_pkg``. The first read
 through an armed hook whose data equals the value under the mask is returned
