@@ -176,13 +176,18 @@ def run(args):
     enabled = set()
     if os.path.exists(UNITS):
         enabled = {l.split('#')[0].strip() for l in open(UNITS)
-                   if not re.match(r'\s*(waive|known)\s', l)} - {''}
+                   if not re.match(r'\s*(waive|proved|known)\s', l)} - {''}
     waived = {}
+    proved = {}
     known = {}
     for line in open(UNITS) if os.path.exists(UNITS) else []:
-        match = re.match(r'\s*(waive|known)\s+(\S+)\s+(.*)', line)
+        match = re.match(r'\s*(waive|proved|known)\s+(\S+)\s+(.*)', line)
         if match:
-            (waived if match.group(1) == 'waive' else known)[match.group(2)] = match.group(3)
+            dict(waive=waived, proved=proved, known=known)[match.group(1)][match.group(2)] = match.group(3)
+    if len(waived) > 2:
+        print(f'more than two waivers: {" ".join(sorted(waived))}')
+        print('0 passed, 1 failed')
+        return 1
     rows = [r for r in read_table() if r['unit'] in enabled]
     if not rows:
         print('no unit enabled for mutants')
@@ -209,6 +214,9 @@ def run(args):
                 killed += 1
             elif verdict == 'survived' and row['id'] in waived:
                 note = f' (waived: {waived[row["id"]]})'
+                killed += 1
+            elif verdict == 'survived' and row['id'] in proved:
+                note = f' (proved equivalent: {proved[row["id"]]})'
                 killed += 1
             elif row['id'] in known:
                 note = f' (known issue: {known[row["id"]]})'
