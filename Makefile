@@ -11,6 +11,7 @@ ONLY     ?=
 include tools/tools.mk
 include tools/synth.mk
 include dv/tests.mk
+include dv/coverage.mk
 include formal/formal.mk
 
 .PHONY: all ci lint elab test refmodel refmodel-test refmodel-smoke mutants clean

@@ -1,0 +1,14 @@
+# Line, branch and cover-point coverage in Verilator. Included by the Makefile
+# after dv/tests.mk, so BUILD, JOBS and ONLY are set.
+
+COV_BUILD := $(BUILD)/coverage
+COV_JOBS  ?= $(JOBS)
+
+.PHONY: coverage coverage-report
+
+coverage: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so
+	python3 dv/coverage.py --build $(COV_BUILD) --jobs $(COV_JOBS) --only '$(ONLY)'
+
+# figures again from the data of the last run, without building or running
+coverage-report:
+	python3 dv/coverage.py --build $(COV_BUILD) --only '$(ONLY)' --report-only

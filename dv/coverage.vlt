@@ -1,0 +1,3 @@
+`verilator_config
+// testbench code is not measured; its cover points are covergroups
+coverage_off -file "dv/*"
