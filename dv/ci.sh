@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# run lint, elab, formal, test and mutants; every step runs, and the last line totals them
+# run lint, elab, formal, test, coverage and mutants; every step runs, and the last line totals them
 set -u
 cd "$(dirname "$0")/.."
 mkdir -p build/ci
@@ -30,7 +30,7 @@ done
 
 if step formal make -j2 formal; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 
-for name in test mutants; do
+for name in test coverage mutants; do
   step "$name" make "$name"
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "build/ci/$name.log" | tail -1)
   if [ -z "$line" ]; then
