@@ -38,6 +38,10 @@ package tmc_tests_pkg;
   `include "test_ratio.svh"
   `include "test_latency.svh"
   `include "test_detect.svh"
+  `include "test_crc_check.svh"
+  `include "test_decode_causes.svh"
+  `include "test_irq_pending.svh"
+  `include "test_write_depth.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -123,6 +127,22 @@ package tmc_tests_pkg;
       end
       "detect": begin
         test_detect test = new(env);
+        return test;
+      end
+      "crc_check": begin
+        test_crc_check test = new(env);
+        return test;
+      end
+      "decode_causes": begin
+        test_decode_causes test = new(env);
+        return test;
+      end
+      "irq_pending": begin
+        test_irq_pending test = new(env);
+        return test;
+      end
+      "write_depth": begin
+        test_write_depth test = new(env);
         return test;
       end
       default: return null;
