@@ -42,6 +42,7 @@ package tmc_tests_pkg;
   `include "test_decode_causes.svh"
   `include "test_irq_pending.svh"
   `include "test_write_depth.svh"
+  `include "test_abort_decomp.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -143,6 +144,10 @@ package tmc_tests_pkg;
       end
       "write_depth": begin
         test_write_depth test = new(env);
+        return test;
+      end
+      "abort_decomp": begin
+        test_abort_decomp test = new(env);
         return test;
       end
       default: return null;
