@@ -7,7 +7,6 @@ verilator_coverage and reports rtl/ per module and in total.
 """
 import argparse
 import concurrent.futures
-import glob
 import os
 import re
 import shutil
@@ -389,9 +388,10 @@ def main():
                 for figure in figures:
                     say(f'    {figure}')
 
-    problems = []
-    data = sorted(glob.glob(os.path.join(run_dir, '*.dat')))
+    problems = [f'build {b.name} failed ({os.path.relpath(b.log, ROOT)})'
+                for b in builds.values() if b.ok is False]
     expected = {os.path.join(run_dir, t['name'] + '.dat') for t, _ in simulated}
+    data = sorted(path for path in expected if os.path.exists(path))
     missing = sorted(expected - set(data))
     for path in missing:
         problems.append(f'no coverage file from {os.path.basename(path)[:-4]}')
