@@ -133,20 +133,24 @@ queue setup, enable, doorbell limits              ``regs``, every traffic test
 byte-mode and word-mode compression               ``smoke``, ``corpus``, ``corners``,
                                                   ``throughput``, ``ratio``
 decompression of any conforming encoder           ``lz4_decomp``, ``corners``
-decode causes and CRC checks                      ``detect``
+decode causes and CRC checks                      ``detect``, ``decode_causes``,
+                                                  ``crc_check``
 pattern pages and the output limit                ``corners``, ``corpus``
 descriptor checks                                 ``desc_err``
 AXI error responses                               ``axi_err``, ``verify``
 watchdog                                          ``watchdog``
-abort and drain                                   ``abort``, ``drain``, ``regs``
+abort and drain                                   ``abort``, ``abort_decomp``, ``drain``,
+                                                  ``regs``
 verify mode                                       ``verify``, ``dual``
 weighted round-robin                              ``wrr``
-interrupt coalescing                              ``irq``, and the sink in every test
+interrupt coalescing                              ``irq``, ``irq_pending``, and the sink
+                                                  in every test
 error log, ``ERR_STATUS``, ``o_irq_err``          ``axi_err``, ``watchdog``
 reset under traffic, access after reset           ``reset``
 random initial state                              ``rand_init``
 two instances on one fabric                       ``dual``, ``reset``, ``detect``
 lanes out of service                              ``lanes``
+32 reads and 32 writes outstanding                ``write_depth``
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are not driven by any top-level
@@ -156,7 +160,8 @@ Cover points
 ~~~~~~~~~~~~
 
 The covergroups of ``tb_coverage`` are sampled in every test. Verilator
-writes them to ``coverage.dat`` with ``--coverage-user``.
+writes them to its coverage data with ``--coverage-user``, and ``make
+coverage`` lists the count of every bin (see Coverage below).
 
 ========================  ===================================================
 Cover point               Bins
@@ -226,6 +231,122 @@ The target tests are long in the simulator, which runs this testbench about
 eight times slower than Verilator. In Verilator, ``throughput`` takes about
 80 s, ``ratio`` about 50 s and ``detect`` about 400 s, and every other test
 under 15 s. A Verilator build of both instances takes about 10 minutes.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of ``rtl/`` and the cover
+points of this plan in Verilator 5.052. It reads the rows of ``dv/tests.txt``
+and ``dv/tests/top_tests.txt``, the same rows that ``make test`` runs, and
+builds each testbench that they name once, from its own file list, with
+``--coverage-line --coverage-user``. The top-level testbench is built once and
+every top-level row runs from that binary with its own seed and plusargs. The
+rows that run no RTL (``model_selftest``, ``model_dpi_smoke``) are listed as
+not run. ``verilator_coverage`` merges the data of every run, and
+``dv/coverage.py`` reports each module and the total. ``COV_JOBS`` sets the
+number of builds and runs at once (the number of cores by default), and the
+top-level build gets half of them. ``make coverage-report`` prints the figures
+again from the data of the last run.
+
+Verilator places a line point on every statement block and a branch point on
+each arm of every ``if`` and ``case``. A point counts as hit when any
+instance of its module reached it in any run. Toggle coverage is not
+measured, and testbench code is not instrumented (``dv/coverage.vlt``).
+
+The target fails when the lines or the branches of ``rtl/`` fall below 90% in
+total, when a build fails, a run leaves no coverage file or a line of the data
+cannot be parsed, when an exclusion matches no point or matches a point that
+a test reached, and when an empty bin has no written reason. Every test also
+passes or fails in Verilator as in the simulator, and the run ends with
+``N passed, N failed``. A test that fails only in Verilator is named in
+``dv/coverage_known.txt`` with its reason. Such a test counts as failed but
+does not fail the target.
+
+Exclusions
+~~~~~~~~~~
+
+Every point left out of the figures is named in ``dv/coverage_exclude.txt``
+with its reason, by module and by source text or function name rather than by
+line number, so the exclusions follow the RTL as it changes.
+
+=================  ===================================================
+Module             Points left out
+=================  ===================================================
+``tmc_crc32``      the functions that build the CRC matrix constant
+``tmc_clane_crc``  the functions that build the two CRC mask constants
+``tmc_dcopy``      the function that builds the pattern index constant
+``tmc_dcrc``       the function that builds the CRC head constant
+=================  ===================================================
+
+These functions are evaluated only while the design is elaborated, so no run
+can reach them.
+
+Empty bins
+~~~~~~~~~~
+
+The report lists every bin with its count. An empty bin is either hit by a
+test or named in ``dv/coverage_exclude.txt`` with its reason. All but four of
+the empty bins are crossings that the specification rules out. The other four
+are ``ECC_ERR``, which needs an uncorrectable page-buffer error that no port
+can inject. The unit tests of the match finder and the copy engine inject it.
+
+=====================================  =====  =======================================
+Empty bins                             Count  Reason
+=====================================  =====  =======================================
+status 0, 1, 2, 4, 5, 8, 10, 11 with   48     these statuses carry detail 0
+detail 1 to 6
+``DESC_ERR`` or ``DECODE_ERR`` with    2      both always carry a check or cause
+detail 0
+``RD_ERR``, ``WR_ERR`` with detail     10     both carry the AXI response, 2 or 3
+0, 1, 4, 5, 6
+``VERIFY_ERR`` with detail 0 to 3      4      a failed verify decompression never
+                                              ends with these
+``VERIFY_ERR`` with detail 4 or 5      2      an abort or a watchdog expiry during
+                                              verify ends the job as ``ABORTED`` or
+                                              ``TIMEOUT``
+compression with status 9, 10, 11      3      decode and CRC results belong to
+                                              decompression
+decompression with status 1, 2, 12     3      pattern, output limit and verify
+                                              results belong to compression
+``ECC_ERR`` alone, with either         4      no port can inject an uncorrectable
+opcode and with detail 0                      page-buffer error
+=====================================  =====  =======================================
+
+Measured coverage
+~~~~~~~~~~~~~~~~~
+
+These figures are from ``make coverage`` on the RTL and tests as they stood
+when this section was written, with ``COV_JOBS=4``. Every one of the 44 rows
+that run RTL was built and run. 43 passed and ``regs_header`` failed in
+Verilator only (see below). The run took 38 minutes on a machine shared with
+other work (load average about 45 on 8 cores), of which the top-level build
+took about 24 minutes and ``detect`` 14. How long it takes on an idle
+8-core machine was not measured.
+
+===================  =================  ==================
+Scope                Lines              Branches
+===================  =================  ==================
+``rtl/``, total      823 of 827, 99.5%  1,024 of 1,038,
+                                        98.7%
+``tmc_dlane``        17 of 19           31 of 32
+``tmc_dparse``       82 of 83           55 of 58
+``tmc_job_table``    57 of 57           71 of 74
+``tmc_qm_coalesce``  4 of 4             18 of 20
+``tmc_clane_pack``   39 of 39           58 of 60
+``tmc_regs``         33 of 34           10 of 10
+``tmc_cenc``         71 of 71           65 of 66
+``tmc_cmf``          12 of 12           27 of 28
+``tmc_cmf_pbuf``     27 of 27           51 of 52
+===================  =================  ==================
+
+Every other module reached every point. The annotated sources that the run
+leaves in ``build/coverage/annotated`` mark each point missed. Of the 207
+bins, 131 were hit and 76 are empty, each with the reason given above.
+
+``regs_header`` reads every second register as 0 in Verilator while it passes
+in the simulator. Its testbench samples ``PRDATA`` at the clock edge that ends
+the access, which the two simulators may order differently. This cause is
+suspected and not confirmed.
 
 Results
 -------
