@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Line, branch and cover-point coverage of the CI test list in Verilator.
-
-Builds every testbench of dv/tests.txt and dv/tests/top_tests.txt once with
-coverage, runs each row with its seed and plusargs, merges the data with
-verilator_coverage and reports rtl/ per module and in total.
-"""
+"""Line, branch and cover-point coverage of the CI test list in Verilator."""
 import argparse
 import concurrent.futures
 import os
