@@ -42,6 +42,11 @@ package tmc_tests_pkg;
   `include "test_ras_parity.svh"
   `include "test_ras_pbuf.svh"
   `include "test_ras_dobuf.svh"
+  `include "test_crc_check.svh"
+  `include "test_decode_causes.svh"
+  `include "test_irq_pending.svh"
+  `include "test_write_depth.svh"
+  `include "test_abort_decomp.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -139,6 +144,26 @@ package tmc_tests_pkg;
       end
       "ras_dobuf": begin
         test_ras_dobuf test = new(env);
+        return test;
+      end
+      "crc_check": begin
+        test_crc_check test = new(env);
+        return test;
+      end
+      "decode_causes": begin
+        test_decode_causes test = new(env);
+        return test;
+      end
+      "irq_pending": begin
+        test_irq_pending test = new(env);
+        return test;
+      end
+      "write_depth": begin
+        test_write_depth test = new(env);
+        return test;
+      end
+      "abort_decomp": begin
+        test_abort_decomp test = new(env);
         return test;
       end
       default: return null;
