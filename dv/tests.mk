@@ -11,11 +11,21 @@ TB_ENV_BIN := $(TB_BUILD)/verilator/venv
 TB_VFLAGS  := --binary --timing --assert --timescale 1ns/1ps -Wno-fatal --x-initial unique \
               --x-assign unique -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0"
 
-.PHONY: test-top test-top-verilator
+.PHONY: test-top test-top-verilator seeds
 
 test-top: refmodel
 	python3 dv/regress.py --sim $(SIM_RUN) --manifest $(TB_TESTS) --build $(TB_BUILD)/sim \
 		--jobs $(JOBS) --only '$(ONLY)'
+
+# One top-level test over a range of seeds, outside CI:
+# make seeds TEST=abort FIRST=1 COUNT=20 JOBS=3
+FIRST ?= 1
+COUNT ?= 20
+
+seeds: refmodel
+	@test -n '$(TEST)' || (echo 'seeds: name a test, for example TEST=abort'; exit 2)
+	python3 dv/seeds.py --sim $(SIM_RUN) --manifest $(TB_TESTS) --build $(TB_BUILD)/seeds \
+		--test '$(TEST)' --first $(FIRST) --count $(COUNT) --jobs $(JOBS)
 
 TB_SOURCES := $(wildcard rtl/*.sv rtl/common/*.sv rtl/*.f dv/tb/* dv/tests/*.sv dv/tests/*.svh \
               dv/model/tmc_model_pkg.sv)
