@@ -20,6 +20,14 @@ class tb_b_listener;
   virtual function void write_done(int instance_id, int id, longint unsigned addr, int resp,
                                    longint unsigned cycle);
   endfunction
+
+  // whole bursts: once their last W beat is in, and when their response is given
+  virtual function void burst_written(int instance_id, tb_burst_t burst, longint unsigned cycle);
+  endfunction
+
+  virtual function void burst_answered(int instance_id, tb_burst_t burst,
+                                       longint unsigned cycle);
+  endfunction
 endclass
 
 class tb_axi_port;
@@ -37,6 +45,7 @@ class tb_axi_port;
   int r_valid_pct = 100;
   int b_valid_pct = 100;
   bit interleave = 1;
+  bit [15:0] b_hold;
 
   longint unsigned cycle;
   int serial;
@@ -147,13 +156,13 @@ class tb_axi_port;
   endtask
 
   // the oldest burst of each id may answer once it is due
-  function int pick(ref tb_burst_t list[$]);
+  function int pick(ref tb_burst_t list[$], input bit [15:0] held = '0);
     int seen[16];
     int eligible[$];
     foreach (list[i]) begin
       if (seen[list[i].id] == 0) begin
         seen[list[i].id] = 1;
-        if (list[i].due <= cycle) begin
+        if (list[i].due <= cycle && !held[list[i].id]) begin
           eligible.push_back(i);
         end
       end
@@ -207,7 +216,7 @@ class tb_axi_port;
 
     // write responses
     if (!b_offered) begin
-      index = pick(answers);
+      index = pick(answers, b_hold);
       if (index >= 0 && chance(b_valid_pct)) begin
         b_offered = 1;
         b_serial = answers[index].serial;
@@ -323,6 +332,9 @@ class tb_axi_port;
                                  done.addr + 64'(BEAT_BYTES) * 64'(done.len + 1) - 1);
         done.due = cycle + 64'(latency());
         answers.push_back(done);
+        foreach (listeners[i]) begin
+          listeners[i].burst_written(instance_id, done, cycle);
+        end
       end
     end
   endfunction
@@ -390,6 +402,7 @@ class tb_axi_port;
       end
       foreach (listeners[i]) begin
         listeners[i].write_done(instance_id, done.id, done.addr, done.resp, cycle);
+        listeners[i].burst_answered(instance_id, done, cycle);
       end
     end
   endfunction

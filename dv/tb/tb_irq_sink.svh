@@ -19,6 +19,7 @@ class tb_irq_sink extends tb_b_listener;
   bit clearing[NUM_QUEUES];
   int raises[NUM_QUEUES];
   int hidden[NUM_QUEUES];
+  bit lost[NUM_QUEUES];
 
   function new(int instance_id, tb_host host);
     this.instance_id = instance_id;
@@ -31,6 +32,7 @@ class tb_irq_sink extends tb_b_listener;
     time_limit[q] = time_threshold;
     count[q] = 0;
     timing[q] = 0;
+    lost[q] = 0;
     predicted[q].delete();
   endfunction
 
@@ -57,17 +59,29 @@ class tb_irq_sink extends tb_b_listener;
     timing[q] = 0;
   endfunction
 
-  virtual function void write_done(int instance_id, int id, longint unsigned addr, int resp,
-                                   longint unsigned cycle);
+  // one burst can publish several records of a queue
+  virtual function void burst_answered(int instance_id, tb_burst_t burst,
+                                       longint unsigned cycle);
     int q;
-    if (instance_id != this.instance_id || id != 0 || resp != 0) begin
+    int first;
+    int records;
+    if (instance_id != this.instance_id || burst.id != 0) begin
       return;
     end
-    q = queue_of(addr);
-    if (q < 0) begin
+    records = tb_record_meter::records_of(burst, first);
+    q = queue_of(burst.addr + 64'(first > 0 ? first : 0));
+    if (q < 0 || records < 1) begin
       return;
     end
-    count[q]++;
+
+    // after a record write error the queue's later records are lost, not published
+    if (burst.resp != 0) begin
+      lost[q] = 1;
+    end
+    if (lost[q]) begin
+      return;
+    end
+    count[q] += records;
     if (!timing[q]) begin
       timing[q] = 1;
       timer_start[q] = cycle;

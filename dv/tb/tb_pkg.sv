@@ -69,6 +69,7 @@ package tb_pkg;
   `include "tb_apb_driver.svh"
   `include "tb_scoreboard.svh"
   `include "tb_host.svh"
+  `include "tb_record_meter.svh"
   `include "tb_irq_sink.svh"
   `include "tb_env.svh"
 endpackage
