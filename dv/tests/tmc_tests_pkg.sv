@@ -38,6 +38,7 @@ package tmc_tests_pkg;
   `include "test_ratio.svh"
   `include "test_latency.svh"
   `include "test_detect.svh"
+  `include "test_random.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -123,6 +124,10 @@ package tmc_tests_pkg;
       end
       "detect": begin
         test_detect test = new(env);
+        return test;
+      end
+      "random": begin
+        test_random test = new(env);
         return test;
       end
       default: return null;
