@@ -39,6 +39,8 @@ package tmc_tests_pkg;
   `include "test_latency.svh"
   `include "test_detect.svh"
   `include "test_random.svh"
+  `include "test_cpl_rate.svh"
+  `include "test_cpl_err.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -128,6 +130,14 @@ package tmc_tests_pkg;
       end
       "random": begin
         test_random test = new(env);
+        return test;
+      end
+      "cpl_rate": begin
+        test_cpl_rate test = new(env);
+        return test;
+      end
+      "cpl_err": begin
+        test_cpl_err test = new(env);
         return test;
       end
       default: return null;
