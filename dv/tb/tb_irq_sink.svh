@@ -17,6 +17,7 @@ class tb_irq_sink extends tb_b_listener;
   longint unsigned predicted[NUM_QUEUES][$];
   bit previous[NUM_QUEUES];
   bit clearing[NUM_QUEUES];
+  longint unsigned last_high[NUM_QUEUES];
   int raises[NUM_QUEUES];
   int hidden[NUM_QUEUES];
   bit lost[NUM_QUEUES];
@@ -40,6 +41,7 @@ class tb_irq_sink extends tb_b_listener;
     foreach (count[q]) begin
       configure(q, 0, 0);
       previous[q] = 0;
+      last_high[q] = 0;
     end
   endfunction
 
@@ -59,35 +61,33 @@ class tb_irq_sink extends tb_b_listener;
     timing[q] = 0;
   endfunction
 
-  // one burst can publish several records of a queue
-  virtual function void burst_answered(int instance_id, tb_burst_t burst,
-                                       longint unsigned cycle);
+  // the records of one burst are published one a cycle after its response;
+  // after a record write error the queue's later records are lost, not published
+  virtual function void write_done_records(int instance_id, int id, longint unsigned addr,
+                                           int resp, int records, longint unsigned cycle);
     int q;
-    int first;
-    int records;
-    if (instance_id != this.instance_id || burst.id != 0) begin
+    if (instance_id != this.instance_id || id != 0) begin
       return;
     end
-    records = tb_record_meter::records_of(burst, first);
-    q = queue_of(burst.addr + 64'(first > 0 ? first : 0));
-    if (q < 0 || records < 1) begin
+    q = queue_of(addr);
+    if (q < 0) begin
       return;
     end
-
-    // after a record write error the queue's later records are lost, not published
-    if (burst.resp != 0) begin
+    if (resp != 0) begin
       lost[q] = 1;
     end
     if (lost[q]) begin
       return;
     end
-    count[q] += records;
-    if (!timing[q]) begin
-      timing[q] = 1;
-      timer_start[q] = cycle;
-    end
-    if (count_limit[q] != 0 && count[q] >= count_limit[q]) begin
-      raise(q, cycle);
+    for (int r = 0; r < records; r++) begin
+      count[q]++;
+      if (!timing[q]) begin
+        timing[q] = 1;
+        timer_start[q] = cycle + 64'(r);
+      end
+      if (count_limit[q] != 0 && count[q] >= count_limit[q]) begin
+        raise(q, cycle + 64'(r));
+      end
     end
   endfunction
 
@@ -124,8 +124,13 @@ class tb_irq_sink extends tb_b_listener;
       end
     end
 
-    // a raise while the interrupt is still pending cannot be seen
-    while (predicted[q].size() > 0 && (level || clearing[q])
+    // a raise while the interrupt is still pending cannot be seen, also when
+    // the clear lands between the raise and this check
+    if (level) begin
+      last_high[q] = now;
+    end
+    while (predicted[q].size() > 0
+           && (level || clearing[q] || last_high[q] + 64'(RAISE_EARLY) >= predicted[q][0])
            && predicted[q][0] + 64'(RAISE_LATE) < now) begin
       void'(predicted[q].pop_front());
       hidden[q]++;
