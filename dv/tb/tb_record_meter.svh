@@ -92,7 +92,8 @@ class tb_record_meter extends tb_b_listener;
       return;
     end
     slot = int'((burst.addr + 64'(first) - host.cq_base[q]) / 16);
-    if (count > 16 || slot + count > host.cq_entries[q]) begin
+    // at most eight records, inside one 128-byte block and the ring
+    if (count > 8 || slot + count > host.cq_entries[q] || slot / 8 != (slot + count - 1) / 8) begin
       tb_report::error($sformatf(
                        "%s: q %0d burst of %0d records from slot %0d of %0d",
                        tag(),
