@@ -190,6 +190,15 @@ class test_cpl_err extends tb_test;
     end
     host.wait_done(200_000);
     host.check_reg(queue_reg(0, Q_CQ_TAIL), 32'h1_0000 | 32'(LOST));
+    figure($sformatf(
+           "response %0d on slot %0d: %0d records written after it, halt cause %0d, %s record of queue 1 published, %0d jobs run again",
+           resp,
+           first_lost,
+           LOST - 1,
+           status[9:8],
+           other_queue ? "a" : "no",
+           LOST
+           ));
   endtask
 
   virtual task run();
