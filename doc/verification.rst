@@ -29,6 +29,8 @@ APB driver          ``tb_apb_driver.svh``     APB4 transfers, access in the firs
 Host driver         ``tb_host.svh``           rings, descriptors, doorbells, polling,
                                               queue control, reset
 Scoreboard          ``tb_scoreboard.svh``     record and data checks, exactly-once
+Record meter        ``tb_record_meter.svh``   record burst rules, records written and
+                                              published per queue
 Interrupt sink      ``tb_irq_sink.svh``       coalescing model and check
 Reference bridge    ``tb_ref.svh``            model, lz4 library, zlib and corpus calls
 Coverage            ``tb_coverage.svh``       cover points of this plan
@@ -49,8 +51,10 @@ sets. Read data of different IDs is interleaved beat by beat, and bursts of
 one ID answer in order. Write data becomes visible when its B response is
 given, and a burst answered with an error writes nothing.
 
-An error rule names an instance, reads or writes, an address range, a number
-of matches to skip and a number to answer. A read rule answers per beat, and
+A test can hold the B responses of chosen write IDs, so that completion
+records queue up behind their held responses. An error rule names an
+instance, reads or writes, an address range, a number of matches to skip and
+a number to answer. A read rule answers per beat, and
 a write rule answers the B response of every burst that touches the range.
 
 The port reports these as errors:
@@ -90,8 +94,10 @@ after the B response, a raise is accepted from 2 cycles before to 12 cycles
 after the predicted cycle. A raise with no prediction in that window is an
 error, and so is a predicted raise that does not come while the line stays
 low through the window. A predicted raise in a window where the line was high
-is counted as hidden. The sink clears ``IRQ_STATUS`` as soon as it sees the
-line high.
+is counted as hidden. After a record burst of a queue gets an error response,
+the queue's later records are lost, and the sink counts none of them until
+the queue is configured again. The sink clears ``IRQ_STATUS`` as soon as it
+sees the line high.
 
 Scoreboard
 ~~~~~~~~~~
@@ -103,6 +109,13 @@ soon as its descriptor is accepted, so two jobs of one queue can hold the same
 index. A second record for one descriptor, or a record for a descriptor that
 was never posted, is an error, and so is a posted descriptor without a record
 at the end.
+
+The record meter, used by ``random``, ``cpl_rate`` and ``cpl_err``, checks
+every write on ID 0 when its last W beat arrives. Its strobes must cover a
+run of whole 16-byte records, at most eight, inside one 128-byte block of one
+CQ and not past the end of the ring. The run must start at the slot after the previous burst of that
+queue (slot 0 after enable), and each record's phase bit must be the phase of
+the ring pass its slot falls in.
 
 ==================  ===========================================================
 Status              Further checks
@@ -150,6 +163,11 @@ reset under traffic, access after reset           ``reset``
 random initial state                              ``rand_init``
 two instances on one fabric                       ``dual``, ``reset``, ``detect``
 lanes out of service                              ``lanes``
+record bursts and the writer's rate under a       ``cpl_rate``, ``random``
+backlog
+record write errors with later records in flight  ``cpl_err``
+every job kind, limit and AXI error mixed on      ``random``
+both instances and all queues
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are not driven by any top-level
@@ -215,6 +233,21 @@ detection          ``detect``      20,000 corrupted streams of 64 corpus pages
                                    flagged.
 =================  ==============  ============================================
 
+Completion writer rate
+~~~~~~~~~~~~~~~~~~~~~~
+
+``cpl_rate`` measures how fast the writer empties a backlog of records on one
+queue, at the fixed latency of 80 cycles. It posts four batches of 24 jobs,
+zero pages and decompressions of the zero page's stream, and holds the B
+responses of write ID 0 until ``SQ_HEAD`` shows every descriptor accepted
+and no data read or write has been open for 400 cycles. Every job of the
+batch is then done and waits for its record. After the release, the rate is the records written after the release divided by the cycles from
+the release to the last of them. It must be at least 250 records per 1,000
+cycles, the writer's limit of one record every four cycles. A read seen
+after the release means a job was not done, and fails the run. The test also
+prints the completions per 1,000 cycles of a plain stream of 96 such jobs,
+which the lanes limit, for information.
+
 Running the tests
 -----------------
 
@@ -224,6 +257,11 @@ format of ``dv/tests.txt``. ``make test-top`` runs it in the simulator through
 in Verilator and runs the same rows. Both print one line per test and a
 total. A row with ``random-init:N`` starts both instances from a random state
 (``+verilator+rand+reset+2`` in Verilator).
+
+``make seeds TEST=name FIRST=n COUNT=m`` runs the row of one top-level test
+over seeds ``n`` to ``n + m - 1`` in the simulator, ``JOBS`` at a time, and
+ends with the pass and fail counts and the failing seeds. It is not part of
+CI. A seed that fails there is added to ``top_tests.txt`` as a row of its own.
 
 The target tests are long in the simulator, which runs this testbench about
 eight times slower than Verilator. In Verilator, ``throughput`` takes about
