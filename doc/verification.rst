@@ -241,9 +241,10 @@ queue, at the fixed latency of 80 cycles. It posts four batches of 24 jobs,
 zero pages and decompressions of the zero page's stream, and holds the B
 responses of write ID 0 until ``SQ_HEAD`` shows every descriptor accepted
 and no data read or write has been open for 400 cycles. Every job of the
-batch is then done and waits for its record. After the release, the rate is the records written after the release divided by the cycles from
-the release to the last of them. It must be at least 250 records per 1,000
-cycles, the writer's limit of one record every four cycles. A read seen
+batch is then done and waits for its record. The rate is the number of
+records written after the release, divided by the cycles from the release to
+the last of them. It must be at least 250 records per 1,000 cycles, the
+writer's limit of one record every four cycles. A read seen
 after the release means a job was not done, and fails the run. The test also
 prints the completions per 1,000 cycles of a plain stream of 96 such jobs,
 which the lanes limit, for information.
