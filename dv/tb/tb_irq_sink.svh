@@ -20,6 +20,7 @@ class tb_irq_sink extends tb_b_listener;
   longint unsigned last_high[NUM_QUEUES];
   int raises[NUM_QUEUES];
   int hidden[NUM_QUEUES];
+  bit lost[NUM_QUEUES];
 
   function new(int instance_id, tb_host host);
     this.instance_id = instance_id;
@@ -32,6 +33,7 @@ class tb_irq_sink extends tb_b_listener;
     time_limit[q] = time_threshold;
     count[q] = 0;
     timing[q] = 0;
+    lost[q] = 0;
     predicted[q].delete();
   endfunction
 
@@ -59,15 +61,22 @@ class tb_irq_sink extends tb_b_listener;
     timing[q] = 0;
   endfunction
 
-  // the records of one burst are published one a cycle after its response
+  // the records of one burst are published one a cycle after its response;
+  // after a record write error the queue's later records are lost, not published
   virtual function void write_done_records(int instance_id, int id, longint unsigned addr,
                                            int resp, int records, longint unsigned cycle);
     int q;
-    if (instance_id != this.instance_id || id != 0 || resp != 0) begin
+    if (instance_id != this.instance_id || id != 0) begin
       return;
     end
     q = queue_of(addr);
     if (q < 0) begin
+      return;
+    end
+    if (resp != 0) begin
+      lost[q] = 1;
+    end
+    if (lost[q]) begin
       return;
     end
     for (int r = 0; r < records; r++) begin

@@ -47,6 +47,9 @@ package tmc_tests_pkg;
   `include "test_irq_pending.svh"
   `include "test_write_depth.svh"
   `include "test_abort_decomp.svh"
+  `include "test_random.svh"
+  `include "test_cpl_rate.svh"
+  `include "test_cpl_err.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -164,6 +167,18 @@ package tmc_tests_pkg;
       end
       "abort_decomp": begin
         test_abort_decomp test = new(env);
+        return test;
+      end
+      "random": begin
+        test_random test = new(env);
+        return test;
+      end
+      "cpl_rate": begin
+        test_cpl_rate test = new(env);
+        return test;
+      end
+      "cpl_err": begin
+        test_cpl_err test = new(env);
         return test;
       end
       default: return null;
