@@ -1,4 +1,6 @@
+-f rtl/macros/macros.f
 rtl/tmc_pkg.sv
+rtl/common/tmc_ram_pkg.sv
 rtl/common/tmc_secded_pkg.sv
 rtl/tmc_cmf_pkg.sv
 rtl/tmc_dlane_pkg.sv

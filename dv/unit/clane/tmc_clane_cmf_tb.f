@@ -1,8 +1,10 @@
+-f rtl/macros/macros.f
 rtl/tmc_pkg.sv
 rtl/common/tmc_secded_pkg.sv
 rtl/tmc_cmf_pkg.sv
 dv/model/tmc_model_pkg.sv
 rtl/common/tmc_fifo.sv
+rtl/common/tmc_ram_pkg.sv
 rtl/common/tmc_ram_1r1w.sv
 rtl/common/tmc_ram_sp.sv
 rtl/common/tmc_secded_dec.sv

@@ -1,7 +1,9 @@
+-f rtl/macros/macros.f
 +define+CLANE_STANDIN
 rtl/tmc_pkg.sv
 dv/model/tmc_model_pkg.sv
 rtl/common/tmc_fifo.sv
+rtl/common/tmc_ram_pkg.sv
 rtl/common/tmc_ram_1r1w.sv
 rtl/tmc_clane_crc.sv
 rtl/tmc_classify.sv

@@ -1,6 +1,8 @@
+-f rtl/macros/macros.f
 rtl/tmc_pkg.sv
 rtl/common/tmc_secded_pkg.sv
 rtl/tmc_cmf_pkg.sv
+rtl/common/tmc_ram_pkg.sv
 rtl/common/tmc_ram_sp.sv
 rtl/common/tmc_ram_1r1w.sv
 rtl/common/tmc_secded_enc.sv

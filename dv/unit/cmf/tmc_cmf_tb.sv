@@ -401,23 +401,54 @@ module tmc_cmf_tb;
     end
   endtask
 
-  task automatic flip_pbuf_bit(input int line, input int code_bit);
-    if (line % 2 == 0) begin
-      u_dut.u_pbuf.g_bank[0].u_ram.mem_r[line/2][code_bit] ^= 1'b1;
-    end else begin
-      u_dut.u_pbuf.g_bank[1].u_ram.mem_r[line/2][code_bit] ^= 1'b1;
+  // Bits are flipped in the page buffer's and hash table's macros, one
+  // flipper each, because a task cannot pick a generate block by a variable.
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned MACRO_D = 128;
+  localparam int unsigned PBUF_COLUMNS = (tmc_cmf_pkg::LINE_CODE_W + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned HASH_ROWS = (1 << HASH_IDX_W) / MACRO_D;
+
+  int   pbuf_flip_bank;
+  int   pbuf_flip_row;
+  int   pbuf_flip_bit;
+  event pbuf_flip_now;
+  int   hash_flip_bank;
+  int   hash_flip_index;
+  event hash_flip_now;
+
+  for (genvar bank = 0; bank < tmc_cmf_pkg::PBUF_BANKS; bank++) begin : g_pbuf_flip_bank
+    for (genvar column = 0; column < PBUF_COLUMNS; column++) begin : g_pbuf_flip_column
+      always @(pbuf_flip_now) begin
+        if (pbuf_flip_bank == bank && pbuf_flip_bit / MACRO_W == column) begin
+          u_dut.u_pbuf.g_bank[bank].u_ram.g_macro.g_row[0].g_column[column].u_macro.mem_r[pbuf_flip_row][pbuf_flip_bit%MACRO_W] ^= 1'b1;
+        end
+      end
     end
+  end
+
+  for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_hash_flip_bank
+    for (genvar row = 0; row < HASH_ROWS; row++) begin : g_hash_flip_row
+      always @(hash_flip_now) begin
+        if (hash_flip_bank == bank && hash_flip_index / MACRO_D == row) begin
+          u_dut.u_hash.g_bank[bank].u_ram.g_macro.g_row[row].g_column[0].g_rf128x64.u_macro.mem_r[hash_flip_index%MACRO_D][46] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic flip_pbuf_bit(input int line, input int code_bit);
+    pbuf_flip_bank = line % 2;
+    pbuf_flip_row  = line / 2;
+    pbuf_flip_bit  = code_bit;
+    ->pbuf_flip_now;
+    #0;
   endtask
 
   task automatic flip_hash_parity(input int hash);
-    logic [HASH_IDX_W-1:0] index;
-    index = HASH_IDX_W'(hash >> HASH_BANK_W);
-    case (hash % HASH_BANKS)
-      0: u_dut.u_hash.g_bank[0].u_ram.mem_r[index][46] ^= 1'b1;
-      1: u_dut.u_hash.g_bank[1].u_ram.mem_r[index][46] ^= 1'b1;
-      2: u_dut.u_hash.g_bank[2].u_ram.mem_r[index][46] ^= 1'b1;
-      default: u_dut.u_hash.g_bank[3].u_ram.mem_r[index][46] ^= 1'b1;
-    endcase
+    hash_flip_bank  = hash % HASH_BANKS;
+    hash_flip_index = hash >> HASH_BANK_W;
+    ->hash_flip_now;
+    #0;
   endtask
 
   // random pages of every kind, both modes and sizes, filled while running

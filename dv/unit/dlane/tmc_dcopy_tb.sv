@@ -269,19 +269,37 @@ module tmc_dcopy_tb;
     end
   endtask
 
+  // Bits are flipped in the output buffer's macros, one flipper each, because
+  // a task cannot pick a generate block by a variable.
+  localparam int unsigned MACRO_W = 64;
+  localparam int unsigned MACRO_COLUMNS = (BANK_W + MACRO_W - 1) / MACRO_W;
+
+  int unsigned flip_bank;
+  int unsigned flip_row;
+  int unsigned flip_bit;
+  event        flip_now;
+
+  for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_flip_copy
+    for (genvar bank = 0; bank < 2; bank++) begin : g_flip_bank
+      for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
+        always @(flip_now) begin
+          if (flip_bank == bank && flip_bit / MACRO_W == column) begin
+            u_obuf.g_copy[copy].g_bank[bank].u_ram.g_macro.g_row[0].g_column[column].g_rf128x64.u_macro.mem_r[flip_row][flip_bit%MACRO_W] ^= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   // flip bits of a written line in every copy, for the next reads to find
   task automatic flip_line(input int unsigned line, input int unsigned flips);
     for (int word = 0; word < LINE_WORDS; word++) begin
       for (int f = 0; f < int'(flips); f++) begin
-        int bit_index;
-        bit_index = ECC_CODE_W * word + 5 + 11 * f;
-        if (line % 2 == 0) begin
-          u_obuf.g_copy[0].g_bank[0].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
-          u_obuf.g_copy[1].g_bank[0].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
-        end else begin
-          u_obuf.g_copy[0].g_bank[1].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
-          u_obuf.g_copy[1].g_bank[1].u_ram.mem_r[line/2][bit_index] ^= 1'b1;
-        end
+        flip_bank = line % 2;
+        flip_row  = line / 2;
+        flip_bit  = ECC_CODE_W * word + 5 + 11 * f;
+        ->flip_now;
+        #0;
       end
     end
   endtask

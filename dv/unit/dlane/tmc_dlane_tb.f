@@ -1,7 +1,9 @@
+-f rtl/macros/macros.f
 rtl/tmc_pkg.sv
 rtl/common/tmc_secded_pkg.sv
 rtl/tmc_dlane_pkg.sv
 rtl/common/tmc_fifo.sv
+rtl/common/tmc_ram_pkg.sv
 rtl/common/tmc_ram_1r1w.sv
 rtl/common/tmc_secded_enc.sv
 rtl/common/tmc_secded_dec.sv
