@@ -16,8 +16,9 @@ module tmc_dobuf
     output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_COPIES]
 );
 
-  logic [BANK_W-1:0] wr_code[2];
-  logic [BANK_W-1:0] rd_code[FAR_COPIES][2];
+  logic [BANK_W-1:0] wr_code    [         2];
+  logic [BANK_W-1:0] rd_code    [FAR_COPIES] [2];
+  logic [       1:0] bank_wr_en;
 
   // An even line is always in the lower half of the pair and an odd line in
   // the upper half, so each bank encodes its own half and the line select of
@@ -34,18 +35,32 @@ module tmc_dobuf
   // Every line is written to both copies so that two far matches can read in
   // the same cycle. Each copy is split by line parity, so a 16-byte source
   // range that crosses a line boundary is one read of each bank.
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_write
+    assign bank_wr_en[bank] = i_wr_en && (i_wr_line[0] == 1'(bank));
+  end
+
+  // A far read takes a line of each bank, and one of the two may be a line
+  // that the copy does not use. That line can be the one being written, a
+  // read that the macros leave undefined, so the bank skips the read and its
+  // output keeps the earlier line.
   for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_copy
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      logic [BANK_ADDR_W-1:0] rd_addr;
+      logic                   rd_en;
+
+      assign rd_addr = (bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy];
+      assign rd_en   = i_rd_en[copy] && !(bank_wr_en[bank] && i_wr_line[LINE_IDX_W-1:1] == rd_addr);
+
       tmc_ram_1r1w #(
           .WIDTH(BANK_W),
           .DEPTH(BANK_DEPTH)
       ) u_ram (
           .i_clk    (i_clk),
-          .i_wr_en  (i_wr_en && (i_wr_line[0] == 1'(bank))),
+          .i_wr_en  (bank_wr_en[bank]),
           .i_wr_addr(i_wr_line[LINE_IDX_W-1:1]),
           .i_wr_data(wr_code[bank]),
-          .i_rd_en  (i_rd_en[copy]),
-          .i_rd_addr((bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy]),
+          .i_rd_en  (rd_en),
+          .i_rd_addr(rd_addr),
           .o_rd_data(rd_code[copy][bank])
       );
 
@@ -59,5 +74,24 @@ module tmc_dobuf
       end
     end
   end
+
+`ifndef SYNTHESIS
+  a_wr_line_known :
+  assert property (@(posedge i_clk) i_wr_en |-> !$isunknown(i_wr_line));
+
+  // a far read spans two consecutive lines, so the even line is in the odd
+  // line's pair or in the next pair
+  for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_check
+    a_rd_addr_known :
+    assert property (@(posedge i_clk) i_rd_en[copy] |-> !$isunknown(
+        {i_rd_even_addr[copy], i_rd_odd_addr[copy]}
+    ));
+
+    a_rd_lines_adjacent :
+    assert property (@(posedge i_clk) i_rd_en[copy] |->
+      i_rd_even_addr[copy] == i_rd_odd_addr[copy] ||
+      i_rd_even_addr[copy] == i_rd_odd_addr[copy] + 1'b1);
+  end
+`endif
 
 endmodule
