@@ -14,8 +14,13 @@ SYNTH_UNITS := tmc_axi_rd tmc_axi_wr tmc_ctl tmc_sched tmc_clane tmc_dlane \
   tmc_cenc tmc_clane_pack tmc_classify \
   tmc_dparse tmc_dcopy tmc_dibuf tmc_dobuf tmc_dcrc tmc_dwrite tmc_dsegq
 
-SYNTH_SOURCES := $(shell grep -v '^[[:space:]]*\(#\|//\|$$\)' $(RTL_F) 2>/dev/null)
+# the RAM macros come from the layout flow's platform folder
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+include syn/macros.mk
+
+SYNTH_SOURCES := $(filter-out -f,$(shell grep -hv '^[[:space:]]*\(#\|//\|$$\)' $(RTL_F) rtl/macros/macros.f 2>/dev/null))
 SYNTH_ENV     := SYNTH_KEEP='$(SYNTH_UNITS)' SYNTH_GOAL=$(SYNTH_GOAL) \
+  SYNTH_MACRO_LIBS='$(strip $(ADDITIONAL_LIBS))' SYNTH_MACRO_LEFS='$(strip $(ADDITIONAL_LEFS))' \
   $(if $(SYNTH_MEMORY_MAX_BITS),SYNTH_MEMORY_MAX_BITS=$(SYNTH_MEMORY_MAX_BITS))
 SYNTH_HEADER  := $(shell printf '%-16s %8s %10s %8s %8s %8s  %s' unit cells area period estimate slack 'worst path')
 

@@ -20,20 +20,39 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [list \
   $lib_dir/asap7sc7p5t_OA_${vt_tag}_SS_nldm_211120.lib.gz]
 read_lef [list $lef_dir/asap7_tech_1x_201209.lef $lef_dir/asap7sc7p5t_28_${vt}_1x_220121a.lef]
 
-# sources
-set sources {}
-set list_file [open $file_list]
-foreach line [split [read $list_file] "\n"] {
-  set line [string trim [regsub {//.*$|#.*$} $line ""]]
-  if {$line ne ""} {
-    lappend sources $line
-  }
+# RAM macros, read after the cells because the first library sets the time unit
+set macro_libs [expr {[info exists ::env(SYNTH_MACRO_LIBS)] ? $::env(SYNTH_MACRO_LIBS) : ""}]
+set macro_lefs [expr {[info exists ::env(SYNTH_MACRO_LEFS)] ? $::env(SYNTH_MACRO_LEFS) : ""}]
+set macro_cells {}
+foreach lib $macro_libs {
+  read_liberty $lib
+  lappend macro_cells [file rootname [file tail $lib]]
 }
-close $list_file
+if {[llength $macro_lefs] > 0} {
+  read_lef $macro_lefs
+}
 
-# Both RAM wrappers stay black boxes. Every instance is over the flop limit
-# and the wrappers do not map to macros yet.
-read_rtl -top $top -blackbox tmc_ram_sp -blackbox tmc_ram_1r1w $sources
+# sources, with nested file lists; the simulation model of a macro read from
+# Liberty is left out
+proc read_file_list {file_list skip} {
+  set sources {}
+  set list_file [open $file_list]
+  foreach line [split [read $list_file] "\n"] {
+    set line [string trim [regsub {//.*$|#.*$} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend sources {*}[read_file_list $nested $skip]
+    } elseif {[file rootname [file tail $line]] ni $skip} {
+      lappend sources $line
+    }
+  }
+  close $list_file
+  return $sources
+}
+
+read_rtl -top $top {*}[read_file_list $file_list $macro_cells]
 
 # design rules
 if {[info exists ::env(SYNTH_MEMORY_MAX_BITS)]} {
