@@ -425,4 +425,141 @@ module tmc_top
     .i_axi_bresp    (i_axi_bresp)
   );
 
+
+`ifndef SYNTHESIS
+  // Port bookkeeping for the assertions: burst lengths of AW requests and of
+  // finished W bursts, compared in order, and reads and writes in flight. W
+  // beats may run ahead of their AW request.
+  localparam int unsigned TRACK_DEPTH = 64;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+
+  logic [AXI_LEN_W-1:0] aw_len_r  [TRACK_DEPTH];
+  logic [  TRACK_W-1:0] aw_head_r;
+  logic [  TRACK_W-1:0] aw_tail_r;
+  logic [    TRACK_W:0] aw_count_r;
+  logic [AXI_LEN_W-1:0] w_len_r   [TRACK_DEPTH];
+  logic [  TRACK_W-1:0] w_head_r;
+  logic [  TRACK_W-1:0] w_tail_r;
+  logic [    TRACK_W:0] w_count_r;
+  logic [AXI_LEN_W-1:0] w_beat_r;
+  logic [          6:0] rd_open_r;
+  logic [          6:0] wr_open_r;
+  logic                 ar_fire;
+  logic                 r_last_fire;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic                 w_last_fire;
+  logic                 b_fire;
+  logic                 burst_match;
+
+  assign ar_fire = o_axi_arvalid && i_axi_arready;
+  assign r_last_fire = i_axi_rvalid && o_axi_rready && i_axi_rlast;
+  assign aw_fire = o_axi_awvalid && i_axi_awready;
+  assign w_fire = o_axi_wvalid && i_axi_wready;
+  assign w_last_fire = w_fire && o_axi_wlast;
+  assign b_fire = i_axi_bvalid && o_axi_bready;
+  assign burst_match = aw_count_r != '0 && w_count_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_head_r  <= '0;
+      aw_tail_r  <= '0;
+      aw_count_r <= '0;
+      w_head_r   <= '0;
+      w_tail_r   <= '0;
+      w_count_r  <= '0;
+      w_beat_r   <= '0;
+      rd_open_r  <= '0;
+      wr_open_r  <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_len_r[aw_tail_r] <= o_axi_awlen;
+        aw_tail_r <= aw_tail_r + 1'b1;
+      end
+      if (w_last_fire) begin
+        w_len_r[w_tail_r] <= w_beat_r;
+        w_tail_r <= w_tail_r + 1'b1;
+        w_beat_r <= '0;
+      end else if (w_fire) begin
+        w_beat_r <= w_beat_r + 1'b1;
+      end
+      if (burst_match) begin
+        aw_head_r <= aw_head_r + 1'b1;
+        w_head_r  <= w_head_r + 1'b1;
+      end
+      aw_count_r <= aw_count_r + (TRACK_W + 1)'(aw_fire) - (TRACK_W + 1)'(burst_match);
+      w_count_r  <= w_count_r + (TRACK_W + 1)'(w_last_fire) - (TRACK_W + 1)'(burst_match);
+      rd_open_r  <= rd_open_r + 7'(ar_fire) - 7'(r_last_fire);
+      wr_open_r  <= wr_open_r + 7'(aw_fire) - 7'(b_fire);
+    end
+  end
+
+  // apb
+  a_apb_enable_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+
+  a_apb_access_follows_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_apb_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |=> i_psel && i_penable &&
+      $stable({i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pprot}));
+
+  // axi handshakes
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable({
+      o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst,
+      o_axi_arlock, o_axi_arcache, o_axi_arprot, o_axi_arqos}));
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable({
+      o_axi_awid, o_axi_awaddr, o_axi_awlen, o_axi_awsize, o_axi_awburst,
+      o_axi_awlock, o_axi_awcache, o_axi_awprot, o_axi_awqos}));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid &&
+      $stable({o_axi_wdata, o_axi_wstrb, o_axi_wlast}));
+
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid && !o_axi_rready |=> i_axi_rvalid &&
+      $stable({i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast}));
+
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_bvalid && !o_axi_bready |=> i_axi_bvalid && $stable({i_axi_bid, i_axi_bresp}));
+
+  // W bursts: each ends with WLAST after exactly the beats of its AW request,
+  // so no beat follows the last one of a burst
+  a_w_burst_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_match |-> w_len_r[w_head_r] == aw_len_r[aw_head_r]);
+
+  a_w_burst_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_fire |-> 32'(w_beat_r) < MAX_BURST_BEATS);
+
+  a_bursts_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_count_r < (TRACK_W + 1)'(TRACK_DEPTH) && w_count_r < (TRACK_W + 1)'(TRACK_DEPTH));
+
+  // transactions in flight
+  a_rd_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_open_r <= 7'(MAX_RD_OUTSTANDING));
+
+  a_wr_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_open_r <= 7'(MAX_WR_OUTSTANDING));
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> wr_open_r != '0);
+
+  a_r_last_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_last_fire |-> rd_open_r != '0);
+`endif
+
 endmodule
