@@ -84,6 +84,17 @@ module tmc_top
   logic [NUM_REQ-1:0]  wr_idle;
   logic                axi_idle;
 
+  // lane side of the write border registers
+  logic [NUM_LANES-1:0] lane_aw_valid;
+  wr_req_t              lane_aw [NUM_LANES];
+  logic [NUM_LANES-1:0] lane_aw_ready;
+  logic [NUM_LANES-1:0] lane_w_valid;
+  wr_beat_t             lane_w [NUM_LANES];
+  logic [NUM_LANES-1:0] lane_w_ready;
+  logic [NUM_LANES-1:0] border_idle;
+  logic [NUM_JOBS-1:0]  border_busy;
+  logic [NUM_JOBS-1:0]  job_busy;
+
   // configuration and ras status
   logic                  cfg_enable;
   logic [31:0]           cfg_wdog_limit;
@@ -153,11 +164,78 @@ module tmc_top
   logic [NUM_DLANES-1:0] derr_valid;
   job_err_t              derr [NUM_DLANES];
   logic [NUM_DLANES-1:0] decc_corr;
+  logic [NUM_DLANES-1:0] decc_corr_r;
 
   logic                  stop_valid;
   job_id_t               stop_job;
 
-  assign axi_idle = (&rd_idle) & (&wr_idle);
+  assign axi_idle = (&rd_idle) & (&wr_idle) & (&border_idle);
+
+  // Border registers between the lanes and the write engine. Each holds one
+  // request or beat for a cycle, so the engine's arbitration and beat select
+  // start from a register next to it.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_wr_border
+    localparam int unsigned REQ = REQ_CLANE0 + lane;
+
+    logic     aw_valid_r;
+    wr_req_t  aw_r;
+    logic     w_valid_r;
+    wr_beat_t w_r;
+
+    assign lane_aw_ready[lane] = !aw_valid_r || wr_aw_ready[REQ];
+    assign lane_w_ready[lane]  = !w_valid_r || wr_w_ready[REQ];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        aw_valid_r <= 1'b0;
+        w_valid_r  <= 1'b0;
+      end else begin
+        if (lane_aw_ready[lane]) begin
+          aw_valid_r <= lane_aw_valid[lane];
+        end
+        if (lane_w_ready[lane]) begin
+          w_valid_r <= lane_w_valid[lane];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (lane_aw_valid[lane] && lane_aw_ready[lane]) begin
+        aw_r <= lane_aw[lane];
+      end
+      if (lane_w_valid[lane] && lane_w_ready[lane]) begin
+        w_r <= lane_w[lane];
+      end
+    end
+
+    assign wr_aw_valid[REQ] = aw_valid_r;
+    assign wr_aw[REQ]       = aw_r;
+    assign wr_w_valid[REQ]  = w_valid_r;
+    assign wr_w[REQ]        = w_r;
+    assign border_idle[lane] = !aw_valid_r && !w_valid_r;
+  end
+
+  // A burst waiting at the border is not yet counted by the write engine, so
+  // its job is held busy here, to keep the completion behind its B response.
+  always_comb begin
+    border_busy = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!border_idle[lane] && wr_aw_valid[REQ_CLANE0+lane]) begin
+        border_busy[wr_aw[REQ_CLANE0+lane].job] = 1'b1;
+      end
+    end
+  end
+
+  assign job_busy = job_wr_busy | border_busy;
+
+  // corrected-error pulses of the decompression lanes, counted a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decc_corr_r <= '0;
+    end else begin
+      decc_corr_r <= decc_corr;
+    end
+  end
 
   tmc_ctl u_ctl (
     .i_clk                  (i_clk),
@@ -289,13 +367,13 @@ module tmc_top
     .i_ddone                (ddone),
     .i_derr_valid           (derr_valid),
     .i_derr                 (derr),
-    .i_decc_corr            (decc_corr),
+    .i_decc_corr            (decc_corr_r),
     .o_stop_valid           (stop_valid),
     .o_stop_job             (stop_job),
     .i_wr_b_valid           (wr_b_valid),
     .i_wr_b_job             (wr_b_job),
     .i_wr_b_resp            (wr_b_resp),
-    .i_job_wr_busy          (job_wr_busy)
+    .i_job_wr_busy          (job_busy)
   );
 
   for (genvar lane = 0; lane < NUM_CLANES; lane++) begin : g_clane
@@ -319,12 +397,12 @@ module tmc_top
       .i_rd_req_ready  (rd_req_ready[REQ_CLANE0+lane]),
       .i_rd_beat_valid (rd_beat_valid[REQ_CLANE0+lane]),
       .i_rd_beat       (rd_beat),
-      .o_wr_aw_valid   (wr_aw_valid[REQ_CLANE0+lane]),
-      .o_wr_aw         (wr_aw[REQ_CLANE0+lane]),
-      .i_wr_aw_ready   (wr_aw_ready[REQ_CLANE0+lane]),
-      .o_wr_w_valid    (wr_w_valid[REQ_CLANE0+lane]),
-      .o_wr_w          (wr_w[REQ_CLANE0+lane]),
-      .i_wr_w_ready    (wr_w_ready[REQ_CLANE0+lane]),
+      .o_wr_aw_valid   (lane_aw_valid[lane]),
+      .o_wr_aw         (lane_aw[lane]),
+      .i_wr_aw_ready   (lane_aw_ready[lane]),
+      .o_wr_w_valid    (lane_w_valid[lane]),
+      .o_wr_w          (lane_w[lane]),
+      .i_wr_w_ready    (lane_w_ready[lane]),
       .o_ecc_corr      (cecc_corr[lane]),
       .o_parity_err    (cparity[lane])
     );
@@ -351,12 +429,12 @@ module tmc_top
       .i_rd_req_ready  (rd_req_ready[REQ_DLANE0+lane]),
       .i_rd_beat_valid (rd_beat_valid[REQ_DLANE0+lane]),
       .i_rd_beat       (rd_beat),
-      .o_wr_aw_valid   (wr_aw_valid[REQ_DLANE0+lane]),
-      .o_wr_aw         (wr_aw[REQ_DLANE0+lane]),
-      .i_wr_aw_ready   (wr_aw_ready[REQ_DLANE0+lane]),
-      .o_wr_w_valid    (wr_w_valid[REQ_DLANE0+lane]),
-      .o_wr_w          (wr_w[REQ_DLANE0+lane]),
-      .i_wr_w_ready    (wr_w_ready[REQ_DLANE0+lane]),
+      .o_wr_aw_valid   (lane_aw_valid[NUM_CLANES+lane]),
+      .o_wr_aw         (lane_aw[NUM_CLANES+lane]),
+      .i_wr_aw_ready   (lane_aw_ready[NUM_CLANES+lane]),
+      .o_wr_w_valid    (lane_w_valid[NUM_CLANES+lane]),
+      .o_wr_w          (lane_w[NUM_CLANES+lane]),
+      .i_wr_w_ready    (lane_w_ready[NUM_CLANES+lane]),
       .o_ecc_corr      (decc_corr[lane])
     );
   end
