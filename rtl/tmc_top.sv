@@ -92,6 +92,12 @@ module tmc_top
   wr_beat_t             lane_w [NUM_LANES];
   logic [NUM_LANES-1:0] lane_w_ready;
   logic [NUM_LANES-1:0] border_idle;
+  logic [NUM_LANES-1:0] lane_ar_valid;
+  rd_req_t              lane_ar [NUM_LANES];
+  logic [NUM_LANES-1:0] lane_ar_ready;
+  logic [NUM_LANES-1:0] ar_border_idle;
+  logic [NUM_DLANES-1:0] dlane_beat_valid_r;
+  rd_beat_t             dlane_beat_r;
   logic [NUM_JOBS-1:0]  border_busy;
   logic [NUM_JOBS-1:0]  job_busy;
 
@@ -169,7 +175,7 @@ module tmc_top
   logic                  stop_valid;
   job_id_t               stop_job;
 
-  assign axi_idle = (&rd_idle) & (&wr_idle) & (&border_idle);
+  assign axi_idle = (&rd_idle) & (&wr_idle) & (&border_idle) & (&ar_border_idle);
 
   // Border registers between the lanes and the write engine. Each holds one
   // request or beat for a cycle, so the engine's arbitration and beat select
@@ -234,6 +240,52 @@ module tmc_top
       decc_corr_r <= '0;
     end else begin
       decc_corr_r <= decc_corr;
+    end
+  end
+
+  // Border registers between the lanes and the read engine, as for writes.
+  // A lane counts a request as sent once the border takes it.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rd_border
+    localparam int unsigned REQ = REQ_CLANE0 + lane;
+
+    logic    ar_valid_r;
+    rd_req_t ar_r;
+
+    assign lane_ar_ready[lane] = !ar_valid_r || rd_req_ready[REQ];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ar_valid_r <= 1'b0;
+      end else if (lane_ar_ready[lane]) begin
+        ar_valid_r <= lane_ar_valid[lane];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (lane_ar_valid[lane] && lane_ar_ready[lane]) begin
+        ar_r <= lane_ar[lane];
+      end
+    end
+
+    assign rd_req_valid[REQ] = ar_valid_r;
+    assign rd_req[REQ] = ar_r;
+    assign ar_border_idle[lane] = !ar_valid_r;
+  end
+
+  // Read beats reach the decompression lanes a cycle late, to keep the beat
+  // decode of the read engine and the lanes' input buffers in separate cycles.
+  // Beats cannot be stalled, so this is a plain pipeline register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dlane_beat_valid_r <= '0;
+    end else begin
+      dlane_beat_valid_r <= rd_beat_valid[REQ_DLANE0+:NUM_DLANES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_beat_valid[REQ_DLANE0+:NUM_DLANES] != '0) begin
+      dlane_beat_r <= rd_beat;
     end
   end
 
@@ -392,9 +444,9 @@ module tmc_top
       .o_err           (cerr[lane]),
       .o_done_valid    (cdone_valid[lane]),
       .o_done          (cdone[lane]),
-      .o_rd_req_valid  (rd_req_valid[REQ_CLANE0+lane]),
-      .o_rd_req        (rd_req[REQ_CLANE0+lane]),
-      .i_rd_req_ready  (rd_req_ready[REQ_CLANE0+lane]),
+      .o_rd_req_valid  (lane_ar_valid[lane]),
+      .o_rd_req        (lane_ar[lane]),
+      .i_rd_req_ready  (lane_ar_ready[lane]),
       .i_rd_beat_valid (rd_beat_valid[REQ_CLANE0+lane]),
       .i_rd_beat       (rd_beat),
       .o_wr_aw_valid   (lane_aw_valid[lane]),
@@ -424,11 +476,11 @@ module tmc_top
       .o_err           (derr[lane]),
       .o_done_valid    (ddone_valid[lane]),
       .o_done          (ddone[lane]),
-      .o_rd_req_valid  (rd_req_valid[REQ_DLANE0+lane]),
-      .o_rd_req        (rd_req[REQ_DLANE0+lane]),
-      .i_rd_req_ready  (rd_req_ready[REQ_DLANE0+lane]),
-      .i_rd_beat_valid (rd_beat_valid[REQ_DLANE0+lane]),
-      .i_rd_beat       (rd_beat),
+      .o_rd_req_valid  (lane_ar_valid[NUM_CLANES+lane]),
+      .o_rd_req        (lane_ar[NUM_CLANES+lane]),
+      .i_rd_req_ready  (lane_ar_ready[NUM_CLANES+lane]),
+      .i_rd_beat_valid (dlane_beat_valid_r[lane]),
+      .i_rd_beat       (dlane_beat_r),
       .o_wr_aw_valid   (lane_aw_valid[NUM_CLANES+lane]),
       .o_wr_aw         (lane_aw[NUM_CLANES+lane]),
       .i_wr_aw_ready   (lane_aw_ready[NUM_CLANES+lane]),
