@@ -226,10 +226,11 @@ module tmc_dlane
 
   assign o_job_ready = (state_r == LS_IDLE);
   assign o_idle = (state_r == LS_IDLE);
-  assign o_err_valid = new_err;
-  assign o_err.job = job_r.job;
-  assign o_err.status = new_status;
-  assign o_err.detail = new_detail;
+  logic     err_valid_r;
+  job_err_t err_r;
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
   // A corrected error only counts, so its pulse is registered to keep the
@@ -243,6 +244,25 @@ module tmc_dlane
   end
 
   assign o_ecc_corr = ecc_corr_r;
+
+  // The error report leaves a cycle after the error, to keep the lane's error
+  // sources off the path into the job table. The done report follows at
+  // least a cycle later, from the drain state.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= new_err;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (new_err) begin
+      err_r.job <= job_r.job;
+      err_r.status <= new_status;
+      err_r.detail <= new_detail;
+    end
+  end
 
   tmc_dibuf u_dibuf (
       .i_clk           (i_clk),
@@ -428,7 +448,10 @@ module tmc_dlane
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == LS_CHECK |-> rd_idle);
 
   a_one_error :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> !err_seen_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_err |-> !err_seen_r);
+
+  a_error_before_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> !o_done_valid);
 
   a_job_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
