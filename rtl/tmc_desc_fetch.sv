@@ -88,7 +88,7 @@ module tmc_desc_fetch
   logic                                  pick_valid_r;
   queue_id_t                             pick_queue_r;
   logic        [                    2:0] pick_len_r;
-  logic        [            ADDR_W-13:0] pick_base_r;
+  logic        [            ADDR_W-13:0] pick_base;
   logic                                  room;
 
   // burst sizing
@@ -180,12 +180,39 @@ module tmc_desc_fetch
     end
   end
 
+  // The lengths are registered, so the pick works on those of the cycle
+  // before. Between the two only this queue's own issue can shrink its length,
+  // so a queue also sits out the cycle after its issue, and one whose fetch was
+  // stopped sits out the cycle after it is allowed again.
+  logic      [           2:0] queue_len_r     [NUM_QUEUES];
+  logic      [NUM_QUEUES-1:0] fetch_allowed_r;
+  logic                       issued_r;
+  queue_id_t                  issued_queue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_allowed_r <= '0;
+      issued_r        <= 1'b0;
+      issued_queue_r  <= '0;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queue_len_r[q] <= '0;
+      end
+    end else begin
+      fetch_allowed_r <= i_q_fetch_allowed;
+      issued_r        <= issue;
+      issued_queue_r  <= issue_queue_r;
+      queue_len_r     <= queue_len;
+    end
+  end
+
   // queues with work, those in the size and issue stages excluded
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      eligible[q] = i_cfg_enable && i_q_fetch_allowed[q] && (queue_len[q] != '0) &&
+      eligible[q] = i_cfg_enable && i_q_fetch_allowed[q] && fetch_allowed_r[q] &&
+                    (queue_len_r[q] != '0) &&
                     !(pick_valid_r && pick_queue_r == queue_id_t'(q)) &&
-                    !(issue_valid_r && issue_queue_r == queue_id_t'(q));
+                    !(issue_valid_r && issue_queue_r == queue_id_t'(q)) &&
+                    !(issued_r && issued_queue_r == queue_id_t'(q));
     end
   end
 
@@ -210,19 +237,21 @@ module tmc_desc_fetch
       pick_valid_r <= 1'b0;
       pick_queue_r <= '0;
       pick_len_r   <= '0;
-      pick_base_r  <= '0;
     end else begin
       pick_valid_r <= pick;
       pick_queue_r <= grant_idx;
-      pick_len_r   <= queue_len[grant_idx];
-      pick_base_r  <= i_sq_base[grant_idx];
+      pick_len_r   <= queue_len_r[grant_idx];
     end
   end
+
+  // The base is read a cycle after the pick, off the arbiter's path. It cannot
+  // change in between, because a base write needs the queue disabled first.
+  assign pick_base  = i_sq_base[pick_queue_r];
 
   // the length taken at the pick still fits at the issue, because no other burst of the
   // queue is issued in between, posted entries, slots and credits only grow, and the fetch
   // index moves only on a discard, which stops the queue first
-  assign burst_addr = {pick_base_r, 12'h000} + ADDR_W'({fetch_idx_r[pick_queue_r], DESC_LOG2'(0)});
+  assign burst_addr = {pick_base, 12'h000} + ADDR_W'({fetch_idx_r[pick_queue_r], DESC_LOG2'(0)});
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -470,6 +499,10 @@ module tmc_desc_fetch
   a_issue_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> issue_len_r != '0 && issue_len_r <= queue_len[issue_queue_r]);
+
+  a_pick_len_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick |-> queue_len_r[grant_idx] <= queue_len[grant_idx]);
 
   a_issue_at_fetch_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
