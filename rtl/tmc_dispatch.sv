@@ -90,6 +90,12 @@ module tmc_dispatch
   queue_id_t                    resv_queue_nxt;
   logic                         resv_release;
   logic        [NUM_CLANES-1:0] resv_mask;
+  logic                         blocked_found_r;
+  queue_id_t                    blocked_queue_r;
+  logic                         resv_pick_found_r;
+  logic        [   CLANE_W-1:0] resv_pick_r;
+  logic                         popped_r;
+  queue_id_t                    popped_queue_r;
 
   // lane availability
   logic        [NUM_CLANES-1:0] oos_c;
@@ -421,8 +427,30 @@ module tmc_dispatch
     end
   end
 
+  // The reservation is decided a cycle late, from registered picks and pops,
+  // to keep it off the queue search. A head seen blocked has not left in that
+  // cycle, and a pop of the reserved queue releases the lane a cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blocked_found_r   <= 1'b0;
+      blocked_queue_r   <= '0;
+      resv_pick_found_r <= 1'b0;
+      resv_pick_r       <= '0;
+      popped_r          <= 1'b0;
+      popped_queue_r    <= '0;
+    end else begin
+      blocked_found_r   <= blocked_found;
+      blocked_queue_r   <= blocked_queue;
+      resv_pick_found_r <= resv_pick_found;
+      resv_pick_r       <= resv_pick;
+      popped_r          <= pop_go;
+      popped_queue_r    <= grant;
+    end
+  end
+
   // the reservation ends when its head leaves the slot or its lane leaves service
-  assign resv_release = resv_valid_r && ((pop_go && grant == resv_queue_r) || oos_c[resv_lane_r]);
+  assign resv_release = resv_valid_r &&
+      ((popped_r && popped_queue_r == resv_queue_r) || oos_c[resv_lane_r]);
 
   always_comb begin
     resv_valid_nxt = resv_valid_r;
@@ -430,10 +458,10 @@ module tmc_dispatch
     resv_queue_nxt = resv_queue_r;
     if (resv_release) begin
       resv_valid_nxt = 1'b0;
-    end else if (!resv_valid_r && blocked_found && resv_pick_found) begin
+    end else if (!resv_valid_r && blocked_found_r && resv_pick_found_r) begin
       resv_valid_nxt = 1'b1;
-      resv_lane_nxt  = resv_pick;
-      resv_queue_nxt = blocked_queue;
+      resv_lane_nxt  = resv_pick_r;
+      resv_queue_nxt = blocked_queue_r;
     end
   end
 
@@ -516,6 +544,14 @@ module tmc_dispatch
   a_resv_oos_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     resv_valid_r && oos_c[resv_lane_r] |=> !resv_valid_r);
+
+  a_resv_pop_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resv_valid_r && popped_r && popped_queue_r == resv_queue_r |=> !resv_valid_r);
+
+  a_blocked_not_popped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    blocked_found |-> !(pop_go && grant == blocked_queue));
 `endif
 
 endmodule
