@@ -122,12 +122,16 @@ module tmc_ras
   assign o_cnt_parity = 32'(cnt_parity_r);
 
   // event capture, one register stage in front of the log
-  logic [NUM_EVT-1:0] evt_valid_r;
-  logic [NUM_EVT-1:0] evt_valid_nxt;
-  logic [       31:0] evt_cpl_entry_r;
-  logic [       31:0] evt_desc_entry_r;
-  logic [       31:0] evt_job_entry_r;
-  logic               job_err;
+  logic [    NUM_EVT-1:0] evt_valid_r;
+  logic [    NUM_EVT-1:0] evt_valid_nxt;
+  logic [LOG_COUNT_W-1:0] evt_rank_nxt     [NUM_EVT];
+  logic [LOG_COUNT_W-1:0] evt_rank_r       [NUM_EVT];
+  logic [LOG_COUNT_W-1:0] evt_total_nxt;
+  logic [LOG_COUNT_W-1:0] evt_total_r;
+  logic [           31:0] evt_cpl_entry_r;
+  logic [           31:0] evt_desc_entry_r;
+  logic [           31:0] evt_job_entry_r;
+  logic                   job_err;
 
   assign job_err = i_cpl_log_valid && is_fault(i_cpl.status);
 
@@ -147,9 +151,27 @@ module tmc_ras
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_valid_r <= '0;
+      evt_total_r <= '0;
     end else begin
       evt_valid_r <= evt_valid_nxt;
+      evt_total_r <= evt_total_nxt;
     end
+  end
+
+  // Each event's rank among the events of its cycle is counted before the
+  // capture register, so the log stage places all of them at once.
+  always_comb begin
+    logic [LOG_COUNT_W-1:0] rank;
+    rank = '0;
+    for (int k = 0; k < NUM_EVT; k++) begin
+      evt_rank_nxt[k] = rank;
+      rank = rank + LOG_COUNT_W'(evt_valid_nxt[k]);
+    end
+    evt_total_nxt = rank;
+  end
+
+  always_ff @(posedge i_clk) begin
+    evt_rank_r <= evt_rank_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -198,10 +220,12 @@ module tmc_ras
   logic                   err_nxt;
   logic                   log_drop;
 
-  // a pop is applied before the new events, so its entry can take one of them
+  // A pop is applied before the new events, so its entry can take one of
+  // them. Events beyond the free entries are dropped, the later ones first.
   always_comb begin
-    logic [  LOG_PTR_W-1:0] wr_idx;
     logic [LOG_COUNT_W-1:0] fill;
+    logic [  LOG_COUNT_W:0] slot_fill;
+    logic [  LOG_COUNT_W:0] total_fill;
     log_mem_nxt = log_mem_r;
     log_rd_nxt = log_rd_r;
     fill = log_count_r;
@@ -209,20 +233,15 @@ module tmc_ras
       log_rd_nxt = log_rd_r + 1'b1;
       fill = log_count_r - 1'b1;
     end
-    wr_idx   = log_rd_nxt + LOG_PTR_W'(fill);
-    log_drop = 1'b0;
     for (int k = 0; k < NUM_EVT; k++) begin
-      if (evt_valid_r[k]) begin
-        if (fill < LOG_COUNT_W'(LOG_DEPTH)) begin
-          log_mem_nxt[wr_idx] = evt_entry[k];
-          wr_idx = wr_idx + 1'b1;
-          fill = fill + 1'b1;
-        end else begin
-          log_drop = 1'b1;
-        end
+      slot_fill = {1'b0, fill} + {1'b0, evt_rank_r[k]};
+      if (evt_valid_r[k] && slot_fill < (LOG_COUNT_W + 1)'(LOG_DEPTH)) begin
+        log_mem_nxt[log_rd_nxt+LOG_PTR_W'(slot_fill)] = evt_entry[k];
       end
     end
-    log_count_nxt = fill;
+    total_fill = {1'b0, fill} + {1'b0, evt_total_r};
+    log_drop = total_fill > (LOG_COUNT_W + 1)'(LOG_DEPTH);
+    log_count_nxt = log_drop ? LOG_COUNT_W'(LOG_DEPTH) : LOG_COUNT_W'(total_fill);
     log_ovf_nxt = (log_ovf_r && !i_log_ovf_clear) || log_drop;
     err_nxt = (err_r && !i_err_clear) || (|evt_valid_r[EVT_JOB:EVT_CPL]);
   end
@@ -301,6 +320,11 @@ module tmc_ras
 `ifndef SYNTHESIS
   a_log_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(log_count_r) <= LOG_DEPTH);
+
+  a_evt_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(evt_total_r) == $countones(
+      evt_valid_r
+  ));
 
   a_log_drop_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) log_drop |-> log_count_nxt == LOG_COUNT_W'(LOG_DEPTH));
