@@ -90,8 +90,7 @@ module tmc_dispatch
   queue_id_t                    resv_queue_nxt;
   logic                         resv_release;
   logic        [NUM_CLANES-1:0] resv_mask;
-  logic                         blocked_found_r;
-  queue_id_t                    blocked_queue_r;
+  logic        [NUM_QUEUES-1:0] blocked_16k_r;
   logic                         resv_pick_found_r;
   logic        [   CLANE_W-1:0] resv_pick_r;
   logic                         popped_r;
@@ -184,20 +183,28 @@ module tmc_dispatch
     end
   end
 
-  // first eligible and first blocked head at or after the pointer
+  // first eligible head at or after the pointer
   always_comb begin
     queue_id_t q;
     grant_found = 1'b0;
     grant = '0;
-    blocked_found = 1'b0;
-    blocked_queue = '0;
     for (int k = 0; k < NUM_QUEUES; k++) begin
       q = rr_ptr_r + QUEUE_W'(k);
       if (!grant_found && eligible[q]) begin
         grant_found = 1'b1;
         grant = q;
       end
-      if (!blocked_found && blocked_16k[q]) begin
+    end
+  end
+
+  // first blocked head at or after the pointer, from the cycle before
+  always_comb begin
+    queue_id_t q;
+    blocked_found = 1'b0;
+    blocked_queue = '0;
+    for (int k = 0; k < NUM_QUEUES; k++) begin
+      q = rr_ptr_r + QUEUE_W'(k);
+      if (!blocked_found && blocked_16k_r[q]) begin
         blocked_found = 1'b1;
         blocked_queue = q;
       end
@@ -427,20 +434,19 @@ module tmc_dispatch
     end
   end
 
-  // The reservation is decided a cycle late, from registered picks and pops,
-  // to keep it off the queue search. A head seen blocked has not left in that
-  // cycle, and a pop of the reserved queue releases the lane a cycle later.
+  // The reservation is decided a cycle late, from registered blocked heads,
+  // picks and pops, to keep it off the queue search. A head seen blocked has
+  // not left in that cycle, and a pop of the reserved queue releases the lane
+  // a cycle later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      blocked_found_r   <= 1'b0;
-      blocked_queue_r   <= '0;
+      blocked_16k_r     <= '0;
       resv_pick_found_r <= 1'b0;
       resv_pick_r       <= '0;
       popped_r          <= 1'b0;
       popped_queue_r    <= '0;
     end else begin
-      blocked_found_r   <= blocked_found;
-      blocked_queue_r   <= blocked_queue;
+      blocked_16k_r     <= blocked_16k;
       resv_pick_found_r <= resv_pick_found;
       resv_pick_r       <= resv_pick;
       popped_r          <= pop_go;
@@ -458,10 +464,10 @@ module tmc_dispatch
     resv_queue_nxt = resv_queue_r;
     if (resv_release) begin
       resv_valid_nxt = 1'b0;
-    end else if (!resv_valid_r && blocked_found_r && resv_pick_found_r) begin
+    end else if (!resv_valid_r && blocked_found && resv_pick_found_r) begin
       resv_valid_nxt = 1'b1;
       resv_lane_nxt  = resv_pick_r;
-      resv_queue_nxt = blocked_queue_r;
+      resv_queue_nxt = blocked_queue;
     end
   end
 
@@ -550,8 +556,7 @@ module tmc_dispatch
     resv_valid_r && popped_r && popped_queue_r == resv_queue_r |=> !resv_valid_r);
 
   a_blocked_not_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    blocked_found |-> !(pop_go && grant == blocked_queue));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_go |-> !blocked_16k[grant]);
 `endif
 
 endmodule
