@@ -69,6 +69,8 @@ module tmc_clane_pack
   logic                         chunk_end_r;
   logic                         chunk_take;
   logic                         chunk_consume;
+  logic                         chunk_over_r;
+  logic                         need_push_r;
 
   // destination-aligned accumulator
   logic     [     2*DATA_W-1:0] dacc_data_r;
@@ -105,7 +107,6 @@ module tmc_clane_pack
   logic     [      BURST_W-1:0] aw_offset_r;
   logic                         w_valid_r;
   wr_beat_t                     w_r;
-
   logic     [          PTR_W:0] queue_count;
   logic     [          PTR_W:0] queue_pending;
   logic     [          PTR_W:0] queue_room;
@@ -123,11 +124,11 @@ module tmc_clane_pack
   logic push_two;
 
   assign size_nxt = size_r + (LEN_W + 1)'(chunk_count_r);
-  assign chunk_over = (LEN_W'(chunk_count_r) > room_r);
+  assign chunk_over = chunk_over_r;
   assign dacc_total = (FILL_W + 1)'(dacc_fill_r) + (FILL_W + 1)'(chunk_count_r);
   assign cacc_total = (FILL_W + 1)'(cacc_fill_r) + (FILL_W + 1)'(chunk_count_r);
   assign push_two = chunk_end_r && (dacc_total > (FILL_W + 1)'(BEAT_BYTES));
-  assign need_push = (dacc_total >= (FILL_W + 1)'(BEAT_BYTES)) || chunk_end_r;
+  assign need_push = need_push_r;
 
   // a chunk waits for queue room
   assign chunk_consume = chunk_valid_r && active_r && !flush_pending_r &&
@@ -437,7 +438,6 @@ module tmc_clane_pack
   logic [PTR_W:0] block_left;
   logic [PTR_W:0] burst_beats;
   logic offer;
-
   logic [BURST_BEATS_W-1:0] aw_block_beat;
 
   assign aw_block_beat = dst_beat_r[BURST_BEATS_W-1:0] + aw_offset_r[BURST_BEATS_W-1:0];
@@ -551,7 +551,30 @@ module tmc_clane_pack
   assign o_wr_w_valid = w_committed;
   assign o_wr_w = w_r;
 
+  // The room and push checks of a chunk are worked out as it is loaded, from
+  // the room and fill that the chunk before leaves, to keep them off the ready
+  // path back into the encoder.
+  logic [LEN_W-1:0] room_after;
+  logic [ FILL_W:0] dacc_fill_after;
+
+  assign room_after = chunk_take ? room_r - LEN_W'(chunk_count_r) : room_r;
+  assign dacc_fill_after = !chunk_take ? (FILL_W + 1)'(dacc_fill_r) :
+      (dacc_total >= (FILL_W + 1)'(BEAT_BYTES)) ? dacc_total - (FILL_W + 1)'(BEAT_BYTES) : dacc_total;
+
+  always_ff @(posedge i_clk) begin
+    if (o_chunk_ready) begin
+      chunk_over_r <= LEN_W'(i_chunk_count) > room_after;
+      need_push_r  <= (dacc_fill_after + (FILL_W + 1)'(i_chunk_count) >= (FILL_W + 1)'(BEAT_BYTES)) ||
+                      i_chunk_end;
+    end
+  end
+
 `ifndef SYNTHESIS
+  a_chunk_checks_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) chunk_valid_r |->
+    chunk_over_r == (LEN_W'(chunk_count_r) > room_r) &&
+    need_push_r == ((dacc_total >= (FILL_W + 1)'(BEAT_BYTES)) || chunk_end_r));
+
   addr_t                   check_dst_r;
   logic  [BEAT_ADDR_W-1:0] check_next_r;
   logic  [BEAT_ADDR_W-1:0] check_beat_r;
