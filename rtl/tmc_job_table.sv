@@ -71,41 +71,41 @@ module tmc_job_table
 
   localparam int unsigned PICK_LEVELS = $clog2(NUM_LANES);
 
-  slot_ctl_t                   ctl_r            [  NUM_JOBS];
-  slot_ctl_t                   ctl_nxt          [  NUM_JOBS];
-  slot_info_t                  info_r           [  NUM_JOBS];
-  slot_info_t                  info_nxt         [  NUM_JOBS];
+  slot_ctl_t                                 ctl_r            [  NUM_JOBS];
+  slot_ctl_t                                 ctl_nxt          [  NUM_JOBS];
+  slot_info_t                                info_r           [  NUM_JOBS];
+  slot_info_t                                info_nxt         [  NUM_JOBS];
 
-  logic       [  NUM_JOBS-1:0] free_vec;
-  logic       [  NUM_JOBS-1:0] done_vec;
-  logic       [  NUM_JOBS-1:0] stop_vec;
-  logic                        wr_b_err;
+  logic       [  NUM_JOBS-1:0]               free_vec;
+  logic       [  NUM_JOBS-1:0]               done_vec;
+  logic       [  NUM_JOBS-1:0]               stop_vec;
+  logic                                      wr_b_err;
 
   // lane results and error responses, one cycle late
-  logic       [NUM_CLANES-1:0] cdone_valid_r;
-  lane_done_t                  cdone_r          [NUM_CLANES];
-  logic       [NUM_CLANES-1:0] cerr_valid_r;
-  job_err_t                    cerr_r           [NUM_CLANES];
-  logic       [NUM_DLANES-1:0] ddone_valid_r;
-  lane_done_t                  ddone_r          [NUM_DLANES];
-  logic       [NUM_DLANES-1:0] derr_valid_r;
-  job_err_t                    derr_r           [NUM_DLANES];
-  logic                        wr_b_err_r;
-  job_id_t                     wr_b_job_r;
-  axi_resp_e                   wr_b_resp_r;
+  logic       [NUM_CLANES-1:0][NUM_JOBS-1:0] cdone_hit_r;
+  lane_done_t                                cdone_r          [NUM_CLANES];
+  logic       [NUM_CLANES-1:0][NUM_JOBS-1:0] cerr_hit_r;
+  job_err_t                                  cerr_r           [NUM_CLANES];
+  logic       [NUM_DLANES-1:0][NUM_JOBS-1:0] ddone_hit_r;
+  lane_done_t                                ddone_r          [NUM_DLANES];
+  logic       [NUM_DLANES-1:0][NUM_JOBS-1:0] derr_hit_r;
+  job_err_t                                  derr_r           [NUM_DLANES];
+  logic                                      wr_b_err_r;
+  logic       [  NUM_JOBS-1:0]               wr_b_hit_r;
+  axi_resp_e                                 wr_b_resp_r;
 
   // completion output register
-  logic                        cpl_valid_r;
-  cpl_req_t                    cpl_r;
-  logic       [           3:0] cpl_lane_r;
-  logic                        cpl_load;
+  logic                                      cpl_valid_r;
+  cpl_req_t                                  cpl_r;
+  logic       [           3:0]               cpl_lane_r;
+  logic                                      cpl_load;
   // the index alone selects the slot
   // verilator lint_off UNUSEDSIGNAL
-  logic       [  NUM_JOBS-1:0] cpl_grant;
+  logic       [  NUM_JOBS-1:0]               cpl_grant;
   // verilator lint_on UNUSEDSIGNAL
-  logic       [     JOB_W-1:0] cpl_slot;
-  cpl_req_t                    cpl_compose;
-  logic       [           3:0] cpl_compose_lane;
+  logic       [     JOB_W-1:0]               cpl_slot;
+  cpl_req_t                                  cpl_compose;
+  logic       [           3:0]               cpl_compose_lane;
 
   always_comb begin
     for (int s = 0; s < NUM_JOBS; s++) begin
@@ -153,17 +153,17 @@ module tmc_job_table
   // against the lane reports.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cdone_valid_r <= '0;
-      cerr_valid_r  <= '0;
-      ddone_valid_r <= '0;
-      derr_valid_r  <= '0;
-      wr_b_err_r    <= 1'b0;
+      cdone_hit_r <= '0;
+      cerr_hit_r  <= '0;
+      ddone_hit_r <= '0;
+      derr_hit_r  <= '0;
+      wr_b_err_r  <= 1'b0;
     end else begin
-      cdone_valid_r <= i_cdone_valid;
-      cerr_valid_r  <= i_cerr_valid;
-      ddone_valid_r <= i_ddone_valid;
-      derr_valid_r  <= i_derr_valid;
-      wr_b_err_r    <= wr_b_err;
+      cdone_hit_r <= lane_done_hits(i_cdone_valid, i_cdone);
+      cerr_hit_r  <= lane_err_hits(i_cerr_valid, i_cerr);
+      ddone_hit_r <= lane_done_hits(i_ddone_valid, i_ddone);
+      derr_hit_r  <= lane_err_hits(i_derr_valid, i_derr);
+      wr_b_err_r  <= wr_b_err;
     end
   end
 
@@ -172,7 +172,7 @@ module tmc_job_table
     cerr_r      <= i_cerr;
     ddone_r     <= i_ddone;
     derr_r      <= i_derr;
-    wr_b_job_r  <= i_wr_b_job;
+    wr_b_hit_r  <= NUM_JOBS'(1) << i_wr_b_job;
     wr_b_resp_r <= i_wr_b_resp;
   end
 
@@ -200,19 +200,19 @@ module tmc_job_table
         lane_errors[l] = '0;
       end
       for (int l = 0; l < NUM_CLANES; l++) begin
-        if (cerr_valid_r[l] && cerr_r[l].job == JOB_W'(s)) begin
+        if (cerr_hit_r[l][s]) begin
           lane_errors[l] = {1'b1, cerr_r[l].status, cerr_r[l].detail};
         end
-        if (cdone_valid_r[l] && cdone_r[l].job == JOB_W'(s)) begin
+        if (cdone_hit_r[l][s]) begin
           done_hit = 1'b1;
           done_val = done_val | cdone_r[l];
         end
       end
       for (int l = 0; l < NUM_DLANES; l++) begin
-        if (derr_valid_r[l] && derr_r[l].job == JOB_W'(s)) begin
+        if (derr_hit_r[l][s]) begin
           lane_errors[NUM_CLANES+l] = {1'b1, derr_r[l].status, derr_r[l].detail};
         end
-        if (ddone_valid_r[l] && ddone_r[l].job == JOB_W'(s)) begin
+        if (ddone_hit_r[l][s]) begin
           done_hit = 1'b1;
           done_val = done_val | ddone_r[l];
         end
@@ -234,7 +234,7 @@ module tmc_job_table
       // faults raised here rather than by the lane
       fault_seen = '0;
       stop_cause = 1'b0;
-      if (wr_b_err_r && wr_b_job_r == JOB_W'(s) &&
+      if (wr_b_err_r && wr_b_hit_r[s] &&
           (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_WR_WAIT)) begin
         fault_seen = fault_pick(fault_seen, {1'b1, ST_WR_ERR, 2'b00, wr_b_resp_r});
         stop_cause = 1'b1;
@@ -575,11 +575,11 @@ module tmc_job_table
 
   always_comb begin
     for (int l = 0; l < NUM_CLANES; l++) begin
-      done_lanes[l] = cdone_valid_r[l];
+      done_lanes[l] = cdone_hit_r[l] != '0;
       done_jobs[l]  = cdone_r[l].job;
     end
     for (int l = 0; l < NUM_DLANES; l++) begin
-      done_lanes[NUM_CLANES+l] = ddone_valid_r[l];
+      done_lanes[NUM_CLANES+l] = ddone_hit_r[l] != '0;
       done_jobs[NUM_CLANES+l]  = ddone_r[l].job;
     end
   end
@@ -595,13 +595,13 @@ module tmc_job_table
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_cdone_check
     a_cdone_running :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cdone_valid_r[l] |-> ctl_r[cdone_r[l].job].state == SLOT_RUN);
+      cdone_hit_r[l] != '0 |-> ctl_r[cdone_r[l].job].state == SLOT_RUN);
   end
 
   for (genvar l = 0; l < NUM_DLANES; l++) begin : g_ddone_check
     a_ddone_running :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ddone_valid_r[l] |-> ctl_r[ddone_r[l].job].state == SLOT_RUN ||
+      ddone_hit_r[l] != '0 |-> ctl_r[ddone_r[l].job].state == SLOT_RUN ||
                            ctl_r[ddone_r[l].job].state == SLOT_VRUN);
   end
 `endif

@@ -75,4 +75,19 @@ package tmc_sched_pkg;
     return status >= ST_DESC_ERR;
   endfunction
 
+  // one-hot job slot of each valid lane report; both lane groups are this size
+  function automatic logic [NUM_CLANES-1:0][NUM_JOBS-1:0] lane_done_hits(
+      input logic [NUM_CLANES-1:0] valid, input lane_done_t done[NUM_CLANES]);
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      lane_done_hits[l] = valid[l] ? NUM_JOBS'(1) << done[l].job : '0;
+    end
+  endfunction
+
+  function automatic logic [NUM_CLANES-1:0][NUM_JOBS-1:0] lane_err_hits(
+      input logic [NUM_CLANES-1:0] valid, input job_err_t err[NUM_CLANES]);
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      lane_err_hits[l] = valid[l] ? NUM_JOBS'(1) << err[l].job : '0;
+    end
+  endfunction
+
 endpackage
