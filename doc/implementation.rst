@@ -61,14 +61,10 @@ build of ``tmc_dlane`` missed the clock by 1.8 ns, with the CRC trees of
 ``tmc_dcrc`` built as long chains, while the same lane with its units kept met
 the clock. Kept borders also name each path after its RTL instances.
 
-Both RAM wrappers, ``tmc_ram_sp`` and ``tmc_ram_1r1w``, are black boxes.
-Each instance of them holds more than 4,096 bits, and the wrappers do not yet
-map their arrays to macros. The platform has no macro of the page buffer
-organization (128 x 576). Synthesis has no timing model for a black box, so
-it takes the box outputs as valid at 40% of the cycle and the box inputs as
-due at 60%. The clock-to-output time of a macro is about 220 ps, so read
-paths are timed pessimistically until real macros are used. Areas exclude the
-RAMs. An array over 4,096 bits outside the wrappers is refused by synthesis.
+The RAM macros are read from their Liberty files, so read and write paths
+at a macro are timed with its own clock-to-output and setup times. Their
+simulation models are left out of the sources that synthesis reads. An array
+over 4,096 bits outside the wrappers is refused by synthesis.
 
 =============================  ================================================
 Target                         Result
@@ -93,97 +89,168 @@ netlist with wire loads by fan-out and an ideal clock. It is more pessimistic
 and serves to rank paths. A build at the clock spends spare time on area, so a
 unit that meets the clock shows little slack even when its logic is shallow.
 The least period of a build for speed shows the real margin. In that build
-the port budgets shrink with the period and the guessed RAM times do not
-limit it, so the least period is a bound for the logic of the unit alone.
+the port budgets shrink with the period, so the least period is a bound for
+the logic of the unit alone.
+
+Border registers
+----------------
+
+The whole top met the clock only after registers were added where a path
+crossed from one unit into the deep logic of another, or where one unit's
+handshake waited on a long decision. Most of them add a cycle on their
+path, and the throughput and latency tests still meet their targets.
+
+=====================================  ===================================================
+Place                                  Register
+=====================================  ===================================================
+Lanes to the write engine              one-entry AW and W registers per lane in
+                                       ``tmc_top``; a burst held there keeps its job busy
+Lanes to the read engine               one-entry request register per lane in ``tmc_top``
+Read beats to the decompression lanes  a pipeline register in ``tmc_top``
+Decompression lane to the job table    the error report, in ``tmc_dlane``
+Job table inputs                       lane reports and B errors decoded to job slots
+Dispatcher                             blocked 16 KB heads, picks and pops behind the
+                                       lane reservation
+Descriptor fetcher                     burst lengths before the queue pick; the ring
+                                       base read after it
+Error log                              each event's rank before the capture register
+Compression packer                     room and push checks loaded with each chunk
+Decompression ECC count                the corrected-error pulses, in ``tmc_top``
+=====================================  ===================================================
 
 Results
 -------
 
-Every unit was synthesized alone from a copy of the RTL taken at commit
-03a006b together with the uncommitted changes of that moment. The cells,
-areas and slacks come from ``make -j3 synth-units``, and the least periods
-from ``make -j3 synth-units SYNTH_GOAL=speed`` on the same copy.
-
-Every unit except ``tmc_dlane`` met the clock alone in that run. The lane's
-parser, segment queue and copy engine were restructured afterwards, and
-``tmc_dlane`` alone then met the clock with 57 ps to spare by the estimate
-(one unit of ``make synth-units``). On the final RTL, ``make synth`` of the
-whole top misses the clock by 25 ps by the estimate; its worst paths run from
-the compression lane's packer to the write engine and through the
-dispatcher's lane reservation. The table below is from the earlier run.
-
-In the earlier run, every unit except ``tmc_dlane`` met the clock alone. In ``tmc_dlane`` the
-path from an output buffer RAM through the SECDED decoder to ``o_err_valid``
-fails by 232 ps. It starts at the guessed RAM output time of about 0.9 ns and
-would meet the clock with a macro that has a clock-to-output time of 220 ps.
-
-The least period of ``tmc_cmf`` is set by the clock pin of a RAM box, which
-synthesis times like a data input. Its deepest logic path ends about 50 ps
-earlier.
-
-===================  =======  ==========  ==========  ==================  =================
-Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)  Least period (ps)
-===================  =======  ==========  ==========  ==================  =================
-``tmc_axi_rd``         4,361         615         791                 636                610
-``tmc_axi_wr``         6,875         994         486                 357                716
-``tmc_ctl``           32,346       4,209          25                -146              1,025
-``tmc_sched``         55,029       7,501          31                -232              1,893
-``tmc_clane``        148,875      21,826          12                  30                872
-``tmc_dlane``        150,064      19,743        -232                -198              1,467
-``tmc_regs``             524          70         918                 954                596
-``tmc_queue_mgr``     21,289       2,790          27                  30                931
-``tmc_desc_fetch``     8,519       1,023           8                -191                917
-``tmc_cpl_writer``     2,665         368         440                 387                645
-``tmc_dispatch``       1,920         224          17                -125              1,199
-``tmc_job_table``     44,278       6,088          43                -171              1,044
-``tmc_ras``            9,121       1,212           2                -182              1,170
-``tmc_cmf``           78,510      11,757          48                 107              1,471
-``tmc_cmf_pbuf``      11,845       1,710          16                 593                827
-``tmc_cmf_hash``      24,384       4,280           2                 167                828
-``tmc_cmf_scan``       9,920       1,471          77                 255                647
-``tmc_cmf_select``     2,024         313         477                 340                555
-``tmc_cmf_extend``    10,711       1,452         664                 421                651
-``tmc_cmf_measure``   16,167       2,416          24                   5                859
-``tmc_cenc``          29,037       4,120         381                 426                696
-``tmc_clane_pack``    32,323       4,581          33                 226                696
-``tmc_classify``       2,464         375         784               1,018                515
-``tmc_dparse``        17,510       2,138           0                 -35              1,199
-``tmc_dcopy``         71,057       9,021          91                  31                984
-``tmc_dibuf``          2,712         362          74                 -36                602
-``tmc_dobuf``         12,363       1,597          23                none                853
-``tmc_dcrc``           6,613       1,020         455                 599                698
-``tmc_dwrite``        15,144       2,213          20                  93                835
-``tmc_dsegq``         20,646       3,000         243                 500                533
-===================  =======  ==========  ==========  ==================  =================
-
-The whole top was synthesized with ``make synth`` from the same copy. It
-misses the clock. The failing paths cross unit borders, where each unit alone
-had been given 20% of the cycle, or start at a RAM, whose output time is a
-guess.
+The whole top was synthesized with ``make synth`` at commit fbf65aa. It
+meets the clock by the estimate.
 
 ===========  =========  ==========  ==========  ==================
 Design           Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
 ===========  =========  ==========  ==========  ==================
-``tmc_top``  1,304,005     180,983        -150                -416
+``tmc_top``  1,316,173     289,108          26                -445
 ===========  =========  ==========  ==========  ==================
 
-The run took 3.6 minutes on three threads. The slack of the top is the
-estimate for the whole design. The worst paths follow.
+The area includes the 388 RAM macros (106,182 µm²), and 217,220 of the cells
+are registers. The run took 6.4 minutes on three threads. The slack is the
+estimate for the whole design (the note FLOW-040 of the run), whose latest
+path runs inside the parser of a decompression lane. The five worst paths
+of the estimate per module follow.
 
-=========================================================  ==========  ====================================================================
-Path                                                       Slack (ps)  Logic on the path
-=========================================================  ==========  ====================================================================
-``i_penable`` to ``u_sched/u_ras`` ``log_mem_r``                 -150  register decode in ``tmc_ctl``, log pop and log shift in ``tmc_ras``
-``g_clane[*]`` ``u_pack`` ``w_r`` to ``o_wr_w``                   -30  none in the lane, the write engine needs the beat early
-``g_dlane[*]`` ``o_err_valid`` to ``u_sched/u_job_table``         -18  SECDED decode in the lane, from a guessed RAM output time
-``g_dlane[*]`` ``u_dwrite`` ``job_r`` to ``o_wr_aw``               -8  none in the lane, the write engine needs the request early
-=========================================================  ==========  ====================================================================
+============================================================  ==========  ==================================================
+Path                                                          Slack (ps)  Note
+============================================================  ==========  ==================================================
+``g_clane[*]`` ``done_r`` to ``o_done``                               -8  register to port, against the lane's port budget
+``dlane_beat_valid_r`` to ``g_dlane[*]`` ``i_rd_beat_valid``          -5  register to port, against the lane's port budget
+``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``         -1  register to port, against the lane's port budget
+``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                    26  the latest path of the whole design
+``g_clane[*]`` ``i_stop_job`` to ``err_status_r``                     40  stop request into the lane's error state
+============================================================  ==========  ==================================================
 
-The first path is the latest of the whole design and carries the
-whole-design slack. The other slacks are those of the estimate per module.
-With fan-out wires, 176 of the 200 worst endpoints of the top are in the
-parsers of the decompression lanes (``u_dparse`` ``win_r`` and ``avail_r``,
-worst -416 ps) and 24 are in ``u_sched/u_ras`` ``log_mem_r``.
+The compression and decompression lanes are each built once and placed
+four times, and the estimate splits the cycle at their ports. The first
+three rows are the lane's share of paths that leave a register and cross
+the port with no logic, and the whole paths they belong to meet the clock
+in the timing of the whole design. With fan-out wires, 172 of the 200 worst
+endpoints are in the decompression lanes, worst at the output buffer's read
+enables (-445 ps), which fan out to nine macros each.
+
+Every unit was then synthesized alone with ``make -j3 synth-units`` at the
+same commit, and every unit met the clock alone by the estimate. Areas
+include the unit's RAM macros. The least periods of ``make -j3 synth-units
+SYNTH_GOAL=speed`` were not measured again after the RAM macros and border
+registers went in.
+
+===================  =======  ==========  ==========  ==================
+Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
+===================  =======  ==========  ==========  ==================
+``tmc_axi_rd``         4,361         615         791                 636
+``tmc_axi_wr``         6,875         994         486                 357
+``tmc_ctl``           31,781       5,030          30                 -33
+``tmc_sched``         54,466       7,675          54                 -40
+``tmc_clane``        150,169      37,568          37                -178
+``tmc_dlane``        149,424      30,533           1                -411
+``tmc_regs``             533          71       1,036               1,077
+``tmc_queue_mgr``     20,404       2,664         266                 226
+``tmc_desc_fetch``     8,003       1,896         135                 -65
+``tmc_cpl_writer``     2,665         368         440                 387
+``tmc_dispatch``       1,981         235          10                -127
+``tmc_job_table``     42,695       6,192           3                -108
+``tmc_ras``            8,557       1,170           1                -187
+``tmc_cmf``           79,945      26,971          32                -264
+``tmc_cmf_pbuf``      11,907       7,902         332                 109
+``tmc_cmf_hash``      26,126      13,357          18                 254
+``tmc_cmf_scan``       9,920       1,471          77                 255
+``tmc_cmf_select``     2,026         314         481                 343
+``tmc_cmf_extend``    10,711       1,452         664                 421
+``tmc_cmf_measure``   16,167       2,416          24                   5
+``tmc_cenc``          29,037       4,120         381                 426
+``tmc_clane_pack``    29,630       4,559          87                 204
+``tmc_classify``       2,464         375         784               1,018
+``tmc_dparse``        16,253       1,949          10                  39
+``tmc_dcopy``         70,843       9,000          33                  17
+``tmc_dibuf``          2,699       1,278          33                 -48
+``tmc_dobuf``         11,242      11,464          91                 345
+``tmc_dcrc``           6,613       1,020         455                 599
+``tmc_dwrite``        15,144       2,213          20                  93
+``tmc_dsegq``         21,317       3,039         126                 463
+===================  =======  ==========  ==========  ==================
+
+RAM macros
+----------
+
+Every RAM sits behind one of two wrappers in ``rtl/common``:
+``tmc_ram_sp`` (one port) and ``tmc_ram_1r1w`` (one read and one write
+port). Read data appears on ``o_rdata`` or ``o_rd_data`` in the cycle after
+the read and holds until the next read, also across writes. Note that a
+read of the address being written in the same cycle of ``tmc_ram_1r1w`` is
+undefined. The simulation returns X for it, and the wrapper's assertion
+``a_no_same_address`` flags it. The output buffer of the decompression lane
+(``tmc_dobuf``) skips a bank read that would meet the write of its line,
+because that line is never one the copy uses.
+
+An array of 4,096 bits or fewer is built from flip-flops. A larger one is
+tiled from the platform's fake macros, in rows of depth and columns of
+width. The low address bits go to every macro of a row, the high bits select
+the row, and a register holds the row of the last read to select its data
+after the clock edge. Unused high bits of the last column are tied off. The
+one-port arrays use ``fakeram7_128x64``, the only one-port macro in use. The
+1R1W arrays use the fakeregfile macro that gives the least total area, with
+the write mask tied to all ones. The choice and the areas it compares are in
+``tmc_ram_pkg``.
+
+==================  ============  ======================  =====  =====  ======
+Array               Words x bits  Macro                   Tiles  Count  Macros
+==================  ============  ======================  =====  =====  ======
+``tmc_cmf_pbuf``    128 x 576     ``fakeram7_128x64``     1 x 9      8      72
+``tmc_cmf_hash``    1,024 x 47    ``fakeregfile_128x64``  8 x 1     16     128
+``tmc_dobuf``       128 x 576     ``fakeregfile_128x64``  1 x 9     16     144
+``tmc_dibuf``       64 x 256      ``fakeregfile_64x64``   1 x 4      4      16
+``tmc_desc_fetch``  64 x 256      ``fakeregfile_64x64``   1 x 4      1       4
+``tmc_clane_fillq`` 24 x 266      ``fakeregfile_32x46``   1 x 6      4      24
+==================  ============  ======================  =====  =====  ======
+
+Tiles are rows by columns, and the count is of arrays in one ``tmc_top``,
+which holds 388 macros of 106,182 µm² in all. The macros' Liberty files
+give one operating point only, so their timing is the same at the slow and
+the fast corner. The macros are listed in
+``syn/macros.mk``, which adds their LEF and Liberty files to
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` from the layout flow's asap7
+platform folder. Synthesis takes the same list.
+
+The project's own simulation models of the four macros are in
+``rtl/macros`` (``rtl/macros/macros.f``, read by every file list that holds
+a wrapper). They are written from the pins and timing of the LEF and
+Liberty files, which give a clock-to-output time of 218 ps and setup and
+hold times of 50 ps. The Liberty files define no behaviour beyond that, so
+the models take these rules: a macro's output changes only on a read, a set
+mask bit writes its data bit, and a fakeregfile read of the row being
+written in the same cycle returns X in the written bits. The fake macros
+have an abstract view only, and no layout of their own.
+
+The unit tests ``ram_sp`` and ``ram_1r1w`` run each wrapper as flops and as
+tiled macros, with rows and columns both above one, and the second half of
+the ``ram_1r1w`` run checks the X of a same-address read with that one
+assertion turned off.
 
 Layout
 ------
@@ -225,4 +292,4 @@ The following steps were not run, and no figure above depends on them:
 - hold timing and the fast corner outside that one layout;
 - equivalence of a netlist with the RTL;
 - the LVT and SLVT libraries;
-- RAM macros, which the wrappers do not map yet.
+- the least period of each unit with the RAM macros and border registers.
