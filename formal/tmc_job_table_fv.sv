@@ -267,10 +267,10 @@ module tmc_job_table_fv
   always_comb begin
     done_held = 1'b0;
     for (int l = 0; l < NUM_CLANES; l++) begin
-      done_held |= u_dut.cdone_valid_r[l] && u_dut.cdone_r[l].job == pick_slot_r;
+      done_held |= u_dut.cdone_hit_r[l][pick_slot_r];
     end
     for (int l = 0; l < NUM_DLANES; l++) begin
-      done_held |= u_dut.ddone_valid_r[l] && u_dut.ddone_r[l].job == pick_slot_r;
+      done_held |= u_dut.ddone_hit_r[l][pick_slot_r];
     end
   end
 
