@@ -226,7 +226,7 @@ module tmc_top
   always_comb begin
     border_busy = '0;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
-      if (!border_idle[lane] && wr_aw_valid[REQ_CLANE0+lane]) begin
+      if (wr_aw_valid[REQ_CLANE0+lane]) begin
         border_busy[wr_aw[REQ_CLANE0+lane].job] = 1'b1;
       end
     end
