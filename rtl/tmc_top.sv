@@ -84,6 +84,23 @@ module tmc_top
   logic [NUM_REQ-1:0]  wr_idle;
   logic                axi_idle;
 
+  // lane side of the write border registers
+  logic [NUM_LANES-1:0] lane_aw_valid;
+  wr_req_t              lane_aw [NUM_LANES];
+  logic [NUM_LANES-1:0] lane_aw_ready;
+  logic [NUM_LANES-1:0] lane_w_valid;
+  wr_beat_t             lane_w [NUM_LANES];
+  logic [NUM_LANES-1:0] lane_w_ready;
+  logic [NUM_LANES-1:0] border_idle;
+  logic [NUM_LANES-1:0] lane_ar_valid;
+  rd_req_t              lane_ar [NUM_LANES];
+  logic [NUM_LANES-1:0] lane_ar_ready;
+  logic [NUM_LANES-1:0] ar_border_idle;
+  logic [NUM_DLANES-1:0] dlane_beat_valid_r;
+  rd_beat_t             dlane_beat_r;
+  logic [NUM_JOBS-1:0]  border_busy;
+  logic [NUM_JOBS-1:0]  job_busy;
+
   // configuration and ras status
   logic                  cfg_enable;
   logic [31:0]           cfg_wdog_limit;
@@ -153,11 +170,124 @@ module tmc_top
   logic [NUM_DLANES-1:0] derr_valid;
   job_err_t              derr [NUM_DLANES];
   logic [NUM_DLANES-1:0] decc_corr;
+  logic [NUM_DLANES-1:0] decc_corr_r;
 
   logic                  stop_valid;
   job_id_t               stop_job;
 
-  assign axi_idle = (&rd_idle) & (&wr_idle);
+  assign axi_idle = (&rd_idle) & (&wr_idle) & (&border_idle) & (&ar_border_idle);
+
+  // Border registers between the lanes and the write engine. Each holds one
+  // request or beat for a cycle, so the engine's arbitration and beat select
+  // start from a register next to it.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_wr_border
+    localparam int unsigned REQ = REQ_CLANE0 + lane;
+
+    logic     aw_valid_r;
+    wr_req_t  aw_r;
+    logic     w_valid_r;
+    wr_beat_t w_r;
+
+    assign lane_aw_ready[lane] = !aw_valid_r || wr_aw_ready[REQ];
+    assign lane_w_ready[lane]  = !w_valid_r || wr_w_ready[REQ];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        aw_valid_r <= 1'b0;
+        w_valid_r  <= 1'b0;
+      end else begin
+        if (lane_aw_ready[lane]) begin
+          aw_valid_r <= lane_aw_valid[lane];
+        end
+        if (lane_w_ready[lane]) begin
+          w_valid_r <= lane_w_valid[lane];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (lane_aw_valid[lane] && lane_aw_ready[lane]) begin
+        aw_r <= lane_aw[lane];
+      end
+      if (lane_w_valid[lane] && lane_w_ready[lane]) begin
+        w_r <= lane_w[lane];
+      end
+    end
+
+    assign wr_aw_valid[REQ] = aw_valid_r;
+    assign wr_aw[REQ]       = aw_r;
+    assign wr_w_valid[REQ]  = w_valid_r;
+    assign wr_w[REQ]        = w_r;
+    assign border_idle[lane] = !aw_valid_r && !w_valid_r;
+  end
+
+  // A burst waiting at the border is not yet counted by the write engine, so
+  // its job is held busy here, to keep the completion behind its B response.
+  always_comb begin
+    border_busy = '0;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (wr_aw_valid[REQ_CLANE0+lane]) begin
+        border_busy[wr_aw[REQ_CLANE0+lane].job] = 1'b1;
+      end
+    end
+  end
+
+  assign job_busy = job_wr_busy | border_busy;
+
+  // corrected-error pulses of the decompression lanes, counted a cycle late
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decc_corr_r <= '0;
+    end else begin
+      decc_corr_r <= decc_corr;
+    end
+  end
+
+  // Border registers between the lanes and the read engine, as for writes.
+  // A lane counts a request as sent once the border takes it.
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_rd_border
+    localparam int unsigned REQ = REQ_CLANE0 + lane;
+
+    logic    ar_valid_r;
+    rd_req_t ar_r;
+
+    assign lane_ar_ready[lane] = !ar_valid_r || rd_req_ready[REQ];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ar_valid_r <= 1'b0;
+      end else if (lane_ar_ready[lane]) begin
+        ar_valid_r <= lane_ar_valid[lane];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (lane_ar_valid[lane] && lane_ar_ready[lane]) begin
+        ar_r <= lane_ar[lane];
+      end
+    end
+
+    assign rd_req_valid[REQ] = ar_valid_r;
+    assign rd_req[REQ] = ar_r;
+    assign ar_border_idle[lane] = !ar_valid_r;
+  end
+
+  // Read beats reach the decompression lanes a cycle late, to keep the beat
+  // decode of the read engine and the lanes' input buffers in separate cycles.
+  // Beats cannot be stalled, so this is a plain pipeline register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dlane_beat_valid_r <= '0;
+    end else begin
+      dlane_beat_valid_r <= rd_beat_valid[REQ_DLANE0+:NUM_DLANES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_beat_valid[REQ_DLANE0+:NUM_DLANES] != '0) begin
+      dlane_beat_r <= rd_beat;
+    end
+  end
 
   tmc_ctl u_ctl (
     .i_clk                  (i_clk),
@@ -289,13 +419,13 @@ module tmc_top
     .i_ddone                (ddone),
     .i_derr_valid           (derr_valid),
     .i_derr                 (derr),
-    .i_decc_corr            (decc_corr),
+    .i_decc_corr            (decc_corr_r),
     .o_stop_valid           (stop_valid),
     .o_stop_job             (stop_job),
     .i_wr_b_valid           (wr_b_valid),
     .i_wr_b_job             (wr_b_job),
     .i_wr_b_resp            (wr_b_resp),
-    .i_job_wr_busy          (job_wr_busy)
+    .i_job_wr_busy          (job_busy)
   );
 
   for (genvar lane = 0; lane < NUM_CLANES; lane++) begin : g_clane
@@ -314,17 +444,17 @@ module tmc_top
       .o_err           (cerr[lane]),
       .o_done_valid    (cdone_valid[lane]),
       .o_done          (cdone[lane]),
-      .o_rd_req_valid  (rd_req_valid[REQ_CLANE0+lane]),
-      .o_rd_req        (rd_req[REQ_CLANE0+lane]),
-      .i_rd_req_ready  (rd_req_ready[REQ_CLANE0+lane]),
+      .o_rd_req_valid  (lane_ar_valid[lane]),
+      .o_rd_req        (lane_ar[lane]),
+      .i_rd_req_ready  (lane_ar_ready[lane]),
       .i_rd_beat_valid (rd_beat_valid[REQ_CLANE0+lane]),
       .i_rd_beat       (rd_beat),
-      .o_wr_aw_valid   (wr_aw_valid[REQ_CLANE0+lane]),
-      .o_wr_aw         (wr_aw[REQ_CLANE0+lane]),
-      .i_wr_aw_ready   (wr_aw_ready[REQ_CLANE0+lane]),
-      .o_wr_w_valid    (wr_w_valid[REQ_CLANE0+lane]),
-      .o_wr_w          (wr_w[REQ_CLANE0+lane]),
-      .i_wr_w_ready    (wr_w_ready[REQ_CLANE0+lane]),
+      .o_wr_aw_valid   (lane_aw_valid[lane]),
+      .o_wr_aw         (lane_aw[lane]),
+      .i_wr_aw_ready   (lane_aw_ready[lane]),
+      .o_wr_w_valid    (lane_w_valid[lane]),
+      .o_wr_w          (lane_w[lane]),
+      .i_wr_w_ready    (lane_w_ready[lane]),
       .o_ecc_corr      (cecc_corr[lane]),
       .o_parity_err    (cparity[lane])
     );
@@ -346,17 +476,17 @@ module tmc_top
       .o_err           (derr[lane]),
       .o_done_valid    (ddone_valid[lane]),
       .o_done          (ddone[lane]),
-      .o_rd_req_valid  (rd_req_valid[REQ_DLANE0+lane]),
-      .o_rd_req        (rd_req[REQ_DLANE0+lane]),
-      .i_rd_req_ready  (rd_req_ready[REQ_DLANE0+lane]),
-      .i_rd_beat_valid (rd_beat_valid[REQ_DLANE0+lane]),
-      .i_rd_beat       (rd_beat),
-      .o_wr_aw_valid   (wr_aw_valid[REQ_DLANE0+lane]),
-      .o_wr_aw         (wr_aw[REQ_DLANE0+lane]),
-      .i_wr_aw_ready   (wr_aw_ready[REQ_DLANE0+lane]),
-      .o_wr_w_valid    (wr_w_valid[REQ_DLANE0+lane]),
-      .o_wr_w          (wr_w[REQ_DLANE0+lane]),
-      .i_wr_w_ready    (wr_w_ready[REQ_DLANE0+lane]),
+      .o_rd_req_valid  (lane_ar_valid[NUM_CLANES+lane]),
+      .o_rd_req        (lane_ar[NUM_CLANES+lane]),
+      .i_rd_req_ready  (lane_ar_ready[NUM_CLANES+lane]),
+      .i_rd_beat_valid (dlane_beat_valid_r[lane]),
+      .i_rd_beat       (dlane_beat_r),
+      .o_wr_aw_valid   (lane_aw_valid[NUM_CLANES+lane]),
+      .o_wr_aw         (lane_aw[NUM_CLANES+lane]),
+      .i_wr_aw_ready   (lane_aw_ready[NUM_CLANES+lane]),
+      .o_wr_w_valid    (lane_w_valid[NUM_CLANES+lane]),
+      .o_wr_w          (lane_w[NUM_CLANES+lane]),
+      .i_wr_w_ready    (lane_w_ready[NUM_CLANES+lane]),
       .o_ecc_corr      (decc_corr[lane])
     );
   end
@@ -424,5 +554,142 @@ module tmc_top
     .i_axi_bid      (i_axi_bid),
     .i_axi_bresp    (i_axi_bresp)
   );
+
+
+`ifndef SYNTHESIS
+  // Port bookkeeping for the assertions: burst lengths of AW requests and of
+  // finished W bursts, compared in order, and reads and writes in flight. W
+  // beats may run ahead of their AW request.
+  localparam int unsigned TRACK_DEPTH = 64;
+  localparam int unsigned TRACK_W = $clog2(TRACK_DEPTH);
+
+  logic [AXI_LEN_W-1:0] aw_len_r  [TRACK_DEPTH];
+  logic [  TRACK_W-1:0] aw_head_r;
+  logic [  TRACK_W-1:0] aw_tail_r;
+  logic [    TRACK_W:0] aw_count_r;
+  logic [AXI_LEN_W-1:0] w_len_r   [TRACK_DEPTH];
+  logic [  TRACK_W-1:0] w_head_r;
+  logic [  TRACK_W-1:0] w_tail_r;
+  logic [    TRACK_W:0] w_count_r;
+  logic [AXI_LEN_W-1:0] w_beat_r;
+  logic [          6:0] rd_open_r;
+  logic [          6:0] wr_open_r;
+  logic                 ar_fire;
+  logic                 r_last_fire;
+  logic                 aw_fire;
+  logic                 w_fire;
+  logic                 w_last_fire;
+  logic                 b_fire;
+  logic                 burst_match;
+
+  assign ar_fire = o_axi_arvalid && i_axi_arready;
+  assign r_last_fire = i_axi_rvalid && o_axi_rready && i_axi_rlast;
+  assign aw_fire = o_axi_awvalid && i_axi_awready;
+  assign w_fire = o_axi_wvalid && i_axi_wready;
+  assign w_last_fire = w_fire && o_axi_wlast;
+  assign b_fire = i_axi_bvalid && o_axi_bready;
+  assign burst_match = aw_count_r != '0 && w_count_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_head_r  <= '0;
+      aw_tail_r  <= '0;
+      aw_count_r <= '0;
+      w_head_r   <= '0;
+      w_tail_r   <= '0;
+      w_count_r  <= '0;
+      w_beat_r   <= '0;
+      rd_open_r  <= '0;
+      wr_open_r  <= '0;
+    end else begin
+      if (aw_fire) begin
+        aw_len_r[aw_tail_r] <= o_axi_awlen;
+        aw_tail_r <= aw_tail_r + 1'b1;
+      end
+      if (w_last_fire) begin
+        w_len_r[w_tail_r] <= w_beat_r;
+        w_tail_r <= w_tail_r + 1'b1;
+        w_beat_r <= '0;
+      end else if (w_fire) begin
+        w_beat_r <= w_beat_r + 1'b1;
+      end
+      if (burst_match) begin
+        aw_head_r <= aw_head_r + 1'b1;
+        w_head_r  <= w_head_r + 1'b1;
+      end
+      aw_count_r <= aw_count_r + (TRACK_W + 1)'(aw_fire) - (TRACK_W + 1)'(burst_match);
+      w_count_r  <= w_count_r + (TRACK_W + 1)'(w_last_fire) - (TRACK_W + 1)'(burst_match);
+      rd_open_r  <= rd_open_r + 7'(ar_fire) - 7'(r_last_fire);
+      wr_open_r  <= wr_open_r + 7'(aw_fire) - 7'(b_fire);
+    end
+  end
+
+  // apb
+  a_apb_enable_selected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel);
+
+  a_apb_access_follows_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable);
+
+  a_apb_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && i_penable && !o_pready |=> i_psel && i_penable &&
+      $stable({i_pwrite, i_paddr, i_pwdata, i_pstrb, i_pprot}));
+
+  // axi handshakes
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable({
+      o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst,
+      o_axi_arlock, o_axi_arcache, o_axi_arprot, o_axi_arqos}));
+
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable({
+      o_axi_awid, o_axi_awaddr, o_axi_awlen, o_axi_awsize, o_axi_awburst,
+      o_axi_awlock, o_axi_awcache, o_axi_awprot, o_axi_awqos}));
+
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_wvalid && !i_axi_wready |=> o_axi_wvalid &&
+      $stable({o_axi_wdata, o_axi_wstrb, o_axi_wlast}));
+
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_rvalid && !o_axi_rready |=> i_axi_rvalid &&
+      $stable({i_axi_rid, i_axi_rdata, i_axi_rresp, i_axi_rlast}));
+
+  a_b_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_axi_bvalid && !o_axi_bready |=> i_axi_bvalid && $stable({i_axi_bid, i_axi_bresp}));
+
+  // W bursts: each ends with WLAST after exactly the beats of its AW request,
+  // so no beat follows the last one of a burst
+  a_w_burst_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    burst_match |-> w_len_r[w_head_r] == aw_len_r[aw_head_r]);
+
+  a_w_burst_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_fire |-> 32'(w_beat_r) < MAX_BURST_BEATS);
+
+  a_bursts_tracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_count_r < (TRACK_W + 1)'(TRACK_DEPTH) && w_count_r < (TRACK_W + 1)'(TRACK_DEPTH));
+
+  // transactions in flight
+  a_rd_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_open_r <= 7'(MAX_RD_OUTSTANDING));
+
+  a_wr_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_open_r <= 7'(MAX_WR_OUTSTANDING));
+
+  a_b_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_fire |-> wr_open_r != '0);
+
+  a_r_last_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_last_fire |-> rd_open_r != '0);
+`endif
 
 endmodule
