@@ -225,7 +225,11 @@ the queue's count; the first one after an interrupt also starts its timer.
 The interrupt is raised when the count reaches ``IRQ_COUNT`` (if not 0) or
 the timer reaches ``IRQ_TIME`` cycles (if not 0); count and timer then
 restart from 0. ``IRQ_STATUS[0]`` and ``o_irq[q]`` stay set until software
-writes 1; a raise and a clear in the same cycle leave it set.
+writes 1; a raise and a clear in the same cycle leave it set. A record
+published in the cycle in which the timer reaches ``IRQ_TIME`` belongs to the
+next interval, so the count restarts at 1 and the timer starts again, unless
+that record also brings the count to ``IRQ_COUNT``. It then closes the
+current interval, and count and timer restart from 0.
 
 Descriptor
 ----------
@@ -396,7 +400,7 @@ record, at slot ``s``:
 
 Every record burst with an error response, of any queue and whether or not
 its queue has already failed, logs one event 5. The entry holds the queue,
-the job slot of the burst's first record and the AXI response, and sets
+lane 15, the job slot of the burst's first record and the AXI response, and sets
 ``ERR_STATUS[0]``. A lost record whose write returns OKAY logs nothing.
 Lost records add nothing to the queue's interrupt count, and
 ``CNT_ECC_CORR`` and ``CNT_PARITY`` do not change.
