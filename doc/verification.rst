@@ -303,3 +303,47 @@ the records and data of those runs match the model. In the simulator the
 which Verilator, having no unknown values, cannot show. The runs therefore exit
 non-zero, and the targets of ``throughput`` and ``ratio`` count as not yet
 met.
+
+Completion writer, random traffic and seed sweeps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are on the pipelined completion writer, in the simulator. The run
+times were taken with the machine shared by other simulation, synthesis and
+layout jobs, at a load of 40 to 60 on 8 cores.
+
+==========================  ==============================================  ==========
+Test                        Result                                          Verdict
+==========================  ==============================================  ==========
+``cpl_rate``                847 records per 1,000 cycles behind a backlog   pass
+                            (61 records in 72 cycles over four batches),
+                            bursts of up to 8 records; a plain stream of
+                            zero pages and short decompressions gives 13
+                            completions per 1,000 cycles
+``cpl_err``                 SLVERR on slot 0 and DECERR on slot 8, each     pass
+                            with four later records lost and written in
+                            order, halt cause 2, one log entry, no
+                            interrupt from a lost record, recovery
+``random``, seeds 1 to 4    240 jobs each, every record and byte as the     pass
+                            model, the lz4 library and zlib give them
+==========================  ==============================================  ==========
+
+With ``make test-top JOBS=2`` at that load, the rows took 44 s
+(``top_cpl_rate``), 40 s (``top_cpl_err``) and 165 to 216 s
+(``top_random_1`` to ``top_random_4``). A ``random`` run took 64 s with 100
+jobs per instance and 99 s with 160 on the machine before the load rose.
+
+``make seeds`` ran the tests below on seeds 1 to 20, three at a time,
+and ``drain`` also on seeds 21 to 80. No run failed and no assertion fired,
+so the page-buffer fill assertion of the match finder was not seen again.
+
+===============  =======  ========  ===================================
+Test             Seeds    Failed    Time for all seeds (s)
+===============  =======  ========  ===================================
+``drain``        1 to 80  none      335 for 1 to 20, 892 for 21 to 80
+``abort``        1 to 20  none      274
+``axi_err``      1 to 20  none      341
+``desc_err``     1 to 20  none      70
+``reset``        1 to 20  none      770
+``dual``         1 to 20  none      1,089
+``random``       1 to 20  none      1,330
+===============  =======  ========  ===================================
