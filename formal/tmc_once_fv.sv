@@ -538,6 +538,9 @@ module tmc_once_fv
   a_pop_alloc :
   assert property (@(posedge i_clk) !i_rst_n || !pop_pick || u_sched.alloc_valid);
 
+  a_alloc_pop :
+  assert property (@(posedge i_clk) !i_rst_n || u_sched.alloc_valid == pf_pop_valid);
+
   a_held :
   assert property (@(posedge i_clk)
     !i_rst_n || follow_r != F_PREFETCH || (pf_valid[queue_r] && ahead_r < held_here));
@@ -609,6 +612,9 @@ module tmc_once_fv
 
   a_pop_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_pick |-> u_sched.alloc_valid);
+
+  a_alloc_pop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) u_sched.alloc_valid == pf_pop_valid);
 
   a_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
