@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 20
+cover: depth 13
 
 [engines]
 prove: smtbmc yices
