@@ -2,8 +2,8 @@
 # tools/tools.mk, so BUILD and SIM_RUN are set.
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := fifo reg_slice axi_rd axi_wr job_table once cpl_once
-FORMAL_SIMS := tmc_fv_common_tb tmc_fv_axi_tb tmc_fv_job_table_tb tmc_fv_once_tb tmc_fv_cpl_once_tb
+FORMAL_PROOFS := fifo reg_slice axi_rd axi_wr job_table ddecode once cpl_once
+FORMAL_SIMS := tmc_fv_common_tb tmc_fv_axi_tb tmc_fv_job_table_tb tmc_fv_ddecode_tb tmc_fv_once_tb tmc_fv_cpl_once_tb
 FORMAL_SEED ?= 1
 
 .PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS))

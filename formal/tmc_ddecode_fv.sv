@@ -283,12 +283,36 @@ module tmc_ddecode_fv
   logic [END_W-1:0] head_end;
   logic             ends_chain;
 
+  // bytes pushed by the parser since the start, and after this cycle
+  logic [END_W-1:0] pushed_r;
+  logic [END_W-1:0] push_total;
+  logic             push_ok;
+
   always_comb begin
     logic [END_W-1:0] sum;
-    sum = END_W'(u_dparse.op_r);
+    logic [     31:0] wide;
+    sum = pushed_r;
+    wide = 32'(pushed_r);
+    push_total = pushed_r;
+    push_ok = (32'(push_count) <= SLOTS) && (push_count == '0 || (seg_room && !parse_done))
+           && (!parse_retract || parse_err_valid);
     for (int t = 0; t < SLOTS; t++) begin
       sum = sum + END_W'(push_seg[t].len);
       push_end[t] = sum;
+      if (PUSH_COUNT_W'(t) < push_count) begin
+        push_total = sum;
+        wide = wide + 32'(push_seg[t].len);
+        push_ok &= push_seg[t].len != '0;
+      end
+    end
+    push_ok &= wide <= PAGE_BYTES;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      pushed_r <= '0;
+    end else if (state_r == JS_RUN) begin
+      pushed_r <= push_total;
     end
   end
 
@@ -310,8 +334,7 @@ module tmc_ddecode_fv
     ends_chain = (u_dsegq.count_r == '0) || (slot_end_r[head_ptr] == head_end);
     for (int i = 0; i < SEGQ_DEPTH; i++) begin
       if (slot_used[i]) begin
-        ends_chain &= END_W'(u_dsegq.slots_r[i].len) <= slot_end_r[i]
-                      && slot_end_r[i] <= END_W'(u_dparse.op_r);
+        ends_chain &= END_W'(u_dsegq.slots_r[i].len) <= slot_end_r[i] && slot_end_r[i] <= pushed_r;
       end
       if (slot_used[i] && PTR_W'(i) != head_ptr) begin
         ends_chain &= slot_end_r[i] - END_W'(u_dsegq.slots_r[i].len) == slot_end_r[PTR_W'(i-1)];
@@ -320,7 +343,7 @@ module tmc_ddecode_fv
     for (int t = 0; t < SLOTS; t++) begin
       if (PUSH_COUNT_W'(t) < u_dsegq.pend_count_r) begin
         ends_chain &= END_W'(u_dsegq.pend_seg_r[t].len) <= pend_end_r[t]
-                      && pend_end_r[t] <= END_W'(u_dparse.op_r);
+                      && pend_end_r[t] <= pushed_r;
         ends_chain &= pend_end_r[t] - END_W'(u_dsegq.pend_seg_r[t].len)
                       == ((t == 0) ? tail_end : pend_end_r[(t+SLOTS-1)%SLOTS]);
         last_end = pend_end_r[t];
@@ -348,7 +371,17 @@ module tmc_ddecode_fv
 
   l_queue_ends :
   assert property (@(posedge i_clk)
-    !i_rst_n || state_r != JS_RUN || (ends_chain && last_end == END_W'(u_dparse.op_r)));
+    !i_rst_n || state_r != JS_RUN
+    || (ends_chain && last_end == pushed_r && 32'(pushed_r) <= PAGE_BYTES));
+
+  // the parser's side of the seam, proved with the parser and assumed by
+  // the proofs of the queue and the copy engine
+  g_push :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r == JS_RUN ? push_ok : push_count == '0));
+
+  l_push_total :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r != JS_RUN || pushed_r == END_W'(u_dparse.op_r));
 
   // the queue's own pointers and the four head registers
   logic head_match;
