@@ -237,6 +237,43 @@ module tmc_ddecode_fv
     end
   end
 
+  // Bytes pushed by the parser since the start, and after this cycle. The
+  // parser's side of the seam to the queue is push_ok.
+  localparam int unsigned END_W = SIZE_W + 1;
+
+  logic [END_W-1:0] push_end   [SLOTS];
+  logic [END_W-1:0] pushed_r;
+  logic [END_W-1:0] push_total;
+  logic             push_ok;
+
+  always_comb begin
+    logic [END_W-1:0] sum;
+    logic [     31:0] wide;
+    sum = pushed_r;
+    wide = 32'(pushed_r);
+    push_total = pushed_r;
+    push_ok = (32'(push_count) <= SLOTS) && (push_count == '0 || (seg_room && !parse_done))
+           && (!parse_retract || parse_err_valid);
+    for (int t = 0; t < SLOTS; t++) begin
+      sum = sum + END_W'(push_seg[t].len);
+      push_end[t] = sum;
+      if (PUSH_COUNT_W'(t) < push_count) begin
+        push_total = sum;
+        wide = wide + 32'(push_seg[t].len);
+        push_ok &= push_seg[t].len != '0;
+      end
+    end
+    push_ok &= wide <= PAGE_BYTES;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start) begin
+      pushed_r <= '0;
+    end else if (state_r == JS_RUN) begin
+      pushed_r <= push_total;
+    end
+  end
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 
@@ -273,48 +310,12 @@ module tmc_ddecode_fv
   // End position in the page of every segment held in the queue, kept
   // beside the queue's own storage. Each segment ends where the next one
   // starts, so the lemmas compare neighbours instead of summing the queue.
-  localparam int unsigned END_W = SIZE_W + 1;
-
-  logic [END_W-1:0] push_end   [     SLOTS];
   logic [END_W-1:0] pend_end_r [     SLOTS];
   logic [END_W-1:0] slot_end_r [SEGQ_DEPTH];
   logic [END_W-1:0] tail_end;
   logic [END_W-1:0] last_end;
   logic [END_W-1:0] head_end;
   logic             ends_chain;
-
-  // bytes pushed by the parser since the start, and after this cycle
-  logic [END_W-1:0] pushed_r;
-  logic [END_W-1:0] push_total;
-  logic             push_ok;
-
-  always_comb begin
-    logic [END_W-1:0] sum;
-    logic [     31:0] wide;
-    sum = pushed_r;
-    wide = 32'(pushed_r);
-    push_total = pushed_r;
-    push_ok = (32'(push_count) <= SLOTS) && (push_count == '0 || (seg_room && !parse_done))
-           && (!parse_retract || parse_err_valid);
-    for (int t = 0; t < SLOTS; t++) begin
-      sum = sum + END_W'(push_seg[t].len);
-      push_end[t] = sum;
-      if (PUSH_COUNT_W'(t) < push_count) begin
-        push_total = sum;
-        wide = wide + 32'(push_seg[t].len);
-        push_ok &= push_seg[t].len != '0;
-      end
-    end
-    push_ok &= wide <= PAGE_BYTES;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || start) begin
-      pushed_r <= '0;
-    end else if (state_r == JS_RUN) begin
-      pushed_r <= push_total;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     pend_end_r <= push_end;
@@ -546,6 +547,10 @@ module tmc_ddecode_fv
   a_done_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == JS_RUN && decoded |-> parse_ip == len_r);
+
+  g_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == JS_RUN && push_ok) || (state_r != JS_RUN && push_count == '0));
 
   a_stall :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stall_r < STALL_LIMIT);
