@@ -4,10 +4,22 @@ Formal Proofs
 SymbiYosys proves, at small sizes, the properties that simulation misses most
 easily: ordering, nothing lost or duplicated, bounds on outstanding work,
 exactly one completion per job and progress within a bound. Each proof has a
-harness in ``formal/`` that instantiates one unit, places assumptions on its
-inputs and assertions on its outputs, and follows one arbitrary token (a FIFO
-entry, a burst or a job slot) chosen by a free input. Because the token is
-arbitrary, a property proved for it holds for every token.
+harness in ``formal/`` that instantiates one unit or a chain of units, places
+assumptions on its inputs and assertions on its outputs, and follows one
+arbitrary token (a FIFO entry, a burst, a job slot, a descriptor or a
+record) chosen by a free input. Because the token is arbitrary, a property
+proved for it holds for every token.
+
+Two of the harnesses carry the invariants of the requirement. The
+decompression bounds are stated on the parser, the segment queue and the copy
+engine together (``tmc_ddecode_fv``), fed with free input bytes. Exactly one
+completion per accepted descriptor is proved in two parts that meet at the
+completion writer's input. ``tmc_once_fv`` follows a descriptor from its
+acceptance by the fetcher through the prefetch slots, the dispatcher and the
+job table until the writer releases its job slot, with the writer replaced
+by its seam rules. ``tmc_cpl_once_fv`` follows a record through the
+completion writer from its hand-over to the release of its job slot and
+checks those seam rules.
 
 Yosys reads the sources through ``read_slang`` with ``SYNTHESIS`` and
 ``FORMAL`` defined, so the units' own concurrent assertions are left out and
@@ -18,7 +30,7 @@ harness and run in the simulator by the testbenches in ``formal/sim/``.
 Running
 -------
 
-``make formal`` runs every ``.sby`` file and then the three simulation
+``make formal`` runs every ``.sby`` file and then the six simulation
 testbenches. ``make formal-NAME`` runs the proofs of ``formal/NAME.sby`` alone. It fails when a proof ends in anything other than a pass (a
 failed assertion, an undecided induction or a tool error) and when a
 testbench fails an assertion or follows too few tokens. ``make formal-proofs``
@@ -27,7 +39,15 @@ written to ``build/formal/``.
 
 Proof tasks that prune assertions with ``chformal`` first check that the
 kept set is not empty, so that a wrong selection fails instead of proving
-nothing. Each harness also has a cover task that reaches a followed token at
+nothing. The decompression proof is split into four tasks that meet at the
+seam between the parser and the segment queue. The ``input`` task proves the
+input bounds, and the ``push`` task proves the parser's side of the seam
+(``g_push``: at most four pushes a cycle, only with queue room and not once
+done, none of zero length, all ending inside the page). The ``op`` and
+``lines`` tasks replace the parser's outputs with free values
+(``cutpoint``) and assume ``g_push``, and ``lines`` also assumes
+``a_op_in_page``, which ``op`` proves. No task assumes what a later one
+proves, so the chain is sound. Each harness also has a cover task that reaches a followed token at
 the far end of its unit. The lemmas (``l_*``) exist only in the proofs.
 
 Three injected faults were run against the proofs. A FIFO that never counts
@@ -35,6 +55,16 @@ down fails ``a_count_tokens``, and a write engine whose B job mux selects on
 ``tag_held`` fails ``a_b_job`` at step 6. A job table whose slot stays in
 ``SLOT_DONE`` after its load leaves the induction undecided, which the
 target also reports as a failure.
+
+Each new proof was also run on a copy of the RTL with one line changed. A
+parser whose token check lets the literals end one byte past the stated
+length (``CLIP_W'(lit_a) > rem_clip`` in place of ``CLIP_W'(1) +
+CLIP_W'(lit_a) > rem_clip``) leaves the ``input`` task of ``formal-ddecode``
+undecided on ``l_parse_step``. A dispatcher that does not pop the head of an
+aborting queue (``o_pf_pop_valid = pop_go && !i_q_aborting[grant]``) leaves
+``formal-once`` undecided on ``a_alloc_pop``. A completion writer that drops
+the W beat pushed while a burst is still open (``w_push = close_old ||
+close_new``) fails ``a_release_written`` at step 10 of ``formal-cpl_once``.
 
 Sizes
 -----
@@ -45,6 +75,27 @@ sizes (9 requesters, 8 bursts per ID, 32 outstanding, 32 job slots). The AXI
 harnesses pass 3 address bits and 2 data bits to the engines and tie the rest
 to zero. The engines only carry these bits, so narrowing them loses no case,
 and it keeps the models small enough for the solvers.
+
+The decompression harness decodes into a 256-byte page (four lines) from
+sources of up to 273 bytes, the input bound of a 256-byte page. The page size
+reaches the parser and the copy engine as an input, so no RTL parameter was
+needed. The 16-entry segment queue, the 128-byte copy window and all widths
+keep their shipped values. The parser's 64-byte window register is replaced
+by a free value in every cycle (Yosys ``cutpoint``), which covers every input
+byte sequence. A read error, a history error and a stop all end the job in the
+same drain, so one free input stands for the three. History read data and
+the write side's line drain are free.
+
+The exactly-once harness uses two queues with rings of eight descriptors and
+one compression and one decompression lane in service, the other six being
+out of service. Job slots (32) and prefetch slots (four per queue) keep the
+package sizes. Each abstract lane holds one job and reports done, an error or
+nothing in any cycle, so a lane can hang until the watchdog or an abort
+stops it, and longer. The prefetch RAM's read data and the watchdog expiries
+are free values (``cutpoint``), which covers every descriptor and every expiry
+time. The completion writer harness uses two queues with eight-record
+completion rings and the writer's own sizes (eight bursts outstanding, four
+beats a burst).
 
 Results
 -------
@@ -126,8 +177,63 @@ are proved together with the properties.
      - pass
      - ``formal-job_table``
 
-The full ``make formal`` took four and a half minutes with ``make -j2`` on two
-cores.
+   * - The parser never consumes a byte past the stated length (``a_ip_in_length``), and a page is reported decoded only with the whole input consumed (``a_done_whole``), for any input bytes
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-ddecode``
+   * - The parser's pushes are well formed and end inside the page (``g_push``), for any input bytes
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - undecided
+     - ``formal-ddecode``
+   * - The copy engine's output position never passes the 256-byte page (``a_op_in_page``), given ``g_push``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - undecided
+     - ``formal-ddecode``
+   * - Lines are written only inside the page, in order and once each (``a_line_in_page``, ``a_line_order``), given ``g_push`` and ``a_op_in_page``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - undecided
+     - ``formal-ddecode``
+   * - The followed descriptor is popped from its own prefetch slot behind the ones accepted before it (``a_pop_slot``, ``a_held``), every pop allocates a job slot and every allocation pops (``a_pop_alloc``, ``a_alloc_pop``), its job slot is not allocated again before its release (``a_no_realloc``), its completion is handed to the writer once (``a_one_handover``), and its slot is released only after that (``a_release_handed``)
+     - ``tmc_once_fv``
+     - k-induction
+     - unbounded (depth 3)
+     - pass
+     - ``formal-once``
+   * - A record handed to the completion writer appears on W exactly once before its job slot is released (``a_one_record``, ``a_release_written``), and the writer releases only slots it holds (``a_release_held``)
+     - ``tmc_cpl_once_fv``
+     - abc bmc3
+     - 12 cycles
+     - pass
+     - ``formal-cpl_once``
+
+The page and line proofs and ``g_push`` do not finish. Their final
+induction step was still open after five minutes each with Yices, and
+``abc pdr`` on the line task had not converged after ten minutes, so each of
+the three tasks stops at a limit of 180 seconds and ``formal-ddecode`` fails.
+Simulation checks their concurrent forms.
+
+Run times on the shared eight-core machine, one target at a time:
+
+==================  =================================================
+Target              Time
+==================  =================================================
+``formal-ddecode``  76 s for ``input``, about 60 s for ``cover``, and
+                    180 s for each of the three tasks stopped at the
+                    limit
+``formal-once``     165 s for ``prove``, 201 s for ``cover``
+``formal-cpl_once`` 41 s for both tasks
+==================  =================================================
+
+Before these three targets were added, the full ``make formal`` took four
+and a half minutes with ``make -j2`` on two cores.
 
 Assumptions
 -----------
@@ -149,6 +255,27 @@ Harness               Assumption
                       ``SLOT_CPL`` with its record already taken). Lane reports,
                       errors, aborts, watchdog expiries and write busy flags are
                       free.
+``tmc_ddecode_fv``    A job starts only when none runs, with a source of at most
+                      273 bytes. Beats come only while the job runs, and no more
+                      of them than the source spans. Input bytes, beat timing,
+                      stops, the length of a drain, line drain and history data
+                      are free.
+``tmc_once_fv``       A queue is restarted only when it has nothing fetched,
+                      held or running, no fetch allowed and no descriptor
+                      accepted in that cycle. Descriptor beats come only while
+                      the memory owes beats. The fetcher accepts only into a
+                      queue with a free prefetch slot, which is its own
+                      assertion ``a_slots_bounded`` and is checked in simulation
+                      only. The writer releases only slots whose record it
+                      holds. Lane reports, errors, aborts, halts, watchdog
+                      expiries and write busy flags are free.
+``tmc_cpl_once_fv``   An offered record stays offered and unchanged until taken.
+                      Its job slot is not held by the writer, and its queue
+                      holds fewer than seven records, as the fetch credits
+                      ensure. One record at a time carries the followed tag. A
+                      queue is restarted only with no record of it held or
+                      offered. Bursts are answered in order, after their
+                      address and last beat.
 ====================  ============================================================
 
 Simulation
@@ -169,9 +296,26 @@ Testbench                   Harnesses                    Result (seed 1)
 ``tmc_fv_axi_tb``           read and write engines       pass, 104 read beats and 44
                                                          write responses followed
 ``tmc_fv_job_table_tb``     job table                    pass, 40 completions followed
+``tmc_fv_ddecode_tb``       parser, queue and copy       pass, 474 pages decoded, 109
+                            engine                       decode errors, 17 stops
+``tmc_fv_once_tb``          fetcher, dispatcher, job     pass, 130 descriptors followed
+                            table, RAS controller        to their release
+``tmc_fv_cpl_once_tb``      completion writer            pass, 820 records followed
 ==========================  ===========================  ==============================
 
-The three testbenches also pass in Verilator 5.052 (``--binary --assert``).
+The decompression testbench feeds LZ4 blocks of one 256-byte page that it
+writes itself (random sequences under the end-of-block rules), half of them
+corrupted by bit flips, truncation, a longer stated length or random bytes,
+with random beat gaps, line drain and rare stops. The exactly-once testbench
+drives the fetcher with valid and malformed descriptors, read errors, aborts
+and halts followed by restarts, lanes that finish, fail or hang until
+stopped, a watchdog of 6 to 15 cycles and lane write errors, and it fails
+unless completions with the statuses ``SUCCESS``, ``DESC_ERR``, ``ABORTED``,
+``TIMEOUT``, ``RD_ERR`` and ``WR_ERR`` were all seen. The writer testbench
+offers records of two queues with random write responses, error responses
+and restarts.
+
+The six testbenches also pass in Verilator 5.052 (``--binary --assert``).
 
 Limits
 ------
@@ -189,5 +333,31 @@ allocating one slot per pop, which is checked in simulation only. Jobs in
 verify mode are outside the progress bound, because they wait for a free
 decompression lane.
 
-The decompression parser's bounds (destination page, stated input length and
-a cycle bound set by the page size) are not yet proved.
+The exactly-once proof is split at the completion writer's input. The
+fetcher-to-writer part is a full proof, but it assumes that the fetcher
+accepts a descriptor only into a free prefetch slot, which is the fetcher's
+own assertion and is checked in simulation only. The writer part is bounded to
+12 cycles after reset. Its cover reaches the release of a followed record at
+step 7, so one record's whole life and several records around it fit in the
+bound, but eight bursts outstanding do not. With k-induction the writer part
+failed without lemmas over the writer's record buffers, and deeper bounds took
+over a minute a cycle. The lanes are abstract, so the claim covers the lanes'
+seam (one done report a job, errors before done) and not their internals.
+Verify jobs take part, but a compression lane holds one job here instead of
+two.
+
+Of the decompression bounds, only the input bound is proved. It holds for a
+256-byte page, and on that page a literal run of 270 bytes or more always
+overruns the page, so the path from a second literal extension byte into the
+literal state is checked only in the lane and unit testbenches on 4 KB pages.
+The harness supplies the source's beats and no more, which is the input
+buffer's rule, so the proof covers the parser's use of the stated length, not
+the read requests. The destination page bound (``g_push``, ``a_op_in_page``,
+``a_line_in_page``, ``a_line_order``) is undecided within its time limit, as
+stated under Results. The cycle bound is not proved either. The harness
+counts the cycles of a running job that do not wait on memory, and asserts
+that fewer than eight of them pass in a row without a byte consumed or
+written (``a_stall``), so that a job ends within 4,240 such cycles
+(``a_cycle_bound``). Both are checked in the simulation twin only, because
+k-induction with a depth of ten, which the stall limit needs, did not finish
+its base case within five minutes.
