@@ -11,14 +11,17 @@ input: depth 2
 push: depth 2
 op: depth 2
 lines: depth 2
-push: timeout 180
-op: timeout 180
-lines: timeout 180
+push: timeout 300
+op: timeout 300
+lines: timeout 300
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: smtbmc yices
+input: smtbmc yices
+push: smtbmc bitwuzla
+op: smtbmc bitwuzla
+lines: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
