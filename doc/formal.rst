@@ -101,7 +101,8 @@ Results
 -------
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
-yices``, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
+yices``, or ``smtbmc bitwuzla`` for the push, page and line tasks of the
+decompression proof, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
 (``l_*``) that tie the harness counters to the unit's own state. The lemmas
 are proved together with the properties.
@@ -187,7 +188,7 @@ are proved together with the properties.
      - ``tmc_ddecode_fv``
      - k-induction
      - unbounded (depth 2)
-     - undecided
+     - pass
      - ``formal-ddecode``
    * - The copy engine's output position never passes the 256-byte page (``a_op_in_page``), given ``g_push``
      - ``tmc_ddecode_fv``
@@ -199,7 +200,7 @@ are proved together with the properties.
      - ``tmc_ddecode_fv``
      - k-induction
      - unbounded (depth 2)
-     - undecided
+     - pass
      - ``formal-ddecode``
    * - The followed descriptor is popped from its own prefetch slot behind the ones accepted before it (``a_pop_slot``, ``a_held``), every pop allocates a job slot and every allocation pops (``a_pop_alloc``, ``a_alloc_pop``), its job slot is not allocated again before its release (``a_no_realloc``), its completion is handed to the writer once (``a_one_handover``), and its slot is released only after that (``a_release_handed``)
      - ``tmc_once_fv``
@@ -214,23 +215,26 @@ are proved together with the properties.
      - pass
      - ``formal-cpl_once``
 
-The page and line proofs and ``g_push`` do not finish. Their final
-induction step was still open after five minutes each with Yices, and
-``abc pdr`` on the line task had not converged after ten minutes, so each of
-the three tasks stops at a limit of 180 seconds and ``formal-ddecode`` fails.
-Simulation checks their concurrent forms.
+The page task does not finish. Its final induction step was still open
+after five minutes with Yices, eleven with Bitwuzla and seven with Boolector,
+and ``abc pdr`` had not converged after ten minutes, so the task stops at its
+limit of 300 seconds and ``formal-ddecode`` fails. The line task assumes ``a_op_in_page``, so its
+result holds only once the page task passes. Simulation checks the
+concurrent forms of all of them.
 
-Run times on the shared eight-core machine, one target at a time:
+Run times on the shared eight-core machine, one target at a time. The tasks
+of one ``.sby`` file run side by side, and a time limit counts from the
+start of its task, front end included.
 
-==================  =================================================
-Target              Time
-==================  =================================================
-``formal-ddecode``  76 s for ``input``, about 60 s for ``cover``, and
-                    180 s for each of the three tasks stopped at the
-                    limit
-``formal-once``     165 s for ``prove``, 201 s for ``cover``
-``formal-cpl_once`` 41 s for both tasks
-==================  =================================================
+=====================  ==============================================
+Target                 Time
+=====================  ==============================================
+``formal-ddecode``     300 s in all, set by the page task's limit.
+                       The other four tasks passed within 130 s.
+``formal-once``        165 s for ``prove`` and 201 s for ``cover``,
+                       each run alone
+``formal-cpl_once``    41 s for both tasks
+=====================  ==============================================
 
 Before these three targets were added, the full ``make formal`` took four
 and a half minutes with ``make -j2`` on two cores.
@@ -346,15 +350,14 @@ seam (one done report a job, errors before done) and not their internals.
 Verify jobs take part, but a compression lane holds one job here instead of
 two.
 
-Of the decompression bounds, only the input bound is proved. It holds for a
-256-byte page, and on that page a literal run of 270 bytes or more always
+The input bound is proved for a 256-byte page. On that page a literal run of 270 bytes or more always
 overruns the page, so the path from a second literal extension byte into the
 literal state is checked only in the lane and unit testbenches on 4 KB pages.
 The harness supplies the source's beats and no more, which is the input
 buffer's rule, so the proof covers the parser's use of the stated length, not
-the read requests. The destination page bound (``g_push``, ``a_op_in_page``,
-``a_line_in_page``, ``a_line_order``) is undecided within its time limit, as
-stated under Results. The cycle bound is not proved either. The harness
+the read requests. Of the destination page bound, ``g_push`` and the line properties are
+proved, but ``a_op_in_page``, which the line proof assumes, is undecided
+within its time limit, as stated under Results. The cycle bound is not proved either. The harness
 counts the cycles of a running job that do not wait on memory, and asserts
 that fewer than eight of them pass in a row without a byte consumed or
 written (``a_stall``), so that a job ends within 4,240 such cycles
