@@ -7,10 +7,13 @@ export PLATFORM        = asap7
 export DESIGN_NAME    ?= tmc_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^[[:space:]]*\(#\|$$\)' $(PROJECT_DIR)/rtl/tmc_top.f))
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^[[:space:]]*\(#\|//\|$$\)' $(PROJECT_DIR)/rtl/tmc_top.f))
 export SDC_FILE      = $(SYN_DIR)/tmc_top.sdc
 
-# slow and fast corners
+# RAM macros: ADDITIONAL_LEFS, ADDITIONAL_LIBS and ADDITIONAL_GDS
+-include $(SYN_DIR)/macros.mk
+
+# slow and fast corners, each with the macros' timing
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -25,7 +28,14 @@ export SYNTH_MEMORY_MAX_BITS  = 4096
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+
+# Pins may take every track. The write engine has some 3,600 pins, which at
+# every second track would need a die of twice the perimeter.
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# The platform's fake macros have an abstract view only, so the GDS merge
+# finds no layout for them.
+export GDS_ALLOW_EMPTY = fake.*
 
 # the reset is timed from clock tree synthesis on
 export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
@@ -33,3 +43,4 @@ export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
 # timing repair
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT   = 100
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
