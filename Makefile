@@ -10,6 +10,9 @@ ONLY     ?=
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/equiv.mk
+include tools/gate.mk
 include dv/tests.mk
 include formal/formal.mk
 
