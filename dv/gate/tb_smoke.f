@@ -1,0 +1,8 @@
+dv/model/tmc_model_pkg.sv
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/tb_pkg.sv
+dv/tests/tmc_tests_pkg.sv
+dv/tb/tb_ctl_if.sv
+dv/tb/tb_axi_if.sv
+dv/tb/tb_top.sv
