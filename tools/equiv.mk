@@ -12,7 +12,7 @@ EQUIV_LIBS     = $(EQUIV_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
   $(EQUIV_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
   $(EQUIV_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
   $(EQUIV_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
-EQUIV_BOXES   := tmc_ram_sp tmc_ram_1r1w
+EQUIV_BOXES    = $(RAM_MACROS)
 
 comma := ,
 equiv_list = [$(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))]

@@ -1,14 +1,13 @@
 # gate-level runs of the synthesized top, included after synth.mk
 
-# The RAM wrappers are black boxes in the netlist, so their RTL models are
-# added.
+# the netlist holds the RAM macros as cells, so their models are added
 
 GATE_DIR     := $(BUILD)/gate
 GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_PACKAGES = $(filter %_pkg.sv,$(SYNTH_SOURCES))
-GATE_RAMS    := rtl/common/tmc_ram_sp.sv rtl/common/tmc_ram_1r1w.sv
+GATE_RAMS     = $(filter rtl/macros/%,$(SYNTH_SOURCES))
 GATE_TIMEOUT ?= 14400
 
 .PHONY: gate-smoke gate-reset
