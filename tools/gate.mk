@@ -7,7 +7,7 @@ GATE_NETLIST ?= $(SYNTH_DIR)/$(TOP)/$(TOP).v
 GATE_CELLS    = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_PACKAGES = $(filter %_pkg.sv,$(SYNTH_SOURCES))
-GATE_RAMS     = $(filter rtl/macros/%,$(SYNTH_SOURCES))
+GATE_RAMS     = $(filter rtl/macros/%.sv,$(SYNTH_SOURCES))
 GATE_TIMEOUT ?= 14400
 
 .PHONY: gate-smoke gate-reset
