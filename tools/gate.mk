@@ -25,9 +25,14 @@ gate-reset: $(GATE_DIR)/netlist.f
 	@grep -q '^TEST PASSED' $(GATE_DIR)/reset.log || (tail -20 $(GATE_DIR)/reset.log; exit 1)
 	@grep '^TEST' $(GATE_DIR)/reset.log
 
-gate-smoke: $(GATE_DIR)/netlist.f refmodel
-	@echo "top_smoke on the netlist, log in $(GATE_DIR)/smoke.log"
-	@/usr/bin/time -f 'gate-smoke: %e s, %M KB' timeout $(GATE_TIMEOUT) $(SIM_RUN) $(GATE_DIR)/netlist.f tb 1 $(GATE_DIR)/smoke.log \
-	  -f dv/gate/tb_smoke.f $(CURDIR)/$(BUILD)/model/libtmc_model.so +SEED=1 +TEST=smoke -nospecify
-	@grep -q '^TEST PASSED' $(GATE_DIR)/smoke.log || (tail -20 $(GATE_DIR)/smoke.log; exit 1)
-	@grep '^TEST' $(GATE_DIR)/smoke.log
+# any top-level test on the netlist: make gate-top-NAME [GATE_SEED=N]
+GATE_SEED ?= 1
+
+gate-top-%: $(GATE_DIR)/netlist.f refmodel
+	@echo "top_$* on the netlist, log in $(GATE_DIR)/$*.log"
+	@/usr/bin/time -f 'gate-top-$*: %e s, %M KB' timeout $(GATE_TIMEOUT) $(SIM_RUN) $(GATE_DIR)/netlist.f tb $(GATE_SEED) \
+	  $(GATE_DIR)/$*.log -f dv/gate/tb_top.f $(CURDIR)/$(BUILD)/model/libtmc_model.so +SEED=$(GATE_SEED) +TEST=$* -nospecify
+	@grep -q '^TEST PASSED' $(GATE_DIR)/$*.log || (tail -20 $(GATE_DIR)/$*.log; exit 1)
+	@grep '^TEST' $(GATE_DIR)/$*.log
+
+gate-smoke: gate-top-smoke
