@@ -27,7 +27,11 @@ export SYNTH_MEMORY_MAX_BITS  = 4096
 # floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
+
+# A 10 um halo leaves room for the wires out of the register-file macros,
+# which have some 210 pins on one 34 um side. With 2 um between the columns
+# of hash-table banks in tmc_clane the router stalled at 2,600 violations.
+export MACRO_PLACE_HALO = 10 10
 
 # Pins may take every track. The write engine has some 3,600 pins, which at
 # every second track would need a die of twice the perimeter.
