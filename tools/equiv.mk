@@ -19,7 +19,9 @@ equiv_list = [$(subst $(eval) ,$(comma) ,$(foreach word,$(1),'$(word)'))]
 
 .PHONY: equiv $(addprefix equiv-,$(PNR_UNITS))
 
-$(EQUIV_DIR)/%/equiv.done: $(PNR_DIR)/%/route.done
+# A proof never starts a layout. It takes the routed netlist that is there.
+$(EQUIV_DIR)/%/equiv.done:
+	@test -f $(call PNR_RESULTS,$*)/6_final.v || (echo "$*: no routed netlist, run make pnr-$*"; exit 1)
 	@rm -rf $(@D) && mkdir -p $(@D)/in
 	@gatesyn ref --top $* $(addprefix --blackbox ,$(EQUIV_BOXES)) -o $(@D)/in/ref.v \
 	  --findings $(@D)/in/findings.txt -f $(RTL_F) > $(@D)/ref.log 2>&1 || (cat $(@D)/ref.log; exit 1)
@@ -46,8 +48,10 @@ $(EQUIV_DIR)/%/equiv.done: $(PNR_DIR)/%/route.done
 	  if [ $$status -ne 0 ]; then echo "$*: no proof (exit $$status)"; exit 1; fi
 	@touch $@
 
-$(addprefix equiv-,$(PNR_UNITS)): equiv-%: $(EQUIV_DIR)/%/equiv.done
+$(addprefix equiv-,$(PNR_UNITS)): equiv-%:
+	@rm -f $(EQUIV_DIR)/$*/equiv.done
+	@$(MAKE) --no-print-directory $(EQUIV_DIR)/$*/equiv.done
 
 equiv:
 	@status=0; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory $(EQUIV_DIR)/$$unit/equiv.done || status=1; done; exit $$status
+	  $(MAKE) --no-print-directory equiv-$$unit || status=1; done; exit $$status

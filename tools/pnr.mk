@@ -13,7 +13,7 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory 
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE)
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
-.SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/synth/netlist.v)
+.SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/synth/netlist.v $(PNR_DIR)/$(unit)/route.done)
 
 # synthesis of one unit, with its stages for the proof
 $(PNR_DIR)/%/synth/netlist.v: $(RTL_F) $(SYNTH_SDC) $(SYNTH_SCRIPT) tools/pnr_synth.tcl $(SYNTH_SOURCES)
