@@ -33,9 +33,12 @@ export PLACE_DENSITY    = 0.55
 # of hash-table banks in tmc_clane the router stalled at 2,600 violations.
 export MACRO_PLACE_HALO = 10 10
 
-# Pins may take every track. The write engine has some 3,600 pins, which at
-# every second track would need a die of twice the perimeter.
+# Pins of the write engine take every track, because its 3,600 pins at every
+# second track would need a die of twice the perimeter. Elsewhere they keep
+# the default spacing, which leaves the router room beside each pin.
+ifeq ($(DESIGN_NAME),tmc_axi_wr)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # The platform's fake macros have an abstract view only, so the GDS merge
 # finds no layout for them.
