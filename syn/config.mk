@@ -28,10 +28,17 @@ export SYNTH_MEMORY_MAX_BITS  = 4096
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
 
-# A 10 um halo leaves room for the wires out of the register-file macros,
-# which have some 210 pins on one 34 um side. With 2 um between the columns
-# of hash-table banks in tmc_clane the router stalled at 2,600 violations.
-export MACRO_PLACE_HALO = 10 10
+# room for the halos of the lanes' hash and buffer macros
+ifneq ($(filter $(DESIGN_NAME),tmc_clane tmc_dlane),)
+export CORE_UTILIZATION = 30
+endif
+
+# The register-file macros have some 210 pins on one 34 um side, and the
+# placer shares a halo between neighbours. A 20 um halo to the sides leaves a
+# channel for the wires out of these pins. With 2 um and 10 um the router
+# left thousands of spacing faults on metal 4 beside them. Above and below
+# there are no pins, so the macros may stack.
+export MACRO_PLACE_HALO = 20 2
 
 # Pins of the write engine take every track, because its 3,600 pins at every
 # second track would need a die of twice the perimeter. Elsewhere they keep
