@@ -188,41 +188,183 @@ worst -416 ps) and 24 are in ``u_sched/u_ras`` ``log_mem_r``.
 Layout
 ------
 
-``syn/config.mk`` holds the OpenROAD-flow-scripts settings for the asap7
-platform. It takes the top or any unit as ``DESIGN_NAME`` and uses the same
-constraint file. The slow (WC) and fast (BC) corners are both timed, with the
-NLDM libraries of each corner. Synthesis and layout keep the hierarchy. The
-core is placed at 40% utilization, with a 2 µm halo round each macro. Hold is
-repaired to a margin of 20 ps. The full top holds about 1.3 million cells, far
-above what the flow lays out in one run, so layout is planned unit by unit. A
-unit that contains a RAM wrapper can only be laid out once the wrappers map
-to macros.
+The full top holds about 1.3 million cells, so it is laid out unit by unit.
+``make pnr`` takes each child of ``tmc_top`` in turn (``tmc_axi_rd``,
+``tmc_axi_wr``, ``tmc_sched``, ``tmc_ctl``, ``tmc_clane`` and ``tmc_dlane``),
+synthesizes it alone with its units kept, and places and routes the netlist
+with the stock OpenROAD-flow-scripts for the asap7 platform. The flow's own
+synthesis is skipped. Every unit is taken whole, with the RAM macros of its
+wrappers placed by the flow. ``make pnr-UNIT`` runs one unit. The runs take
+four threads each and go one after another, and they are not part of CI.
 
-``tmc_axi_rd``, which contains no RAM, was laid out once with these settings
-from its synthesized netlist of an earlier copy (commit 0e0a3b9), outside
-the make targets. The reset exception was dropped at clock tree synthesis as
-intended, and the routed block meets both corners.
+All units share ``syn/config.mk`` and ``syn/tmc_top.sdc``. ``syn/macros.mk``
+lists the macros, whose LEF and Liberty are added to the platform's. The
+settings that differ from the platform's defaults follow.
 
-=========================  ==============
-Figure                     ``tmc_axi_rd``
-=========================  ==============
-Instances, with fill       12,996
-Cell area, without fill    776 µm²
-Core utilization           51%
-Setup slack, WC            931 ps
-Hold slack, BC             30 ps
-Router DRC violations      0
-Antenna violations         0
-Run time, three threads    2.2 min
-=========================  ==============
+=========================  ========================================  ===============================================
+Setting                    Value                                     Reason
+=========================  ========================================  ===============================================
+``CORNERS``                ``WC BC``                                 setup at the slow corner, hold at the fast one
+``WC_LIB_FILES``           NLDM cells of WC and the macros           the macros have one Liberty view
+``BC_LIB_FILES``           NLDM cells of BC and the macros           the macros have one Liberty view
+``CORE_UTILIZATION``       40%, and 30% in the lanes                 room for repair, and for the lanes' macro halos
+``PLACE_DENSITY``          0.55
+``MACRO_PLACE_HALO``       20 µm to the sides, 2 µm above and below  room for the wires into the macro pins
+``PLACE_PINS_ARGS``        every track, in ``tmc_axi_wr`` alone      about 3,600 pins
+``GDS_ALLOW_EMPTY``        ``fake.*``                                the fake macros have no layout view
+``HOLD_SLACK_MARGIN``      20 ps
+``PRE_CTS_TCL``            ``syn/time_reset.tcl``                    times the reset from clock tree synthesis on
+``POST_FINAL_REPORT_TCL``  ``syn/signoff.tcl``                       writes the figures of the table below
+=========================  ========================================  ===============================================
+
+The reset exception of the constraint file is removed at the start of clock
+tree synthesis, so placement times the data pins only and every later step
+times the reset like any other input. The constraint file that each routed
+unit ends with (``6_final.sdc``) holds no exception.
+
+After routing and extraction, ``syn/signoff.tcl`` writes the worst setup
+slack at WC, the worst hold slack at BC and the count of unrouted nets (nets
+of two or more pins without a wire). ``syn/pnr_report.py`` reads these, the
+flow's final metrics and the router's DRC report, and prints one row per unit
+(``make pnr-report``). It also checks that every port except the clock has
+a minimum and a maximum delay in the final constraints. A missing report or
+a line it cannot read fails it, and so does a unit that misses a limit.
+
+Sign-off limits for each unit are every net routed, no router DRC violation,
+no negative setup slack at WC and no negative hold slack at BC, at 2,353 ps.
+
+The first four rows were printed by ``make pnr-report``, from the RTL of
+commit 093f483. The lanes were not routed, and their rows give the router's
+count from the attempts below.
+
+==============  ======  ==========  ===========  =============  ============  =====  ========  ======
+Unit             Cells  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
+==============  ======  ==========  ===========  =============  ============  =====  ========  ======
+``tmc_axi_rd``   6,551         776          51%            931            30      0         0  met
+``tmc_axi_wr``  11,309       1,311          53%            878            28      0         0  met
+``tmc_sched``   75,462       9,173          49%             73            31      0         0  met
+``tmc_ctl``     41,293       5,777          46%            241            32      0         0  met
+``tmc_clane``       --          --           --             --            --  4,493        --  missed
+``tmc_dlane``       --          --           --             --            --  3,194        --  missed
+==============  ======  ==========  ===========  =============  ============  =====  ========  ======
+
+Cells are placed instances without fill, counting tap cells, buffers and
+macros. Area is that of these cells and utilization that of the core.
+
+Each row comes from the settings of ``syn/config.mk`` as committed, with
+two exceptions that change nothing in the unit concerned. ``tmc_axi_rd`` was
+laid out just before the RAM wrappers were mapped to macros, and
+``tmc_axi_wr`` with a 10 µm macro halo, which has no effect on a unit
+without macros. ``tmc_clane`` and ``tmc_dlane`` missed, as described below.
+
+The lanes hold more than 30 register-file macros each (``fakeregfile_128x64`` in
+the hash tables of ``tmc_clane`` and the output buffers of ``tmc_dlane``),
+each with about 210 pins on metal 4 along one 34 µm side. Timing was not
+their problem. Wires into these pins were.
+
+=============  =======  ==================  ===========  ==================  ================================  ==========================================================
+Unit           Attempt  Macro halo          Utilization  Unit pins           WC setup after global route (ps)  Router result
+=============  =======  ==================  ===========  ==================  ================================  ==========================================================
+``tmc_clane``        1  2 µm                40%          every track                                      566  about 2,650 violations after 9 of 64 rounds, stopped
+``tmc_clane``        2  10 µm               40%          every track                                      559  4,493 violations and unrouted nets, given up by the router
+``tmc_dlane``        1  10 µm               40%          every second track                                77  3,194 violations after 5 rounds, stopped
+``tmc_dlane``        2  20 µm to the sides  30%          every second track                                13  4,322 violations after 3 rounds, stopped
+=============  =======  ==================  ===========  ==================  ================================  ==========================================================
+
+In every attempt about nine in ten violations were on metal 4, within 3 µm
+of the pin side of a ``fakeregfile_128x64`` macro. Most are spacing faults
+to fixed shapes, between the wire ends on the pins and the macro's metal 4
+blockage, which starts 0.1 µm inside its edge. They run along the whole pin
+side of nearly every such macro. In the first attempt at ``tmc_dlane``
+these macros stood 10 µm apart, and the macros whose pins faced the die edge
+had no faults. The second attempt gave every pin side a channel of at least
+20 µm, and the faults stayed. The ``fakeregfile_64x64`` macros of
+``tmc_dlane`` and ``tmc_ctl``, whose pins lie at a closer pitch, had none
+or one each. The 64 write-mask pins of every register-file macro are tied
+to one constant net. The DRC report of the second attempt at ``tmc_clane``
+was lost to a later run, and its log shows the same layer and names the
+pins as the cause.
+
+No timing path failed in any attempt, so no path is listed. The lanes'
+global-route slacks are estimates, and no figure of these layouts counts as
+a result.
+
+The runs took four threads each on a shared machine with a load of 30 to
+50. ``tmc_axi_wr`` took 3.5 minutes, ``tmc_ctl`` 4.6 minutes and
+``tmc_sched`` 6 minutes, synthesis included. The second attempt at
+``tmc_clane`` took 24 minutes.
+
+Equivalence
+-----------
+
+``make equiv`` (also the last step of ``make pnr``) proves each routed unit
+netlist (``6_final.v``, without fill and tap cells) equal to its RTL. The
+reference is the RTL of the unit read as a flat design with the macros as
+boxes, so the macros are compared at their pins. The proof is one-way
+(the netlist may take the place of the RTL), with registers free to be
+merged or moved and the RTL's reset state taken as it serves. Only a proof
+passes. A difference, a time-out or an undecided check fails the target.
+
+==============  ======  ==========  =================
+Unit            Macros  Result      Time
+==============  ======  ==========  =================
+``tmc_axi_rd``       0  equivalent  10 s, two threads
+``tmc_axi_wr``       0  equivalent  17 s
+``tmc_sched``        0  equivalent  74 s
+``tmc_ctl``          4  equivalent  39 s
+``tmc_clane``       --  not run     no routed netlist
+``tmc_dlane``       --  not run     no routed netlist
+==============  ======  ==========  =================
+
+Each proof ran on the routed netlist of the layout in the table above, with
+four threads unless noted. A netlist with one AND gate changed to an OR gate
+was found not equivalent.
+
+Gate level
+----------
+
+The netlist of ``make synth`` (the whole top, 1,296,604 cells and the RAM
+macros) runs in the simulator with the asap7 cell models of the flow and
+without timing, from unknown register values. The macros run on their RTL
+models in ``rtl/macros``.
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv``. It holds the reset
+for 16 cycles with every valid and ready input low and every payload input
+unknown, and then checks for 256 cycles that no control output is unknown
+(``o_axi_arvalid``, ``o_axi_rready``, ``o_axi_awvalid``, ``o_axi_wvalid``,
+``o_axi_bready``, ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_irq_err``).
+The same check is made in the last reset cycle. A copy of the testbench that
+never asserts the reset fails it, on the RTL and on the netlist.
+
+``make gate-smoke`` runs the top-level test ``top_smoke`` with both
+instances of the testbench built from the netlist. Note that this test
+compresses one page in byte mode and decompresses one page, so word mode is
+not part of it. ``make gate-top-verify GATE_SEED=10`` runs ``top_verify``
+on the netlist, which adds word-mode compressions and the verify
+decompressions. Any other top-level test runs as ``make gate-top-NAME``.
+
+=====================================  =======================  ======  =======  ======
+Target                                 Test                     Result  Time     Memory
+=====================================  =======================  ======  =======  ======
+``make gate-reset``                    ``tb_gate_reset``        passed  55 s     1.9 GB
+``make gate-smoke``                    ``top_smoke``, seed 1    passed  2.7 min  3.0 GB
+``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  3.4 min  3.1 GB
+=====================================  =======================  ======  =======  ======
+
+Times include the build of the netlist in the simulator, on the shared
+machine.
 
 Not run
 -------
 
 The following steps were not run, and no figure above depends on them:
 
-- layout of the top and of every unit except ``tmc_axi_rd``;
-- hold timing and the fast corner outside that one layout;
-- equivalence of a netlist with the RTL;
-- the LVT and SLVT libraries;
-- RAM macros, which the wrappers do not map yet.
+- a routed layout of ``tmc_clane`` and ``tmc_dlane``, and so their
+  equivalence checks;
+- layout of the whole top in one run, so paths between units are timed only
+  by the synthesis of the top;
+- gate-level runs of the routed netlists, and any run with cell delays;
+- top-level tests other than ``top_smoke`` and ``top_verify`` on the netlist;
+- an equivalence check of the whole top;
+- DRC beyond the router's own checks, and LVS;
+- the LVT and SLVT libraries.
