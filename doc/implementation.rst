@@ -324,7 +324,7 @@ Gate level
 ----------
 
 The netlist of ``make synth`` (the whole top, 1,296,604 cells and the RAM
-macros) runs in the simulator with the asap7 cell models of the flow and
+macros, from the RTL of commit 093f483) runs in the simulator with the asap7 cell models of the flow and
 without timing, from unknown register values. The macros run on their RTL
 models in ``rtl/macros``.
 
