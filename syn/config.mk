@@ -7,10 +7,13 @@ export PLATFORM        = asap7
 export DESIGN_NAME    ?= tmc_top
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
-export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^[[:space:]]*\(#\|$$\)' $(PROJECT_DIR)/rtl/tmc_top.f))
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(shell grep -v '^[[:space:]]*\(#\|//\|$$\)' $(PROJECT_DIR)/rtl/tmc_top.f))
 export SDC_FILE      = $(SYN_DIR)/tmc_top.sdc
 
-# slow and fast corners
+# RAM macros: ADDITIONAL_LEFS, ADDITIONAL_LIBS and ADDITIONAL_GDS
+-include $(SYN_DIR)/macros.mk
+
+# slow and fast corners, each with the macros' timing
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -24,8 +27,29 @@ export SYNTH_MEMORY_MAX_BITS  = 4096
 # floorplan and placement
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY  = fake.*
+
+# room for the halos of the lanes' hash and buffer macros
+ifneq ($(filter $(DESIGN_NAME),tmc_clane tmc_dlane),)
+export CORE_UTILIZATION = 30
+endif
+
+# The register-file macros have some 210 pins on one 34 um side, and the
+# placer shares a halo between neighbours. A 20 um halo to the sides leaves a
+# channel for the wires out of these pins. With 2 um and 10 um the router
+# left thousands of spacing faults on metal 4 beside them. Above and below
+# there are no pins, so the macros may stack.
+export MACRO_PLACE_HALO = 20 2
+
+# Pins of the write engine take every track, because its 3,600 pins at every
+# second track would need a die of twice the perimeter. Elsewhere they keep
+# the default spacing, which leaves the router room beside each pin.
+ifeq ($(DESIGN_NAME),tmc_axi_wr)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The platform's fake macros have an abstract view only, so the GDS merge
+# finds no layout for them.
+export GDS_ALLOW_EMPTY = fake.*
 
 # the reset is timed from clock tree synthesis on
 export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
@@ -33,3 +57,4 @@ export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
 # timing repair
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT   = 100
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
