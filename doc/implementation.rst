@@ -136,15 +136,15 @@ estimate for the whole design (the note FLOW-040 of the run), whose latest
 path runs inside the parser of a decompression lane. The five worst paths
 of the estimate per module follow.
 
-============================================================  ==========  ==================================================
-Path                                                          Slack (ps)  Note
-============================================================  ==========  ==================================================
-``g_clane[*]`` ``done_r`` to ``o_done``                               -8  register to port, against the lane's port budget
-``dlane_beat_valid_r`` to ``g_dlane[*]`` ``i_rd_beat_valid``          -5  register to port, against the lane's port budget
-``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``         -1  register to port, against the lane's port budget
-``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                    26  the latest path of the whole design
-``g_clane[*]`` ``i_stop_job`` to ``err_status_r``                     40  stop request into the lane's error state
-============================================================  ==========  ==================================================
+=============================================================  ==========  ================================================
+Path                                                           Slack (ps)  Note
+=============================================================  ==========  ================================================
+``g_clane[*]`` ``done_r`` to ``o_done``                        -8          register to port, against the lane's port budget
+``dlane_beat_valid_r`` to ``g_dlane[*]`` ``i_rd_beat_valid``   -5          register to port, against the lane's port budget
+``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``  -1          register to port, against the lane's port budget
+``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``             26          the latest path of the whole design
+``g_clane[*]`` ``i_stop_job`` to ``err_status_r``              40          stop request into the lane's error state
+=============================================================  ==========  ================================================
 
 The compression and decompression lanes are each built once and placed
 four times, and the estimate splits the cycle at their ports. The first
@@ -218,16 +218,16 @@ one-port arrays use ``fakeram7_128x64``, the only one-port macro in use. The
 the write mask tied to all ones. The choice and the areas it compares are in
 ``tmc_ram_pkg``.
 
-==================  ============  ======================  =====  =====  ======
-Array               Words x bits  Macro                   Tiles  Count  Macros
-==================  ============  ======================  =====  =====  ======
-``tmc_cmf_pbuf``    128 x 576     ``fakeram7_128x64``     1 x 9      8      72
-``tmc_cmf_hash``    1,024 x 47    ``fakeregfile_128x64``  8 x 1     16     128
-``tmc_dobuf``       128 x 576     ``fakeregfile_128x64``  1 x 9     16     144
-``tmc_dibuf``       64 x 256      ``fakeregfile_64x64``   1 x 4      4      16
-``tmc_desc_fetch``  64 x 256      ``fakeregfile_64x64``   1 x 4      1       4
-``tmc_clane_fillq`` 24 x 266      ``fakeregfile_32x46``   1 x 6      4      24
-==================  ============  ======================  =====  =====  ======
+===================  ============  ======================  =====  =====  ======
+Array                Words x bits  Macro                   Tiles  Count  Macros
+===================  ============  ======================  =====  =====  ======
+``tmc_cmf_pbuf``     128 x 576     ``fakeram7_128x64``     1 x 9  8      72
+``tmc_cmf_hash``     1,024 x 47    ``fakeregfile_128x64``  8 x 1  16     128
+``tmc_dobuf``        128 x 576     ``fakeregfile_128x64``  1 x 9  16     144
+``tmc_dibuf``        64 x 256      ``fakeregfile_64x64``   1 x 4  4      16
+``tmc_desc_fetch``   64 x 256      ``fakeregfile_64x64``   1 x 4  1      4
+``tmc_clane_fillq``  24 x 266      ``fakeregfile_32x46``   1 x 6  4      24
+===================  ============  ======================  =====  =====  ======
 
 Tiles are rows by columns, and the count is of arrays in one ``tmc_top``,
 which holds 388 macros of 106,182 µm² in all. The macros' Liberty files
