@@ -318,11 +318,10 @@ Measured coverage
 These figures are from ``make coverage`` on the RTL and tests as they stood
 when this section was written, with ``COV_JOBS=4``. Every one of the 44 rows
 that run RTL was built and run. 43 passed and ``regs_header`` failed in
-Verilator only (see below). The run took 38 minutes on a machine shared with
-other work (load average about 45 on 8 cores), of which the top-level build
-took about 24 minutes and ``detect`` 14. Part of the unit testbench builds
-was reused from an interrupted earlier run. How long the step takes on an
-idle 8-core machine, as in CI, was not measured.
+Verilator only (see below). From an empty build folder the run took 40 minutes
+on a machine shared with other work (load average 33 to 46 on 8 cores), of
+which the top-level build took 26 minutes and ``detect`` 12. How long the step
+takes on an idle 8-core machine, as in CI, was not measured.
 
 ===================  =================  ==================
 Scope                Lines              Branches
