@@ -28,7 +28,10 @@ for name in lint elab; do
   if step "$name" make "$name"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
 done
 
-if step formal make -j2 formal; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+if step formal make -j4 formal; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+# a proof known not to finish runs and counts as failed, without failing the step
+known_proofs=$(grep -c '^KNOWN FAIL' build/ci/formal.log || true)
+failed=$((failed + known_proofs))
 
 for name in test coverage mutants; do
   step "$name" make "$name"
