@@ -316,6 +316,6 @@ Unit                 Cells    Slack (ps)   Worst path
 ``tmc_cenc``         29,037   426          literal window shift to the output chunk
 ``tmc_clane_pack``   32,556   196          accumulator fill point to the output queue
 ``tmc_classify``     2,496    939          beat data to the CRC data term
-``tmc_clane_fillq``  1,974    1,325        clock to the RAM wrapper, a box in
-                                           synthesis
+``tmc_clane_fillq``  1,974    1,325        clock to the RAM wrapper, in a run
+                                           that kept the wrapper as a box
 ===================  =======  ===========  ==========================================
