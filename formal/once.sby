@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 3
 cover: mode cover
-cover: depth 13
+cover: depth 18
 
 [engines]
 prove: smtbmc yices
