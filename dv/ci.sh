@@ -11,9 +11,8 @@ step() {
   local name=$1
   shift
   echo "=== $name"
-  if "$@" 2>&1 | tee "build/ci/$name.log"; then
-    :
-  fi
+  # the step's own exit code, not tee's
+  "$@" 2>&1 | tee "build/ci/$name.log"
   local code=${PIPESTATUS[0]}
   if [ "$code" -eq 0 ]; then
     echo "STEP PASS $name"

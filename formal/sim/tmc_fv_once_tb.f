@@ -1,6 +1,8 @@
 rtl/tmc_pkg.sv
 rtl/tmc_sched_pkg.sv
 rtl/common/tmc_fifo.sv
+rtl/common/tmc_ram_pkg.sv
+-f rtl/macros/macros.f
 rtl/common/tmc_ram_1r1w.sv
 rtl/common/tmc_rr_arb.sv
 rtl/tmc_desc_fetch.sv
