@@ -389,7 +389,11 @@ def main():
     data = sorted(path for path in expected if os.path.exists(path))
     missing = sorted(expected - set(data))
     for path in missing:
-        problems.append(f'no coverage file from {os.path.basename(path)[:-4]}')
+        name = os.path.basename(path)[:-4]
+        if name in known:
+            say(f'no coverage file from {name}, a known failure; its points count as not hit')
+        else:
+            problems.append(f'no coverage file from {name}')
     merged = os.path.join(build_root, 'merged.dat')
     annotated = os.path.join(build_root, 'annotated')
     if data:
