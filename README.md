@@ -38,29 +38,39 @@ writes a 16-byte completion record per job.
 - SECDED on page buffers, parity on hash tables, per-job watchdog, error log.
 - 16 queues with weighted round-robin, enable, drain and abort, and interrupt
   coalescing by count and by time.
+- A completion writer that keeps several records of a queue in flight and
+  joins records of one queue into bursts.
+- RAM arrays over 4,096 bits mapped onto the ASAP7 fakeram and fakeregfile
+  macros, with simulation models of those macros in `rtl/macros`.
 
 ## Layout
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | SystemVerilog RTL; `rtl/tmc_top.f` lists the shipped build (written by `dv/gen_filelist.sh`) |
-| `dv/` | reference model, testbench, unit and top-level tests, test runner, mutant script |
-| `formal/` | SymbiYosys proofs and their simulation twins |
+| `dv/` | reference model, testbench, unit and top-level tests, test runner, seed sweep, coverage and mutant scripts, gate-level testbench |
+| `formal/` | SymbiYosys proofs, their simulation twins, and one mutant equivalence proof (eqy) |
 | `doc/` | interface specification, architecture, unit notes, design review, verification and formal records |
-| `syn/` | timing constraints and the layout configuration |
+| `syn/` | timing constraints, the macro list, the layout configuration and the layout report script |
 | `include/` | C register header for software |
 | `tools/` | bindings of the simulator, synthesis, layout and equivalence tools |
 
 ## Use
 
 `make ci` is the test command. It runs lint (Verilator `-Wall` and slang),
-the elaboration check of synthesis, the formal proofs, the unit and top-level
-tests, and the mutant runs, and ends with a line `N passed, N failed`.
-`make test` runs the tests alone (`ONLY=regex` selects some), `make
-test-top-verilator` runs the top-level tests in Verilator, and `make synth`
-and `make synth-units` synthesize the top and each unit. Which tool runs each
-step is listed in `tools/README.rst`. The build needs the lz4 library and
-zlib (Debian packages `liblz4-dev` and `zlib1g-dev`).
+the elaboration check of synthesis, the formal proofs and their simulation
+twins, the unit and top-level tests, line, branch and cover-point coverage of
+the same tests in Verilator, and the mutant runs, and ends with a line
+`N passed, N failed`. `make test` runs the tests alone (`ONLY=regex` selects
+some), `make coverage` runs the coverage step alone, and `make seeds
+TEST=abort FIRST=1 COUNT=20` runs one top-level test over a range of seeds.
+`make synth` and `make synth-units` synthesize the top and each unit. Outside
+CI, `make pnr` lays out each child of `tmc_top` alone (the whole top, about
+1.3 million cells, is not laid out), `make pnr-report` prints their figures,
+`make equiv` proves each routed unit equal to its RTL, and `make gate-smoke`
+and `make gate-reset` run the synthesized top in the simulator. Which tool
+runs each step is listed in `tools/README.rst`. The build needs the lz4
+library and zlib (Debian packages `liblz4-dev` and `zlib1g-dev`).
 
 ## Measured results
 
@@ -69,55 +79,81 @@ latency of 80 cycles for the throughput and latency figures.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.38 | `make test`, test `top_throughput` |
+| Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.12 | `make test`, test `top_throughput` |
 | Compression throughput, byte mode, 4 lanes, 512 corpus pages | at least 12 input bytes a cycle | 13.44 | `make test`, test `top_throughput` |
-| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 661 (worst of 6 pages) | `make test`, test `top_latency` |
+| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 666 (worst of 6 pages) | `make test`, test `top_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
-| Corrupted pages flagged, of 20,000 | at least 99.9% | 100% | `make test`, test `top_detect` |
-| Clock, ASAP7 slow corner, each unit alone | 2,353 ps | met by every unit | `make synth-units` |
-| Clock, ASAP7 slow corner, whole top | 2,353 ps | missed by 25 ps (see known issues) | `make synth` |
+| Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
+| Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 875 per 1,000 cycles | `make test`, test `top_cpl_rate` |
+| Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.3% (877 of 883 points) | `make coverage` |
+| Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 98.9% (1,135 of 1,148 points) | `make coverage` |
+| Cover points of the test plan | every bin hit or given a reason | 135 of 207 hit, 72 empty, each with a reason | `make coverage` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met, 26 ps to spare | `make synth` |
+| Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit | `make synth-units` |
+| Layout at 2,353 ps: `tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl` | routed, no DRC, no negative WC setup or BC hold slack | met by all four (worst setup 73 ps, worst hold 28 ps) | `make pnr`, `make pnr-report` |
+| Layout at 2,353 ps: `tmc_clane`, `tmc_dlane` | as above | not routed (see known issues) | `make pnr` |
+| Routed units equal to their RTL | proof | proved for the four routed units | `make equiv` |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_verify` pass; reset check passes | `make gate-smoke`, `make gate-reset` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
-`doc/formal.rst`, and of synthesis in `doc/implementation.rst`.
+`doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
 
 ## Known issues
 
 Each line is a missed target, a feature not yet built or a weakness found,
 with its reason.
 
-- The whole top misses the 2,353 ps clock at the slow corner by 25 ps by the
-  synthesis estimate (`make synth`; worst path from the compression lane's
-  packer to the write engine's AW input, next the dispatcher's lane
-  reservation). Two rounds of fixes brought it from -323 ps; every unit alone
-  meets the clock (`make synth-units`).
-- The RAM wrappers do not yet map their arrays to ASAP7 macros. Synthesis
-  keeps them as black boxes with guessed read timing, and areas exclude the
-  RAMs.
-- `make pnr` and the equivalence check are not built. One unit
-  (`tmc_axi_rd`) was taken through the layout flow by hand; no routed netlist
-  of the block exists.
-- The coverage target (90% of lines and branches in Verilator, with the test
-  plan's cover points) is not built, so CI measures no coverage.
-- Formal proofs cover the FIFO, register slice, both AXI engines and the job
-  table. The decompression bounds and exactly-once completion across the
-  whole block are not proved, and the write engine's proofs are bounded at
-  10 cycles (`doc/formal.rst`).
-- Hash-table parity errors and page-buffer SECDED errors are injected only in
-  the unit tests of the match finder and the copy engine; the top-level
-  testbench has no way to inject them.
-- Byte mode reaches about 2.3 input bytes a cycle per lane on text-like
-  pages, below the 3 a lane that the corpus average needs; the corpus target
-  is met.
-- The completion writer keeps one record in flight per queue, which limits a
-  single busy queue to one completion per write round trip.
+- `tmc_clane` and `tmc_dlane` do not route at 2,353 ps after two attempts
+  each: about nine in ten router DRC faults are metal-4 spacing faults along
+  the pin side of the `fakeregfile_128x64` macros (4,493 and 3,194 faults at
+  the best attempts). No timing path failed. They have no equivalence proof.
+  The whole top is laid out only as its units.
+- The whole top meets the clock in synthesis with 26 ps to spare, but three
+  register-to-port segments of the lanes show -8, -5 and -1 ps against the
+  lanes' own port budgets (`doc/implementation.rst`). The least periods of
+  each unit (`SYNTH_GOAL=speed`) were not rerun after the RAM macros.
+- The layout, equivalence and gate-level figures were measured on the RTL
+  before the last timing changes of the scheduler, the descriptor fetcher and
+  the lanes' borders. `make pnr`, `make equiv` and the gate-level runs were not
+  repeated on the final RTL.
+- The macros' Liberty files give one operating point, so their timing is the
+  same at the slow and the fast corner.
+- Decompression bounds (`doc/formal.rst`): the input bound, the parser push
+  seam and the line bounds are proved on a 256-byte page, but the page bound
+  (`formal-ddecode-op`) stays undecided within its 300 s limit. It runs in CI
+  and is counted as failed without failing the step. The line bounds assume
+  it. The cycle bound is checked in simulation only, and literal runs of 270
+  bytes or more are not reachable on the proof's page size.
+- Exactly one completion per accepted descriptor is proved without a depth
+  bound from the fetcher to the completion writer's input, and only to 12
+  cycles inside the writer. After a record write error, later records of that
+  queue are written but not published, the one stated exception.
+- `regs_header` fails in Verilator only: it reads registers as 0 there and
+  trips the top's APB enable assertion, and passes in the simulator. A race
+  in that testbench's APB driving is suspected, not confirmed.
+- `ram_1r1w` fails in Verilator only, because its check that a same-address
+  read and write returns X cannot hold in two-state values. The simulator
+  runs the check.
+- CI takes longer than the half hour it aims at: 54 minutes for `.ci/run`, of
+  which the coverage step's Verilator build of the top is the largest part.
+- A page-buffer fill assertion of the match finder fired once in a top-level
+  drain run and has not been reproduced. The unit test drives aborts, page
+  starts and reset around a line in flight; 25 `cmf_unit`, 58
+  `clane_cmf_unit` and over 90 `top_drain` seeds, and seeds 1 to 20 of `abort`,
+  `axi_err`, `desc_err`, `reset`, `dual` and `random` passed (`make seeds`).
+  The cause is not known.
+- The decompression input buffer and the compression fill queue carry no
+  protection. An error there is found only by the page CRC on decompression,
+  or by verify mode.
+- Records of different queues never share a burst, so with queues
+  interleaved one record at a time the writer is limited to eight records per
+  write round trip.
 - `o_ecc_corr` pulses once per corrected word per line read, so
   `CNT_ECC_CORR` can count one bad word more than once.
-- A page-buffer fill assertion of the match finder fired once in a top-level
-  drain run and could not be reproduced since.
-- Two of the 30 mutants survive (`dv/mutants.tsv`): M01 changes a reset
-  value that is read only under a valid that is low after reset, and is not
-  yet proved equivalent; M12 only slows the match finder's literal reads, and
-  no test checks that rate. Two more survivors (M05, M10) are waived as
-  equivalent, with the reasons in `dv/mutants_units.txt`.
-- The top-level tests run in the simulator in CI; their Verilator build
-  (`make test-top-verilator`) is not part of CI.
+- The random mixed-traffic test coalesces interrupts by count only. Time
+  coalescing is checked by `top_irq` and `top_irq_pending`.
+- `top_smoke` compresses in byte mode only, so at gate level word mode is
+  run only by `top_verify` (`make gate-top-verify`).
+- Mutant M01 survives its test. It is proved equivalent by eqy as the lane
+  reads it (`make formal-m01`, about 30 minutes, outside CI). M05 and M10 are
+  waived as equivalent by reasoning (`dv/mutants_units.txt`).
