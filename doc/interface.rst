@@ -102,6 +102,15 @@ Offset      Name                Access  Reset       Fields
 ``0x048``   ``LOG_POP``         WO      --          any write removes the oldest entry
 ==========  ==================  ======  ==========  ============================================
 
+A corrected error is counted, and logged as event 1, at every read that
+corrects it. Buffers are not scrubbed, so a word with a single-bit error that
+is read again (a history line read by several copies, or a page buffer line
+read by the match finder and again for literals) counts at each read. A
+compression lane counts every corrected word of a read. A decompression lane
+counts one for each copy cycle that corrects one or more of the words it
+uses. ``CNT_ECC_CORR`` therefore counts corrections, not distinct faulty
+words.
+
 Writes to ``ERR_STATUS``, the counters, ``LOG_STATUS`` and ``LOG_POP`` take
 effect in the cycle after the access phase. A counter that counts in that
 cycle is cleared, and the event is lost. ``LOG_POP`` on an empty log has no effect and no error. An event that
