@@ -1,6 +1,7 @@
 dv/model/tmc_model_pkg.sv
 +incdir+dv/tb
 +incdir+dv/tests
+dv/tb/tb_inject_pkg.sv
 dv/tb/tb_pkg.sv
 dv/tests/tmc_tests_pkg.sv
 dv/tb/tb_ctl_if.sv
