@@ -4,7 +4,7 @@ Implementation
 The block is built for one clock, ``i_clk`` at 425 MHz (2,353 ps), in the
 ASAP7 PDK. Synthesis maps the RTL onto the slow-corner (SS) NLDM libraries of
 the asap7sc7p5t cells with the regular threshold voltage (RVT), and all
-timing figures below are taken at that corner. One constraint file,
+synthesis timing figures below are taken at that corner. One constraint file,
 ``syn/tmc_top.sdc``, serves the whole top and each unit synthesized alone,
 because each unit names its clock ``i_clk`` and its reset ``i_rst_n``. The
 synthesis script, its make include and the tool versions are kept in
@@ -35,7 +35,7 @@ again when the whole top is synthesized.
 
 There is one timing exception. The paths from ``i_rst_n`` are false before
 clock tree synthesis, because the synchronous reset reaches every register
-(about 210,000 in the full top) over one net that has no buffer tree until the
+(about 220,000 in the full top) over one net that has no buffer tree until the
 resizer builds one after placement. Timed earlier, that net would set the
 worst slack of each unit and hide the real paths. The layout flow removes
 the exception at the start of clock tree synthesis (``syn/time_reset.tcl``),
@@ -118,82 +118,96 @@ Compression packer                     room and push checks loaded with each chu
 Decompression ECC count                the corrected-error pulses, in ``tmc_top``
 =====================================  ===================================================
 
-Results
--------
+Synthesis results
+-----------------
 
-The whole top was synthesized with ``make synth`` at commit fbf65aa. It
-meets the clock by the estimate.
+Every figure of this section was measured on the RTL of commit 0414892. The
+whole top was synthesized with ``make synth`` on three threads, and it meets
+the clock by the estimate with 2 ps to spare.
 
 ===========  =========  ==========  ==========  ==================
 Design           Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
 ===========  =========  ==========  ==========  ==================
-``tmc_top``  1,316,173     289,108          26                -445
+``tmc_top``  1,322,954     290,161           2                -430
 ===========  =========  ==========  ==========  ==================
 
-The area includes the 388 RAM macros (106,182 µm²), and 217,220 of the cells
-are registers. The run took 6.4 minutes on three threads. The slack is the
-estimate for the whole design (the note FLOW-040 of the run), whose latest
-path runs inside the parser of a decompression lane. The five worst paths
-of the estimate per module follow.
+The cells include the 388 RAM macros (106,182 µm² of the area), and 219,001
+of them are registers. The slack is the estimate of the whole design, which
+times every path across the unit borders, and its latest path runs inside the
+parser of a decompression lane. The worst paths of the estimate of each
+module follow.
 
-=============================================================  ==========  ================================================
-Path                                                           Slack (ps)  Note
-=============================================================  ==========  ================================================
-``g_clane[*]`` ``done_r`` to ``o_done``                        -8          register to port, against the lane's port budget
-``dlane_beat_valid_r`` to ``g_dlane[*]`` ``i_rd_beat_valid``   -5          register to port, against the lane's port budget
-``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``  -1          register to port, against the lane's port budget
-``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``             26          the latest path of the whole design
-``g_clane[*]`` ``i_stop_job`` to ``err_status_r``              40          stop request into the lane's error state
-=============================================================  ==========  ================================================
+=======================================================================  ==========  ================================================
+Path                                                                     Slack (ps)  Note
+=======================================================================  ==========  ================================================
+``g_clane[*]`` ``done_r``, ``err_out_r`` to ``o_done``, ``o_err``                -8  register to port, against the lane's port budget
+``dlane_beat_valid_r`` to ``g_dlane[*]`` ``i_rd_beat_valid``                     -5  register to port, against the lane's port budget
+``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``                    -1  register to port, against the lane's port budget
+``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                                2  the latest path of the whole design
+``g_clane[*]`` ``u_cmf/u_hash`` ``rd_row_r`` to ``u_fifo.slots_r``                8  hash bank read into the candidate FIFO
+``g_dlane[*]`` ``u_dcopy`` ``head_partial_r`` to ``u_dsegq`` ``held_r``          29  copy head into the segment queue
+``g_clane[*]`` ``i_stop_job`` to ``err_status_r``                                85  stop request into the lane's error state
+=======================================================================  ==========  ================================================
 
-The compression and decompression lanes are each built once and placed
-four times, and the estimate splits the cycle at their ports. The first
-three rows are the lane's share of paths that leave a register and cross
-the port with no logic, and the whole paths they belong to meet the clock
-in the timing of the whole design. With fan-out wires, 172 of the 200 worst
-endpoints are in the decompression lanes, worst at the output buffer's read
-enables (-445 ps), which fan out to nine macros each.
+The compression and decompression lanes are each built once and placed four
+times, so the estimate gives each lane port the time that the tightest of its
+four places leaves. The first three rows are segments of one flip-flop and
+the inverter at its output, which arrive at the port after 117 to 127 ps
+where the port budget is 113 to 120 ps. They missed by the same amounts
+before the last timing changes. The whole paths through these ports are
+timed in the estimate of the whole design, whose worst slack is 2 ps, so
+they meet the clock. With fan-out wires, 168 of the 200 worst endpoints are
+in the decompression lanes, worst at the output buffer's read enables
+(-416 ps), which fan out to nine macros each. Another 28 are in the match
+finders, and the four worst of all (to -430 ps) are the lane reservation
+registers of the dispatcher.
 
-Every unit was then synthesized alone with ``make -j3 synth-units`` at the
-same commit, and every unit met the clock alone by the estimate. Areas
-include the unit's RAM macros. The least periods of ``make -j3 synth-units
-SYNTH_GOAL=speed`` were not measured again after the RAM macros and border
-registers went in.
+Every unit was then synthesized alone with ``make -j3 synth-units``, and
+every unit meets the clock alone by the estimate. The least period comes
+from ``make -j3 synth-units SYNTH_GOAL=speed``. Areas include the unit's RAM
+macros. The builds for speed of ``tmc_ctl`` and ``tmc_sched`` end 1 ps short
+of their least period by the estimate.
 
-===================  =======  ==========  ==========  ==================
-Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
-===================  =======  ==========  ==========  ==================
-``tmc_axi_rd``         4,361         615         791                 636
-``tmc_axi_wr``         6,875         994         486                 357
-``tmc_ctl``           31,781       5,030          30                 -33
-``tmc_sched``         54,466       7,675          54                 -40
-``tmc_clane``        150,169      37,568          37                -178
-``tmc_dlane``        149,424      30,533           1                -411
-``tmc_regs``             533          71       1,036               1,077
-``tmc_queue_mgr``     20,404       2,664         266                 226
-``tmc_desc_fetch``     8,003       1,896         135                 -65
-``tmc_cpl_writer``     2,665         368         440                 387
-``tmc_dispatch``       1,981         235          10                -127
-``tmc_job_table``     42,695       6,192           3                -108
-``tmc_ras``            8,557       1,170           1                -187
-``tmc_cmf``           79,945      26,971          32                -264
-``tmc_cmf_pbuf``      11,907       7,902         332                 109
-``tmc_cmf_hash``      26,126      13,357          18                 254
-``tmc_cmf_scan``       9,920       1,471          77                 255
-``tmc_cmf_select``     2,026         314         481                 343
-``tmc_cmf_extend``    10,711       1,452         664                 421
-``tmc_cmf_measure``   16,167       2,416          24                   5
-``tmc_cenc``          29,037       4,120         381                 426
-``tmc_clane_pack``    29,630       4,559          87                 204
-``tmc_classify``       2,464         375         784               1,018
-``tmc_dparse``        16,253       1,949          10                  39
-``tmc_dcopy``         70,843       9,000          33                  17
-``tmc_dibuf``          2,699       1,278          33                 -48
-``tmc_dobuf``         11,242      11,464          91                 345
-``tmc_dcrc``           6,613       1,020         455                 599
-``tmc_dwrite``        15,144       2,213          20                  93
-``tmc_dsegq``         21,317       3,039         126                 463
-===================  =======  ==========  ==========  ==================
+===================  =======  ==========  ==========  ==================  =================
+Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)  Least period (ps)
+===================  =======  ==========  ==========  ==================  =================
+``tmc_axi_rd``         4,361         615         791                 636                610
+``tmc_axi_wr``         6,875         994         486                 357                716
+``tmc_ctl``           38,385       6,025          48                  43                994
+``tmc_sched``         54,466       7,675          54                 -40              1,300
+``tmc_clane``        150,169      37,568          37                -178              1,012
+``tmc_dlane``        149,424      30,533           1                -411              1,092
+``tmc_regs``             533          71       1,036               1,077                587
+``tmc_queue_mgr``     20,434       2,666         181                 117                894
+``tmc_desc_fetch``     8,003       1,896         135                 -65                874
+``tmc_cpl_writer``     8,767       1,334         198                  94                670
+``tmc_dispatch``       1,981         235          10                -127              1,130
+``tmc_job_table``     42,695       6,192           3                -108                994
+``tmc_ras``            8,557       1,170           1                -187                807
+``tmc_cmf``           79,945      26,971          32                -264              1,017
+``tmc_cmf_pbuf``      11,907       7,902         332                 109                819
+``tmc_cmf_hash``      26,126      13,357          18                 254              1,024
+``tmc_cmf_scan``       9,920       1,471          77                 255                647
+``tmc_cmf_select``     2,026         314         481                 343                566
+``tmc_cmf_extend``    10,711       1,452         664                 421                651
+``tmc_cmf_measure``   16,167       2,416          24                   5                859
+``tmc_cenc``          29,037       4,120         381                 426                696
+``tmc_clane_pack``    29,630       4,559          87                 204                654
+``tmc_classify``       2,464         375         784               1,018                515
+``tmc_dparse``        16,253       1,949          10                  39              1,155
+``tmc_dcopy``         70,843       9,000          33                  17                888
+``tmc_dibuf``          2,699       1,278          33                 -48                622
+``tmc_dobuf``         11,242      11,464          91                 345              1,025
+``tmc_dcrc``           6,613       1,020         455                 599                698
+``tmc_dwrite``        15,144       2,213          20                  93                835
+``tmc_dsegq``         21,317       3,039         126                 463                556
+===================  =======  ==========  ==========  ==================  =================
+
+The least period of ``tmc_sched`` (1,300 ps) and of ``tmc_dispatch``
+(1,130 ps) is set by the dispatcher's pop request at the unit port, whose
+budget shrinks with the period. That of ``tmc_clane`` is set by the path from
+the match finder's candidate FIFO into the encoder's anchor, and that of
+``tmc_dlane`` by the copy head into the segment queue.
 
 RAM macros
 ----------
@@ -262,7 +276,8 @@ synthesizes it alone with its units kept, and places and routes the netlist
 with the stock OpenROAD-flow-scripts for the asap7 platform. The flow's own
 synthesis is skipped. Every unit is taken whole, with the RAM macros of its
 wrappers placed by the flow. ``make pnr-UNIT`` runs one unit. The runs take
-four threads each and go one after another, and they are not part of CI.
+four threads each unless ``PNR_CORES`` says otherwise, go one after another,
+and are not part of CI.
 
 All units share ``syn/config.mk`` and ``syn/tmc_top.sdc``. ``syn/macros.mk``
 lists the macros, whose LEF and Liberty are added to the platform's. The
@@ -300,29 +315,36 @@ a line it cannot read fails it, and so does a unit that misses a limit.
 Sign-off limits for each unit are every net routed, no router DRC violation,
 no negative setup slack at WC and no negative hold slack at BC, at 2,353 ps.
 
-The first four rows were printed by ``make pnr-report``, from the RTL of
-commit 093f483. The lanes were not routed, and their rows give the router's
-count from the attempts below.
+The four units that route were laid out from the RTL of commit 0414892 with
+``make pnr-UNIT PNR_CORES=3``, one after another, and their rows were printed
+by ``make pnr-report``. The lanes were not laid out again. Their rows give
+the router's count from the attempts below, which were made on the RTL of
+commit 093f483, and ``make pnr-report`` fails on them for want of a report.
 
 ==============  ======  ==========  ===========  =============  ============  =====  ========  ======
 Unit             Cells  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
 ==============  ======  ==========  ===========  =============  ============  =====  ========  ======
 ``tmc_axi_rd``   6,551         776          51%            931            30      0         0  met
 ``tmc_axi_wr``  11,309       1,311          53%            878            28      0         0  met
-``tmc_sched``   75,462       9,173          49%             73            31      0         0  met
-``tmc_ctl``     41,293       5,777          46%            241            32      0         0  met
+``tmc_sched``   73,944       9,264          48%            302            30      0         0  met
+``tmc_ctl``     49,150       6,884          46%            138            30      0         0  met
 ``tmc_clane``       --          --           --             --            --  4,493        --  missed
 ``tmc_dlane``       --          --           --             --            --  3,194        --  missed
 ==============  ======  ==========  ===========  =============  ============  =====  ========  ======
 
 Cells are placed instances without fill, counting tap cells, buffers and
-macros. Area is that of these cells and utilization that of the core.
+macros. Area is that of these cells and utilization that of the core. Every
+row of the four routed units comes from the settings of ``syn/config.mk`` as
+committed, and every port but the clock has a minimum and a maximum delay
+in the final constraints of each.
 
-Each row comes from the settings of ``syn/config.mk`` as committed, with
-two exceptions that change nothing in the unit concerned. ``tmc_axi_rd`` was
-laid out just before the RAM wrappers were mapped to macros, and
-``tmc_axi_wr`` with a 10 µm macro halo, which has no effect on a unit
-without macros. ``tmc_clane`` and ``tmc_dlane`` missed, as described below.
+The worst setup path of each routed unit starts at an input port. In
+``tmc_axi_rd`` it runs from ``i_req_valid`` to ``o_req_ready``, in
+``tmc_axi_wr`` from ``i_aw_valid`` to ``busy_count_r``, in ``tmc_sched``
+from ``i_cfg_wdog_limit`` to ``u_ras`` ``deadline_r`` and in ``tmc_ctl``
+from ``i_paddr`` to ``u_queue_mgr`` ``chk_err_r``.
+
+``tmc_clane`` and ``tmc_dlane`` missed, as described below.
 
 The lanes hold more than 30 register-file macros each (``fakeregfile_128x64`` in
 the hash tables of ``tmc_clane`` and the output buffers of ``tmc_dlane``),
@@ -356,10 +378,8 @@ No timing path failed in any attempt, so no path is listed. The lanes'
 global-route slacks are estimates, and no figure of these layouts counts as
 a result.
 
-The runs took four threads each on a shared machine with a load of 30 to
-50. ``tmc_axi_wr`` took 3.5 minutes, ``tmc_ctl`` 4.6 minutes and
-``tmc_sched`` 6 minutes, synthesis included. The second attempt at
-``tmc_clane`` took 24 minutes.
+The run times of the routed units are listed under Run record below. The
+second attempt at ``tmc_clane`` took 24 minutes on four threads.
 
 Equivalence
 -----------
@@ -372,28 +392,32 @@ boxes, so the macros are compared at their pins. The proof is one-way
 merged or moved and the RTL's reset state taken as it serves. Only a proof
 passes. A difference, a time-out or an undecided check fails the target.
 
-==============  ======  ==========  =================
+==============  ======  ==========  ====
 Unit            Macros  Result      Time
-==============  ======  ==========  =================
-``tmc_axi_rd``       0  equivalent  10 s, two threads
-``tmc_axi_wr``       0  equivalent  17 s
-``tmc_sched``        0  equivalent  74 s
-``tmc_ctl``          4  equivalent  39 s
-``tmc_clane``       --  not run     no routed netlist
-``tmc_dlane``       --  not run     no routed netlist
-==============  ======  ==========  =================
+==============  ======  ==========  ====
+``tmc_axi_rd``       0  equivalent  7 s
+``tmc_axi_wr``       0  equivalent  11 s
+``tmc_sched``        0  equivalent  92 s
+``tmc_ctl``          4  equivalent  63 s
+``tmc_clane``       --  not run     --
+``tmc_dlane``       --  not run     --
+==============  ======  ==========  ====
 
-Each proof ran on the routed netlist of the layout in the table above, with
-four threads unless noted. A netlist with one AND gate changed to an OR gate
-was found not equivalent.
+Each proof ran with ``make equiv PNR_CORES=3`` on the routed netlist of the
+layout in the table above, from the RTL of commit 0414892, on three threads.
+Times include writing the reference. ``make equiv`` fails as a whole,
+because ``tmc_clane`` and ``tmc_dlane`` have no routed netlist. A copy of the
+routed netlist of ``tmc_axi_rd`` from the same run, with one AND gate changed
+to an OR gate, was found not equivalent. That check was run by hand, outside
+the make targets.
 
 Gate level
 ----------
 
-The netlist of ``make synth`` (the whole top, 1,296,604 cells and the RAM
-macros, from the RTL of commit 093f483) runs in the simulator with the asap7 cell models of the flow and
-without timing, from unknown register values. The macros run on their RTL
-models in ``rtl/macros``.
+The netlist of ``make synth`` (the whole top, 1,322,954 cells with the RAM
+macros, from the RTL of commit 0414892) runs in the simulator with the asap7
+cell models of the flow and without timing, from unknown register values.
+The macros run on their RTL models in ``rtl/macros``.
 
 ``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv``. It holds the reset
 for 16 cycles with every valid and ready input low and every payload input
@@ -413,13 +437,52 @@ decompressions. Any other top-level test runs as ``make gate-top-NAME``.
 =====================================  =======================  ======  =======  ======
 Target                                 Test                     Result  Time     Memory
 =====================================  =======================  ======  =======  ======
-``make gate-reset``                    ``tb_gate_reset``        passed  55 s     1.9 GB
-``make gate-smoke``                    ``top_smoke``, seed 1    passed  2.7 min  3.0 GB
-``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  3.4 min  3.1 GB
+``make gate-reset``                    ``tb_gate_reset``        passed  21 s     1.9 GB
+``make gate-smoke``                    ``top_smoke``, seed 1    passed  75 s     3.2 GB
+``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  4.0 min  3.2 GB
 =====================================  =======================  ======  =======  ======
 
-Times include the build of the netlist in the simulator, on the shared
-machine.
+Times include the build of the netlist in the simulator, one thread each, on
+a machine with a load of 7 to 15. At commit 0414892 the testbench of
+``make gate-smoke`` and ``make gate-top-NAME`` did not build, because its
+file list (``dv/gate/tb_top.f``) lacked the package of the RAM fault hooks
+that the top-level tests name. Both top-level runs above were made after
+commit aa8745b added it. That change touches the testbench alone, and the
+hooks themselves are not bound to the netlist, whose RAM wrappers are
+flattened.
+
+Run record
+----------
+
+Every run below was made on the RTL of commit 0414892, on a shared machine
+of eight cores, at a lowered priority. The load is the one-minute load
+average at the start and at the end of the run, or the nearest readings
+where one was not logged. Run times are wall times of the make target. The
+last two gate-level runs used the testbench of commit aa8745b, whose RTL is
+that of commit 0414892.
+
+===========================================================  =======  ========  ========  ====================================
+Target                                                       Threads  Run time  Load      Result
+===========================================================  =======  ========  ========  ====================================
+``make synth``                                               3        70 s      0.5 to 5  met by 2 ps (estimate)
+``make -j3 synth-units SYNTH_GOAL=speed``                    3 x 1    12.0 min  7 to 20   least period of every unit
+``make -j3 synth-units``                                     3 x 1    6.1 min   19 to 28  every unit met
+``make pnr-tmc_axi_rd PNR_CORES=3``                          3        69 s      1 to 5    met
+``make pnr-tmc_axi_wr PNR_CORES=3``                          3        2.0 min   5 to 12   met
+``make pnr-tmc_sched PNR_CORES=3``                           3        11.5 min  12 to 19  met
+``make pnr-tmc_ctl PNR_CORES=3``                             3        7.3 min   19 to 27  met
+``make pnr-report``                                          1        1 s       27        failed, no reports of the two lanes
+``make equiv PNR_CORES=3``                                   3        2.9 min   27 to 24  four proved, failed on the two lanes
+``make gate-reset``                                          1        21 s      7 to 11   passed
+``make gate-smoke``                                          1        6 s       11        failed, the testbench did not build
+``make gate-top-verify GATE_SEED=10``                        1        6 s       11        failed, the testbench did not build
+``make gate-smoke``, testbench of aa8745b                    1        75 s      12 to 15  passed
+``make gate-top-verify GATE_SEED=10``, testbench of aa8745b  1        4.0 min   15 to 20  passed
+===========================================================  =======  ========  ========  ====================================
+
+The layout runs include the synthesis of the unit. ``make pnr`` itself was
+not run, because it lays out the lanes again. Its steps were run one by one
+instead, in the same order, with the lanes left out.
 
 Not run
 -------
@@ -427,12 +490,11 @@ Not run
 The following steps were not run, and no figure above depends on them:
 
 - a routed layout of ``tmc_clane`` and ``tmc_dlane``, and so their
-  equivalence checks;
+  equivalence checks; their last attempts were on the RTL of commit 093f483;
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
 - top-level tests other than ``top_smoke`` and ``top_verify`` on the netlist;
 - an equivalence check of the whole top;
 - DRC beyond the router's own checks, and LVS;
-- the LVT and SLVT libraries;
-- the least period of each unit with the RAM macros and border registers.
+- the LVT and SLVT libraries.
