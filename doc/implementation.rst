@@ -425,7 +425,8 @@ unknown, and then checks for 256 cycles that no control output is unknown
 (``o_axi_arvalid``, ``o_axi_rready``, ``o_axi_awvalid``, ``o_axi_wvalid``,
 ``o_axi_bready``, ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_irq_err``).
 The same check is made in the last reset cycle. A copy of the testbench that
-never asserts the reset fails it, on the RTL and on the netlist.
+never asserts the reset fails it. On the netlist of commit 0414892 that copy,
+run by hand, found unknown control outputs in all 257 cycles it checks.
 
 ``make gate-smoke`` runs the top-level test ``top_smoke`` with both
 instances of the testbench built from the netlist. Note that this test
