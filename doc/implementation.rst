@@ -159,8 +159,8 @@ timed in the estimate of the whole design, whose worst slack is 2 ps, so
 they meet the clock. With fan-out wires, 168 of the 200 worst endpoints are
 in the decompression lanes, worst at the output buffer's read enables
 (-416 ps), which fan out to nine macros each. Another 28 are in the match
-finders, and the four worst of all (to -430 ps) are the lane reservation
-registers of the dispatcher.
+finders, and four are the dispatcher's lane reservation registers, among
+them the worst of all (-430 ps).
 
 Every unit was then synthesized alone with ``make -j3 synth-units``, and
 every unit meets the clock alone by the estimate. The least period comes
