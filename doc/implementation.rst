@@ -490,8 +490,9 @@ Not run
 
 The following steps were not run, and no figure above depends on them:
 
-- a routed layout of ``tmc_clane`` and ``tmc_dlane``, and so their
-  equivalence checks; their last attempts were on the RTL of commit 093f483;
+- a layout of ``tmc_clane`` and ``tmc_dlane`` on this RTL (their last
+  attempts were on the RTL of commit 093f483), and so their equivalence
+  checks;
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
