@@ -444,7 +444,7 @@ Target                                 Test                     Result  Time    
 =====================================  =======================  ======  =======  ======
 
 Times include the build of the netlist in the simulator, one thread each, on
-a machine with a load of 7 to 15. At commit 0414892 the testbench of
+a machine with a load of 7 to 20. At commit 0414892 the testbench of
 ``make gate-smoke`` and ``make gate-top-NAME`` did not build, because its
 file list (``dv/gate/tb_top.f``) lacked the package of the RAM fault hooks
 that the top-level tests name. Both top-level runs above were made after
