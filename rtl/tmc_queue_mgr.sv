@@ -218,7 +218,12 @@ module tmc_queue_mgr
   endfunction
 
   // register read and write merge in the access phase
-  assign wr_old = reg_read(wr_queue_r, wr_index_r);
+  // always_comb, not assign, so that the registers the function reads are in
+  // its sensitivity and simulation never holds a stale value
+  always_comb begin
+    wr_old = reg_read(wr_queue_r, wr_index_r);
+  end
+
   assign wr_mask = {{8{wr_strb_r[3]}}, {8{wr_strb_r[2]}}, {8{wr_strb_r[1]}}, {8{wr_strb_r[0]}}};
   assign wr_value = (wr_old & ~wr_mask) | (wr_wdata_r & wr_mask);
   assign o_reg_rdata = (i_reg_valid && !wr_write_r) ? wr_old : '0;
