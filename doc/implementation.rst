@@ -411,6 +411,13 @@ routed netlist of ``tmc_axi_rd`` from the same run, with one AND gate changed
 to an OR gate, was found not equivalent. That check was run by hand, outside
 the make targets.
 
+After these runs the queue manager's register read was moved from a
+continuous assignment into ``always_comb`` (commit e3c7ce5), because a
+continuous assignment re-evaluates only when the function's arguments change
+and could leave a stale value in simulation. ``make equiv-tmc_ctl`` proved the
+routed ``tmc_ctl`` of commit 0414892 equal to the changed RTL. No
+other figure of this document was measured again.
+
 Gate level
 ----------
 
