@@ -88,9 +88,9 @@ latency of 80 cycles for the throughput and latency figures.
 | Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.3% (877 of 883 points) | `make coverage` |
 | Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 98.9% (1,135 of 1,148 points) | `make coverage` |
 | Cover points of the test plan | every bin hit or given a reason | 135 of 207 hit, 72 empty, each with a reason | `make coverage` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met, 26 ps to spare | `make synth` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met, 2 ps to spare | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit | `make synth-units` |
-| Layout at 2,353 ps: `tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl` | routed, no DRC, no negative WC setup or BC hold slack | met by all four (worst setup 73 ps, worst hold 28 ps) | `make pnr`, `make pnr-report` |
+| Layout at 2,353 ps: `tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl` | routed, no DRC, no negative WC setup or BC hold slack | met by all four (worst setup 138 ps, worst hold 28 ps) | `make pnr`, `make pnr-report` |
 | Layout at 2,353 ps: `tmc_clane`, `tmc_dlane` | as above | not routed (see known issues) | `make pnr` |
 | Routed units equal to their RTL | proof | proved for the four routed units | `make equiv` |
 | Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_verify` pass; reset check passes | `make gate-smoke`, `make gate-reset` |
@@ -108,14 +108,13 @@ with its reason.
   the pin side of the `fakeregfile_128x64` macros (4,493 and 3,194 faults at
   the best attempts). No timing path failed. They have no equivalence proof.
   The whole top is laid out only as its units.
-- The whole top meets the clock in synthesis with 26 ps to spare, but three
-  register-to-port segments of the lanes show -8, -5 and -1 ps against the
-  lanes' own port budgets (`doc/implementation.rst`). The least periods of
-  each unit (`SYNTH_GOAL=speed`) were not rerun after the RAM macros.
-- The layout, equivalence and gate-level figures were measured on the RTL
-  before the last timing changes of the scheduler, the descriptor fetcher and
-  the lanes' borders. `make pnr`, `make equiv` and the gate-level runs were not
-  repeated on the final RTL.
+- The whole top meets the clock in synthesis with only 2 ps to spare. Three
+  register-to-port segments of the lanes (one flip-flop and one inverter each)
+  show -8, -5 and -1 ps against the lanes' own port budgets, although the
+  whole paths through those ports meet the clock (`doc/implementation.rst`).
+- `make pnr-report` and `make equiv` fail as a whole, because the two lanes
+  have no routed netlist. Their layout was last attempted on earlier RTL and
+  not repeated.
 - The macros' Liberty files give one operating point, so their timing is the
   same at the slow and the fast corner.
 - Decompression bounds (`doc/formal.rst`): the input bound, the parser push
@@ -148,8 +147,10 @@ with its reason.
 - Records of different queues never share a burst, so with queues
   interleaved one record at a time the writer is limited to eight records per
   write round trip.
-- `o_ecc_corr` pulses once per corrected word per line read, so
-  `CNT_ECC_CORR` can count one bad word more than once.
+- Corrected words are not written back (no scrubbing), so a word with a
+  single-bit error is corrected, counted in `CNT_ECC_CORR` and logged at every
+  read (`doc/interface.rst`), and a second flip in it later becomes an
+  uncorrectable error.
 - The random mixed-traffic test coalesces interrupts by count only. Time
   coalescing is checked by `top_irq` and `top_irq_pending`.
 - `top_smoke` compresses in byte mode only, so at gate level word mode is
