@@ -1,0 +1,25 @@
+-f rtl/macros/macros.f
+rtl/tmc_pkg.sv
+rtl/common/tmc_ram_pkg.sv
+rtl/common/tmc_secded_pkg.sv
+rtl/tmc_cmf_pkg.sv
+rtl/common/tmc_fifo.sv
+rtl/common/tmc_ram_1r1w.sv
+rtl/common/tmc_ram_sp.sv
+rtl/common/tmc_secded_dec.sv
+rtl/common/tmc_secded_enc.sv
+rtl/tmc_cmf_pbuf.sv
+rtl/tmc_cmf_scan.sv
+rtl/tmc_cmf_hash.sv
+rtl/tmc_cmf_measure.sv
+rtl/tmc_cmf_extend.sv
+rtl/tmc_cmf_select.sv
+rtl/tmc_cmf.sv
+rtl/tmc_clane_crc.sv
+rtl/tmc_classify.sv
+rtl/tmc_cenc.sv
+rtl/tmc_clane_pack.sv
+rtl/tmc_clane_fillq.sv
+rtl/tmc_clane.sv
+formal/tmc_fill_fv.sv
+formal/sim/tmc_fv_fill_tb.sv
