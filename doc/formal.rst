@@ -21,6 +21,12 @@ by its seam rules. ``tmc_cpl_once_fv`` follows a record through the
 completion writer from its hand-over to the release of its job slot and
 checks those seam rules.
 
+``tmc_fill_fv`` checks that the match finder's page buffer is always filled
+in whole lines. It contains a whole compression lane and states the fill
+assertions of ``tmc_cmf_pbuf`` on the beats that the lane's fill queue hands
+to the finder, for every sequence of jobs, stops, read errors, halts and
+resets at the lane's ports.
+
 Yosys reads the sources through ``read_slang`` with ``SYNTHESIS`` and
 ``FORMAL`` defined, so the units' own concurrent assertions are left out and
 each harness property is written as one clocked expression. The same
@@ -66,6 +72,22 @@ aborting queue (``o_pf_pop_valid = pop_go && !i_q_aborting[grant]``) leaves
 the W beat pushed while a burst is still open (``w_push = close_old ||
 close_new``) fails ``a_release_written`` at step 10 of ``formal-cpl_once``.
 
+The fill proof was run on two such copies. A lane that pushes an odd beat
+into the fill queue whenever the beat itself is good, instead of exactly when
+its even partner was pushed (``rx_r[beat_slot_r][0] ? beat_keep :`` in place
+of ``rx_r[beat_slot_r][0] ? even_pushed_r :``), leaves the ``prove`` task of
+``formal-fill`` undecided on ``l_word_pair``, ``l_word_parity`` and
+``l_wr_parity``. The ``bmc`` task of ``fill.sby``, which drops the lemmas,
+fails ``a_fill_odd_completes_line`` at step 15 on that copy: an even beat is
+dropped at the queue input because its job has halted, and its odd partner is
+written to the buffer. The simulation twin passes on this copy with seed 1,
+because the fault needs a halt that starts after one even beat has left the
+queue and before the next one arrives. A lane that writes every odd beat
+(``fill_head.beat[0] ? 1'b1 :`` in place of ``fill_head.beat[0] ?
+even_written_r :``) fails ``a_fill_odd_completes_line`` in the ``bmc`` task
+at step 11 and in the simulation twin, and leaves the ``prove`` task
+undecided.
+
 Sizes
 -----
 
@@ -96,6 +118,21 @@ are free values (``cutpoint``), which covers every descriptor and every expiry
 time. The completion writer harness uses two queues with eight-record
 completion rings and the writer's own sizes (eight bursts outstanding, four
 beats a burst).
+
+The fill harness keeps the lane's shipped sizes: two 4 KB page slots or one
+16 KB page, the 24-beat fill queue over its RAM macro model, the two-entry
+output stage and the page buffer's staging and write registers. The parts of
+the lane that only read the buffer or consume its output are replaced by free
+values (``cutpoint``): the scan, hash table, measurement, selector and
+extension of the finder, the sequence encoder and the output packer. The
+classifier keeps its timing and slot registers, and only its word compare is
+free, so a page result still comes two cycles after the page's last beat. The
+page buffer's banks and SECDED decoders are left out, so buffer read data,
+literal responses and ECC errors are free. Every behaviour of the removed
+parts is therefore covered: any sequence stream and page end of the finder,
+output-limit halts at any time, a pattern result at the end of any page, and
+finder ECC errors that stop a job. The beat data takes no part in the properties and
+drops out of the model, which keeps about 680 bits of state.
 
 Results
 -------
@@ -214,6 +251,12 @@ are proved together with the properties.
      - 12 cycles
      - pass
      - ``formal-cpl_once``
+   * - The page buffer takes an even fill beat only into an empty staging register (``a_fill_even_into_empty_stage``), an odd beat only after the even beat of the same line and with the write register free (``a_fill_odd_completes_line``, ``a_fill_odd_same_line``), a fill write waits at most one cycle (``a_fill_waits_one_cycle``), and an offered beat stays offered and unchanged (``a_fill_handshake_stable``). The fill queue never overflows and never reads the RAM word being written, and at most three read bursts of the lane are open
+     - ``tmc_fill_fv``
+     - k-induction
+     - unbounded (depth 3)
+     - pass
+     - ``formal-fill``
 
 The page task does not finish. Its final induction step was still open
 after five minutes with Yices, eleven with Bitwuzla and seven with Boolector,
@@ -223,6 +266,19 @@ limit of 300 seconds. It runs as its own target, ``formal-ddecode-op``, which
 ``formal-ddecode`` runs the other four tasks. The line task assumes
 ``a_op_in_page``, so its result holds only once the page task passes. Simulation checks the
 concurrent forms of all of them.
+
+The fill proof passes by k-induction with a depth of three. Its lemmas tie
+the harness's record of the lane's open read bursts to the lane's read
+counters, slot state and beat counts, and describe the fill queue as a chain
+of beats from the last beat popped to the last beat pushed, in which every RAM
+word holds a beat of the parity of its address and every even beat is
+followed by its odd partner. Without these lemmas, ``abc pdr`` had not
+converged after 14 minutes. The lemma ``l_offered`` shows that the beat held
+by the lane's ``fill_offered_r`` is always an odd beat. The buffer takes every
+even beat in the cycle it is offered, so the hold of an offered even beat
+after its job halts never acts. The cover task reaches a line of the second
+slot, an odd beat pushed after its job stopped, a dropped even beat, an odd
+beat held back after its job halted, and reset with an even beat staged.
 
 Run times on the shared eight-core machine, one target at a time. The tasks
 of one ``.sby`` file run side by side, and a time limit counts from the
@@ -236,6 +292,8 @@ Target                 Time
 ``formal-once``        165 s for ``prove`` and 201 s for ``cover``,
                        each run alone
 ``formal-cpl_once``    41 s for both tasks
+``formal-fill``        45 s for both tasks, and up to 125 s while
+                       other jobs ran
 =====================  ==============================================
 
 Before these three targets were added, the full ``make formal`` took four
@@ -282,6 +340,12 @@ Harness               Assumption
                       queue is restarted only with no record of it held or
                       offered. Bursts are answered in order, after their
                       address and last beat.
+``tmc_fill_fv``       A 16 KB job is offered only while ``o_idle`` is high, and a
+                      job's ID differs from the IDs of the jobs the lane holds.
+                      The read engine returns the beats of the lane's accepted
+                      bursts in request order, every beat of each burst, with
+                      the job of its request. Job offers, stops, request ready,
+                      beat timing, responses and data, and write ready are free.
 ====================  ============================================================
 
 Simulation
@@ -307,6 +371,8 @@ Testbench                   Harnesses                    Result (seed 1)
 ``tmc_fv_once_tb``          fetcher, dispatcher, job     pass, 130 descriptors followed
                             table, RAS controller        to their release
 ``tmc_fv_cpl_once_tb``      completion writer            pass, 820 records followed
+``tmc_fv_fill_tb``          compression lane with its    pass, 8,908 lines written,
+                            finder, encoder and packer   138 jobs done
 ==========================  ===========================  ==============================
 
 The decompression testbench feeds LZ4 blocks of one 256-byte page that it
@@ -321,7 +387,19 @@ unless completions with the statuses ``SUCCESS``, ``DESC_ERR``, ``ABORTED``,
 offers records of two queues with random write responses, error responses
 and restarts.
 
+The fill testbench runs the whole lane, with nothing replaced, for 60,000
+cycles. It offers 4 KB and 16 KB jobs in byte and word mode, with pages of
+random words, zeros or a few small values and output limits from 16 bytes to
+16 KB, so that jobs also halt as patterns or over the limit. Reads are
+answered with random gaps and rare SLVERR and DECERR responses, random jobs
+are stopped, write beats are pulled only for accepted bursts, and reset is
+pulsed. The run fails unless lines were written, beats were dropped, and jobs
+were stopped and ended with read errors. With seed 1 it drops 92 beats, stops
+20 jobs, ends 4 with read errors and resets the lane 4 times.
+
 The six testbenches also pass in Verilator 5.052 (``--binary --assert``).
+The fill testbench also passes in Verilator 5.052 with random reset values
+(``+verilator+rand+reset+2``, seed 1).
 
 Mutant M01
 ----------
@@ -389,3 +467,16 @@ written (``a_stall``), so that a job ends within 4,240 such cycles
 (``a_cycle_bound``). Both are checked in the simulation twin only, because
 k-induction with a depth of ten, which the stall limit needs, did not finish
 its base case within five minutes.
+
+The fill proof covers the lane from its ports to the page buffer's fill port
+and rests on the read rule under Assumptions. A read engine or memory that
+returns more or fewer beats than a burst asked for, or a burst's beats out of
+order, is outside it. The read engine's proof covers the order of bursts and
+their job tags, but leaves the burst length on R free, so a short or long
+burst from memory is not excluded by either proof. The finder, the encoder and
+the packer are replaced by free values, so the proof says nothing about their
+own behaviour, only that none of it can break the fill path. The proof is
+two-state, and simulation is four-state. An X at the fill port in simulation
+is therefore not covered, except that the read of a fill queue RAM word in the
+cycle it is written, which the macro model returns as X, is proved never to
+happen.
