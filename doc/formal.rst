@@ -480,3 +480,12 @@ two-state, and simulation is four-state. An X at the fill port in simulation
 is therefore not covered, except that the read of a fill queue RAM word in the
 cycle it is written, which the macro model returns as X, is proved never to
 happen.
+
+The rule that a 16 KB job is offered only to an idle lane is needed. On a copy
+of the harness without it, the ``bmc`` task fails
+``a_fill_even_into_empty_stage`` at step 11: the 16 KB job is written over a
+4 KB job in slot 0 whose beats are still arriving, and those beats are then
+counted for the other slot. The dispatcher keeps this rule with its own
+assertions, which are checked in simulation only. Without the rule on job
+IDs, the ``bmc`` task found no failure within 20 cycles, which proves nothing
+beyond that depth.
