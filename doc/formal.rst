@@ -368,7 +368,7 @@ Testbench                   Harnesses                    Result (seed 1)
 ``tmc_fv_job_table_tb``     job table                    pass, 40 completions followed
 ``tmc_fv_ddecode_tb``       parser, queue and copy       pass, 474 pages decoded, 109
                             engine                       decode errors, 17 stops
-``tmc_fv_once_tb``          fetcher, dispatcher, job     pass, 130 descriptors followed
+``tmc_fv_once_tb``          fetcher, dispatcher, job     pass, 84 descriptors followed
                             table, RAS controller        to their release
 ``tmc_fv_cpl_once_tb``      completion writer            pass, 820 records followed
 ``tmc_fv_fill_tb``          compression lane with its    pass, 8,908 lines written,
