@@ -136,11 +136,14 @@ with its reason.
 - CI takes longer than the half hour it aims at: 54 minutes for `.ci/run`, of
   which the coverage step's Verilator build of the top is the largest part.
 - A page-buffer fill assertion of the match finder fired once in a top-level
-  drain run and has not been reproduced. The unit test drives aborts, page
-  starts and reset around a line in flight; 25 `cmf_unit`, 58
-  `clane_cmf_unit` and over 90 `top_drain` seeds, and seeds 1 to 20 of `abort`,
-  `axi_err`, `desc_err`, `reset`, `dual` and `random` passed (`make seeds`).
-  The cause is not known.
+  drain run and has not been reproduced (25 `cmf_unit`, 58
+  `clane_cmf_unit` and over 90 `top_drain` seeds, and seeds 1 to 20 of six
+  other top-level tests, with `make seeds`). `make formal-fill` proves it unreachable from the compression
+  lane's ports for any jobs, stops, read errors, halts and resets, assuming
+  that 16 KB jobs go only to idle lanes and that read bursts return all their
+  beats in order. A read port that returns a short or long burst, a break of
+  the 16 KB rule by the dispatcher, or an X in simulation remain possible
+  causes. The cause is not known.
 - The decompression input buffer and the compression fill queue carry no
   protection. An error there is found only by the page CRC on decompression,
   or by verify mode.
