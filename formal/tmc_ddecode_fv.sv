@@ -512,6 +512,48 @@ module tmc_ddecode_fv
   assert property (@(posedge i_clk)
     !i_rst_n || !u_dcopy.issue || 32'(u_dcopy.op_r) + 32'(u_dcopy.lay_count) <= PAGE_BYTES);
 
+  // Ends of the segments in the four head registers. An issue can pop all
+  // four, so the chain is stated on the registers the layout reads and not
+  // only on the head slot.
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+
+  logic [END_W-1:0] head_ends   [SLOTS];
+  logic             heads_chain;
+  logic             layout_ends;
+
+  always_comb begin
+    head_ends[0] = END_W'(u_dcopy.op_r)
+                 + END_W'(u_dcopy.head_partial_r ? u_dcopy.head_rem_r : u_dsegq.head_r[0].len);
+    for (int h = 1; h < SLOTS; h++) begin
+      head_ends[h] = head_ends[h-1] + END_W'(u_dsegq.head_r[h].len);
+    end
+    heads_chain = 1'b1;
+    for (int h = 0; h < SLOTS; h++) begin
+      if (SEGQ_COUNT_W'(h) < u_dsegq.count_r) begin
+        heads_chain &= slot_end_r[PTR_W'(head_ptr+PTR_W'(h))] == head_ends[h];
+      end
+    end
+  end
+
+  // layout result against the head ends
+  always_comb begin
+    if (u_dcopy.lay_partial) begin
+      layout_ends = 32'(u_dcopy.lay_pops) < SLOTS
+                 && END_W'(u_dcopy.op_r) + END_W'(u_dcopy.lay_count) + END_W'(u_dcopy.lay_rem)
+                    == head_ends[SLOT_W'(u_dcopy.lay_pops)];
+    end else begin
+      layout_ends = u_dcopy.lay_pops != '0
+                 && END_W'(u_dcopy.op_r) + END_W'(u_dcopy.lay_count)
+                    == head_ends[SLOT_W'(u_dcopy.lay_pops-1'b1)];
+    end
+  end
+
+  l_head_ends :
+  assert property (@(posedge i_clk) !i_rst_n || state_r != JS_RUN || heads_chain);
+
+  l_layout_ends :
+  assert property (@(posedge i_clk) !i_rst_n || state_r != JS_RUN || !u_dcopy.issue || layout_ends);
+
   a_line_in_page :
   assert property (@(posedge i_clk) !i_rst_n || !line_valid || 32'(line_idx) < PAGE_LINES);
 
