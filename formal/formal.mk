@@ -7,29 +7,13 @@ FORMAL_SIMS := tmc_fv_common_tb tmc_fv_axi_tb tmc_fv_job_table_tb tmc_fv_ddecode
 FORMAL_SEED ?= 1
 
 # tasks of a proof file that must pass; a file not named here runs all its tasks
-FORMAL_TASKS_ddecode := input push lines cover
+FORMAL_TASKS_ddecode := input push queue op lines cover
 
-# Proofs that are known not to finish. Each still runs and prints its verdict,
-# and is listed in the README's known issues, but does not fail make formal.
-FORMAL_KNOWN := ddecode-op
+.PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
 
-.PHONY: formal formal-proofs formal-sim formal-known $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
-
-formal: formal-proofs formal-sim formal-known
+formal: formal-proofs formal-sim
 
 formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
-
-formal-known: $(addprefix formal-,$(FORMAL_KNOWN))
-
-formal-ddecode-op:
-	@mkdir -p $(FORMAL_BUILD)
-	@if (cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(FORMAL_BUILD))/ddecode ddecode.sby op \
-		> $(abspath $(FORMAL_BUILD))/ddecode-op.log 2>&1); then \
-		echo "PASS formal-ddecode-op"; \
-	else \
-		grep -E 'DONE|TIMEOUT|ERROR' $(FORMAL_BUILD)/ddecode-op.log | tail -3; \
-		echo "KNOWN FAIL formal-ddecode-op: the page bound is undecided (README known issues)"; \
-	fi
 
 # abc stalls on a long TMPDIR, so proofs run with the short one
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
