@@ -39,15 +39,18 @@ written to ``build/formal/``.
 
 Proof tasks that prune assertions with ``chformal`` first check that the
 kept set is not empty, so that a wrong selection fails instead of proving
-nothing. The decompression proof is split into four tasks that meet at the
+nothing. The decompression proof is split into five tasks that meet at the
 seam between the parser and the segment queue. The ``input`` task proves the
 input bounds, and the ``push`` task proves the parser's side of the seam
 (``g_push``: at most four pushes a cycle, only with queue room and not once
-done, none of zero length, all ending inside the page). The ``op`` and
-``lines`` tasks replace the parser's outputs with free values
-(``cutpoint``) and assume ``g_push``, and ``lines`` also assumes
-``a_op_in_page``, which ``op`` proves. No task assumes what a later one
-proves, so the chain is sound. Each harness also has a cover task that reaches a followed token at
+done, none of zero length, all ending inside the page). The ``queue``,
+``op`` and ``lines`` tasks replace the parser's outputs with free values
+(``cutpoint``) and assume ``g_push``. The ``queue`` task proves the lemmas
+on the queue's pointers, lengths and head registers, the copy engine's page
+register and the layout's result (``l_layout_ends``). The ``op`` task
+assumes these and proves ``a_op_in_page`` with the lemmas on segment ends,
+and ``lines`` also assumes ``a_op_in_page``. No task assumes what a later
+one proves, so the chain is sound. Each harness also has a cover task that reaches a followed token at
 the far end of its unit. The lemmas (``l_*``) exist only in the proofs.
 
 Three injected faults were run against the proofs. A FIFO that never counts
@@ -65,6 +68,13 @@ aborting queue (``o_pf_pop_valid = pop_go && !i_q_aborting[grant]``) leaves
 ``formal-once`` undecided on ``a_alloc_pop``. A completion writer that drops
 the W beat pushed while a burst is still open (``w_push = close_old ||
 close_new``) fails ``a_release_written`` at step 10 of ``formal-cpl_once``.
+A copy engine whose layout ignores the remainder of a partly copied head
+segment (``rem = i_seg[s].len`` in place of ``rem = (s == 0 &&
+head_partial_r) ? head_rem_r : i_seg[s].len``) copies that segment again
+and runs past the page. It leaves the ``queue`` task of ``formal-ddecode``
+undecided on ``l_layout_ends``, while ``op``, which assumes that lemma,
+still passes. A bounded run of ``a_op_in_page`` alone on that copy (24
+cycles, ``smtbmc bitwuzla``, outside the make targets) fails at step 23.
 
 Sizes
 -----
@@ -101,8 +111,8 @@ Results
 -------
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
-yices``, or ``smtbmc bitwuzla`` for the push, page and line tasks of the
-decompression proof, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
+yices``, or ``smtbmc bitwuzla`` for the push, queue, page and line tasks
+of the decompression proof, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
 (``l_*``) that tie the harness counters to the unit's own state. The lemmas
 are proved together with the properties.
@@ -194,8 +204,8 @@ are proved together with the properties.
      - ``tmc_ddecode_fv``
      - k-induction
      - unbounded (depth 2)
-     - undecided
-     - ``formal-ddecode-op``
+     - pass
+     - ``formal-ddecode``
    * - Lines are written only inside the page, in order and once each (``a_line_in_page``, ``a_line_order``), given ``g_push`` and ``a_op_in_page``
      - ``tmc_ddecode_fv``
      - k-induction
@@ -215,24 +225,35 @@ are proved together with the properties.
      - pass
      - ``formal-cpl_once``
 
-The page task does not finish. Its final induction step was still open
-after five minutes with Yices, eleven with Bitwuzla and seven with Boolector,
-and ``abc pdr`` had not converged after ten minutes, so the task stops at its
-limit of 300 seconds. It runs as its own target, ``formal-ddecode-op``, which
-``make formal`` runs and reports as a known failure without failing, while
-``formal-ddecode`` runs the other four tasks. The line task assumes
-``a_op_in_page``, so its result holds only once the page task passes. Simulation checks the
-concurrent forms of all of them.
+The page bound rests on a chain of segment ends. The harness keeps the end
+position in the page of every queued segment beside the queue's storage,
+and ``l_queue_ends`` states that each segment ends where the next one
+starts and the last one ends at the bytes pushed, which never pass the page.
+With the chain stated only at the head slot, the induction step did not
+finish within 300 s. Each lemma was then proved alone, with the others
+assumed in the cycles before, and only the head slot's end after an issue
+stayed open. An issue can pop four segments, so that step must relate the
+layout's clipped sums to four links of the chain at once. Two lemmas close
+the gap. ``l_head_ends`` states the ends of the segments in the four head
+registers that the layout reads, and ``l_layout_ends`` states that the new
+output position, plus the remainder of a partly copied segment, equals the
+end of the last segment taken. With them the page task passes at depth 2.
+At depth 1 its induction step fails on ``l_issue_in_page``. Proved in one
+task, the same lemmas took about 400 s, so the queue's own lemmas form a
+task of their own. Simulation checks the concurrent forms of all of these
+properties.
 
 Run times on the shared eight-core machine, one target at a time. The tasks
 of one ``.sby`` file run side by side, and a time limit counts from the
-start of its task, front end included.
+start of its task, front end included. Under ``make -j`` a task also waits
+for a job slot within its limit, which is why the page task, whose
+induction step alone took 128 s, has 600 s.
 
 =====================  ==============================================
 Target                 Time
 =====================  ==============================================
-``formal-ddecode``     the four tasks passed within 130 s
-``formal-ddecode-op``  300 s, its time limit
+``formal-ddecode``     the six tasks passed in 261 s with ``make -j2``,
+                       the page task last at 260 s of its 600 s limit
 ``formal-once``        165 s for ``prove`` and 201 s for ``cover``,
                        each run alone
 ``formal-cpl_once``    41 s for both tasks

@@ -15,7 +15,7 @@ op: depth 2
 lines: depth 2
 push: timeout 300
 queue: timeout 300
-op: timeout 300
+op: timeout 600
 lines: timeout 300
 cover: mode cover
 cover: depth 16
