@@ -401,9 +401,8 @@ overruns the page, so the path from a second literal extension byte into the
 literal state is checked only in the lane and unit testbenches on 4 KB pages.
 The harness supplies the source's beats and no more, which is the input
 buffer's rule, so the proof covers the parser's use of the stated length, not
-the read requests. Of the destination page bound, ``g_push`` and the line properties are
-proved, but ``a_op_in_page``, which the line proof assumes, is undecided
-within its time limit, as stated under Results. The cycle bound is not proved either. The harness
+the read requests. Of the destination page bound, ``g_push``, ``a_op_in_page``
+and the line properties are proved. The cycle bound is not proved. The harness
 counts the cycles of a running job that do not wait on memory, and asserts
 that fewer than eight of them pass in a row without a byte consumed or
 written (``a_stall``), so that a job ends within 4,240 such cycles
