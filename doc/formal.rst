@@ -231,8 +231,7 @@ and ``l_queue_ends`` states that each segment ends where the next one
 starts and the last one ends at the bytes pushed, which never pass the page.
 With the chain stated only at the head slot, the induction step did not
 finish within 300 s. Each lemma was then proved alone, with the others
-assumed in the cycles before, and only the head slot's end after an issue
-stayed open. An issue can pop four segments, so that step must relate the
+assumed, and only the head slot's end after an issue stayed open. An issue can pop four segments, so that step must relate the
 layout's clipped sums to four links of the chain at once. Two lemmas close
 the gap. ``l_head_ends`` states the ends of the segments in the four head
 registers that the layout reads, and ``l_layout_ends`` states that the new
