@@ -24,7 +24,7 @@ module tmc_ddecode_fv
   localparam int unsigned LEN_LIMIT = PAGE_BYTES + PAGE_BYTES / 255 + 16;
   localparam int unsigned STALL_LIMIT = 8;
   localparam int unsigned BOUND = STALL_LIMIT * (LEN_LIMIT + PAGE_BYTES + 1);
-  localparam int unsigned COUNT_W = 12;
+  localparam int unsigned COUNT_W = $clog2(BOUND + 2);
 
   typedef enum logic [1:0] {
     JS_IDLE  = 2'd0,
