@@ -2,12 +2,13 @@
 # tools/tools.mk, so BUILD and SIM_RUN are set.
 
 FORMAL_BUILD := $(BUILD)/formal
-FORMAL_PROOFS := fifo reg_slice axi_rd axi_wr job_table ddecode once cpl_once
+FORMAL_PROOFS := fifo reg_slice axi_rd axi_wr job_table ddecode ddecode_time once cpl_once
 FORMAL_SIMS := tmc_fv_common_tb tmc_fv_axi_tb tmc_fv_job_table_tb tmc_fv_ddecode_tb tmc_fv_once_tb tmc_fv_cpl_once_tb
 FORMAL_SEED ?= 1
 
 # tasks of a proof file that must pass; a file not named here runs all its tasks
 FORMAL_TASKS_ddecode := input push lines cover
+FORMAL_TASKS_ddecode_time := stall cycle
 
 # Proofs that are known not to finish. Each still runs and prints its verdict,
 # and is listed in the README's known issues, but does not fail make formal.

@@ -559,4 +559,87 @@ module tmc_ddecode_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(cycles_r) <= BOUND);
 `endif
 
+`ifdef FORMAL
+  // stall and cycle bounds
+  localparam logic [2:0] PARSE_AT_TOKEN = 3'd1;
+  localparam logic [2:0] PARSE_AT_OFFSET = 3'd4;
+
+  logic [RD_BEATS_W-1:0] job_beats;
+  logic [RD_BEATS_W-1:0] beats_taken;
+  logic                  no_move;
+  logic                  parse_body;
+  logic                  parse_final;
+
+  assign job_beats = RD_BEATS_W'((32'(head_r) + 32'(len_r) + BEAT_BYTES - 1) >> BEAT_OFS_W);
+  assign beats_taken = job_beats - beats_left_r;
+  assign no_move = !moved;
+  assign parse_final = (u_dparse.state_r == PARSE_DONE)
+                    || (u_dparse.state_r == PARSE_AT_OFFSET && u_dparse.rem_r == '0);
+  assign parse_body = !parse_final && u_dparse.state_r != PARSE_IDLE
+                   && u_dparse.state_r != PARSE_ERROR;
+
+  l_stall_len :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(len_r) <= LEN_LIMIT);
+
+  // every source byte has come in once the last beat is taken
+  l_stall_source :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r == JS_IDLE || state_r == JS_DRAIN
+    || (state_r == JS_START ? beats_left_r == job_beats : (beats_left_r <= job_beats
+        && 32'(beats_taken) * BEAT_BYTES + 32'(u_dparse.skip_r)
+           == 32'(u_dparse.avail_r) + 32'(u_dparse.ip_r) + 32'(head_r)
+        && u_dparse.skip_r == ((beats_taken == '0) ? head_r : '0))));
+
+  // no output before the first byte is consumed
+  l_stall_start :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r != JS_RUN || u_dparse.ip_r != '0
+    || (u_dparse.state_r == PARSE_AT_TOKEN && u_dparse.op_r == '0 && !u_dparse.bchk_r
+        && (!no_move || 32'(stall_r) <= 32'(beats_taken))));
+
+  // a push or an issue shows as a move in the next cycle
+  l_stall_pend :
+  assert property (@(posedge i_clk) !i_rst_n || u_dsegq.pend_count_r == '0 || parse_ip != ip_last_r);
+
+  l_stall_issue :
+  assert property (@(posedge i_clk) !i_rst_n || !u_dcopy.s1_valid_r || copy_op != op_last_r);
+
+  l_stall_pipe :
+  assert property (@(posedge i_clk)
+    !i_rst_n || ((!u_dcopy.s2_valid_r || stall_r == '0)
+                 && (!u_dcopy.s3_valid_r || stall_r <= 4'd1)
+                 && (!u_dcopy.s4_valid_r || stall_r <= 4'd2)));
+
+  // the copy engine moves whenever segments are queued and lines are free
+  l_stall_queue :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r != JS_RUN || !no_move || u_dsegq.count_r == '0 || stall_r == '0);
+
+  // a starved parser takes one beat and then consumes
+  l_stall_body :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r != JS_RUN || !no_move || !parse_body || u_dparse.ip_r == '0
+    || u_dsegq.count_r != '0 || stall_r <= (parse_starved ? 4'd0 : 4'd1));
+
+  // the last lines drain and the job ends
+  l_stall_end :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r != JS_RUN || !no_move || !parse_final || u_dsegq.count_r != '0
+    || !copy_idle || stall_r <= ((u_dparse.state_r == PARSE_DONE) ? 4'd4 : 4'd3));
+
+  a_stall :
+  assert property (@(posedge i_clk) !i_rst_n || stall_r < STALL_LIMIT);
+
+  // Each counted cycle either moves the input or output position, or adds
+  // to the stall count, so the count of a job stays within its bytes.
+  l_cycle_run :
+  assert property (@(posedge i_clk)
+    !i_rst_n || state_r != JS_RUN
+    || (ip_last_r <= parse_ip && op_last_r <= copy_op
+        && 32'(cycles_r) <= STALL_LIMIT * (32'(ip_last_r) + 32'(op_last_r)) + 32'(stall_r)));
+
+  a_cycle_bound :
+  assert property (@(posedge i_clk) !i_rst_n || 32'(cycles_r) <= BOUND);
+`endif
+
 endmodule
