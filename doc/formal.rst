@@ -47,7 +47,14 @@ done, none of zero length, all ending inside the page). The ``op`` and
 ``lines`` tasks replace the parser's outputs with free values
 (``cutpoint``) and assume ``g_push``, and ``lines`` also assumes
 ``a_op_in_page``, which ``op`` proves. No task assumes what a later one
-proves, so the chain is sound. Each harness also has a cover task that reaches a followed token at
+proves, so the chain is sound. The time bounds have a proof file of their
+own, ``ddecode_time.sby``, run by ``formal-ddecode_time``. Its ``stall``
+task proves that a running job never spends eight counted cycles in a row
+without consuming an input byte or writing an output byte (``a_stall``),
+assuming ``g_push`` and the queue lemma ``l_queue_ends`` of the ``op`` task.
+Its ``cycle`` task proves that a job ends within 4,240 counted cycles
+(``a_cycle_bound``), assuming ``a_stall`` and ``a_op_in_page``, which the
+``stall`` task proves. Each harness also has a cover task that reaches a followed token at
 the far end of its unit. The lemmas (``l_*``) exist only in the proofs.
 
 Three injected faults were run against the proofs. A FIFO that never counts
@@ -65,6 +72,18 @@ aborting queue (``o_pf_pop_valid = pop_go && !i_q_aborting[grant]``) leaves
 ``formal-once`` undecided on ``a_alloc_pop``. A completion writer that drops
 the W beat pushed while a burst is still open (``w_push = close_old ||
 close_new``) fails ``a_release_written`` at step 10 of ``formal-cpl_once``.
+
+The time bounds were run on two copies of the RTL with one line changed in
+each. A parser that counts itself starved in the literal state while it holds
+fewer than two bytes (``avail_r < 7'd2`` in place of ``avail_r == '0``) waits
+forever when the last literal of the source is the only byte left in its
+window. The ``stall`` task of ``formal-ddecode_time`` fails its induction on
+``l_stall_body``, and a bounded run of 20 cycles reaches ``a_stall`` at step
+18 with a 19-byte source whose 17 literals end at its last byte. A copy
+engine that issues only while two or more segments are queued
+(``i_seg_count > 5'd1`` in place of ``i_seg_count != '0``) never copies the
+last segment of a page, and the ``stall`` task fails its induction on
+``l_stall_queue``.
 
 Sizes
 -----
@@ -101,8 +120,8 @@ Results
 -------
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
-yices``, or ``smtbmc bitwuzla`` for the push, page and line tasks of the
-decompression proof, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
+yices``, or ``smtbmc bitwuzla`` for the push, page, line, stall and cycle tasks of
+the decompression proofs, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
 (``l_*``) that tie the harness counters to the unit's own state. The lemmas
 are proved together with the properties.
@@ -202,6 +221,24 @@ are proved together with the properties.
      - unbounded (depth 2)
      - pass
      - ``formal-ddecode``
+   * - A running job never spends eight counted cycles in a row without consuming an input byte or writing an output byte (``a_stall``), for any input bytes and memory timing, given ``g_push`` and ``l_queue_ends``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-ddecode_time``
+   * - The copy engine's output position never passes the page (``a_op_in_page``), given ``g_push`` and ``l_queue_ends``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-ddecode_time``
+   * - A job ends within 4,240 counted cycles (``a_cycle_bound``), given ``a_stall`` and ``a_op_in_page``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-ddecode_time``
    * - The followed descriptor is popped from its own prefetch slot behind the ones accepted before it (``a_pop_slot``, ``a_held``), every pop allocates a job slot and every allocation pops (``a_pop_alloc``, ``a_alloc_pop``), its job slot is not allocated again before its release (``a_no_realloc``), its completion is handed to the writer once (``a_one_handover``), and its slot is released only after that (``a_release_handed``)
      - ``tmc_once_fv``
      - k-induction
@@ -228,15 +265,18 @@ Run times on the shared eight-core machine, one target at a time. The tasks
 of one ``.sby`` file run side by side, and a time limit counts from the
 start of its task, front end included.
 
-=====================  ==============================================
-Target                 Time
-=====================  ==============================================
-``formal-ddecode``     the four tasks passed within 130 s
-``formal-ddecode-op``  300 s, its time limit
-``formal-once``        165 s for ``prove`` and 201 s for ``cover``,
-                       each run alone
-``formal-cpl_once``    41 s for both tasks
-=====================  ==============================================
+==========================  ==============================================
+Target                      Time
+==========================  ==============================================
+``formal-ddecode``          the four tasks passed within 130 s
+``formal-ddecode-op``       300 s, its time limit
+``formal-ddecode_time``     230 s for both tasks, 228 s for ``stall`` and
+                            53 s for ``cycle``, with the machine's load
+                            average near 20
+``formal-once``             165 s for ``prove`` and 201 s for ``cover``,
+                            each run alone
+``formal-cpl_once``         41 s for both tasks
+==========================  ==============================================
 
 Before these three targets were added, the full ``make formal`` took four
 and a half minutes with ``make -j2`` on two cores.
@@ -382,10 +422,21 @@ The harness supplies the source's beats and no more, which is the input
 buffer's rule, so the proof covers the parser's use of the stated length, not
 the read requests. Of the destination page bound, ``g_push`` and the line properties are
 proved, but ``a_op_in_page``, which the line proof assumes, is undecided
-within its time limit, as stated under Results. The cycle bound is not proved either. The harness
-counts the cycles of a running job that do not wait on memory, and asserts
-that fewer than eight of them pass in a row without a byte consumed or
-written (``a_stall``), so that a job ends within 4,240 such cycles
-(``a_cycle_bound``). Both are checked in the simulation twin only, because
-k-induction with a depth of ten, which the stall limit needs, did not finish
-its base case within five minutes.
+within its time limit, as stated under Results. The ``stall`` task proves
+``a_op_in_page`` from ``l_queue_ends`` in one step, so the page bound and
+both time bounds rest on that lemma alone. They hold once the ``op`` task
+proves it.
+
+The time bounds count the cycles of a running job that do not wait on
+memory. A cycle waits on memory when the parser is starved while the source
+still owes beats and none is offered, or when the copy engine is blocked for
+want of a free line while the write side holds lines. A parser that is
+starved after the last beat has arrived is counted, so a parser that waits
+for bytes that will never come fails ``a_stall``. Cycles of a drain are not
+counted, because the drain's length is a free input here. The stall proof
+needs no deep induction, because its lemmas bound the stall count by the
+state of the job. The count is zero while segments are queued, no more than
+the beats taken before the first byte is consumed, at most one inside a
+sequence, and at most four while the last lines drain. The cycle proof
+carries one lemma (``l_cycle_run``), that the count of a running job stays
+within eight times the bytes consumed and written, plus the stall count.
