@@ -53,8 +53,8 @@ task proves that a running job never spends eight counted cycles in a row
 without consuming an input byte or writing an output byte (``a_stall``),
 assuming ``g_push`` and the queue lemma ``l_queue_ends`` of the ``op`` task.
 Its ``cycle`` task proves that a job ends within 4,240 counted cycles
-(``a_cycle_bound``), assuming ``a_stall`` and ``a_op_in_page``, which the
-``stall`` task proves. Each harness also has a cover task that reaches a followed token at
+(``a_cycle_bound``), assuming ``a_stall``, which the ``stall`` task proves,
+and ``a_op_in_page``, which the ``op`` task proves. Each harness also has a cover task that reaches a followed token at
 the far end of its unit. The lemmas (``l_*``) exist only in the proofs.
 
 Three injected faults were run against the proofs. A FIFO that never counts
@@ -227,12 +227,6 @@ are proved together with the properties.
      - unbounded (depth 2)
      - pass
      - ``formal-ddecode_time``
-   * - The copy engine's output position never passes the page (``a_op_in_page``), given ``g_push`` and ``l_queue_ends``
-     - ``tmc_ddecode_fv``
-     - k-induction
-     - unbounded (depth 2)
-     - pass
-     - ``formal-ddecode_time``
    * - A job ends within 4,240 counted cycles (``a_cycle_bound``), given ``a_stall`` and ``a_op_in_page``
      - ``tmc_ddecode_fv``
      - k-induction
@@ -270,9 +264,9 @@ Target                      Time
 ==========================  ==============================================
 ``formal-ddecode``          the four tasks passed within 130 s
 ``formal-ddecode-op``       300 s, its time limit
-``formal-ddecode_time``     230 s for both tasks, 228 s for ``stall`` and
-                            53 s for ``cycle``, with the machine's load
-                            average near 20
+``formal-ddecode_time``     188 s for both tasks, 187 s for ``stall`` and
+                            36 s for ``cycle``, with the machine's load
+                            average near 19
 ``formal-once``             165 s for ``prove`` and 201 s for ``cover``,
                             each run alone
 ``formal-cpl_once``         41 s for both tasks
@@ -422,10 +416,7 @@ The harness supplies the source's beats and no more, which is the input
 buffer's rule, so the proof covers the parser's use of the stated length, not
 the read requests. Of the destination page bound, ``g_push`` and the line properties are
 proved, but ``a_op_in_page``, which the line proof assumes, is undecided
-within its time limit, as stated under Results. The ``stall`` task proves
-``a_op_in_page`` from ``l_queue_ends`` in one step, so the page bound and
-both time bounds rest on that lemma alone. They hold once the ``op`` task
-proves it.
+within its time limit, as stated under Results.
 
 The time bounds count the cycles of a running job that do not wait on
 memory. A cycle waits on memory when the parser is starved while the source
