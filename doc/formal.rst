@@ -56,7 +56,14 @@ on the queue's pointers, lengths and head registers, the copy engine's page
 register and the layout's result (``l_layout_ends``). The ``op`` task
 assumes these and proves ``a_op_in_page`` with the lemmas on segment ends,
 and ``lines`` also assumes ``a_op_in_page``. No task assumes what a later
-one proves, so the chain is sound. Each harness also has a cover task that reaches a followed token at
+one proves, so the chain is sound. The time bounds have a proof file of their
+own, ``ddecode_time.sby``, run by ``formal-ddecode_time``. Its ``stall``
+task proves that a running job never spends eight counted cycles in a row
+without consuming an input byte or writing an output byte (``a_stall``),
+assuming ``g_push`` and the queue lemma ``l_queue_ends`` of the ``op`` task.
+Its ``cycle`` task proves that a job ends within 4,240 counted cycles
+(``a_cycle_bound``), assuming ``a_stall``, which the ``stall`` task proves,
+and ``a_op_in_page``, which the ``op`` task proves. Each harness also has a cover task that reaches a followed token at
 the far end of its unit. The lemmas (``l_*``) exist only in the proofs.
 
 Three injected faults were run against the proofs. A FIFO that never counts
@@ -97,6 +104,18 @@ queue and before the next one arrives. A lane that writes every odd beat
 even_written_r :``) fails ``a_fill_odd_completes_line`` in the ``bmc`` task
 at step 11 and in the simulation twin, and leaves the ``prove`` task
 undecided.
+
+The time bounds were run on two copies of the RTL with one line changed in
+each. A parser that counts itself starved in the literal state while it holds
+fewer than two bytes (``avail_r < 7'd2`` in place of ``avail_r == '0``) waits
+forever when the last literal of the source is the only byte left in its
+window. The ``stall`` task of ``formal-ddecode_time`` fails its induction on
+``l_stall_body``, and a bounded run of 20 cycles reaches ``a_stall`` at step
+18 with a 19-byte source whose 17 literals end at its last byte. A copy
+engine that issues only while two or more segments are queued
+(``i_seg_count > 5'd1`` in place of ``i_seg_count != '0``) never copies the
+last segment of a page, and the ``stall`` task fails its induction on
+``l_stall_queue``.
 
 Sizes
 -----
@@ -148,8 +167,8 @@ Results
 -------
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
-yices``, or ``smtbmc bitwuzla`` for the push, queue, page and line tasks
-of the decompression proof, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
+yices``, or ``smtbmc bitwuzla`` for the push, queue, page, line, stall and
+cycle tasks of the decompression proofs, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
 (``l_*``) that tie the harness counters to the unit's own state. The lemmas
 are proved together with the properties.
@@ -249,6 +268,18 @@ are proved together with the properties.
      - unbounded (depth 2)
      - pass
      - ``formal-ddecode``
+   * - A running job never spends eight counted cycles in a row without consuming an input byte or writing an output byte (``a_stall``), for any input bytes and memory timing, given ``g_push`` and ``l_queue_ends``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-ddecode_time``
+   * - A job ends within 4,240 counted cycles (``a_cycle_bound``), given ``a_stall`` and ``a_op_in_page``
+     - ``tmc_ddecode_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-ddecode_time``
    * - The followed descriptor is popped from its own prefetch slot behind the ones accepted before it (``a_pop_slot``, ``a_held``), every pop allocates a job slot and every allocation pops (``a_pop_alloc``, ``a_alloc_pop``), its job slot is not allocated again before its release (``a_no_realloc``), its completion is handed to the writer once (``a_one_handover``), and its slot is released only after that (``a_release_handed``)
      - ``tmc_once_fv``
      - k-induction
@@ -304,17 +335,20 @@ start of its task, front end included. Under ``make -j`` a task also waits
 for a job slot within its limit, which is why the page task, whose
 induction step alone took 128 s, has 600 s.
 
-=====================  ==============================================
-Target                 Time
-=====================  ==============================================
-``formal-ddecode``     the six tasks passed in 261 s with ``make -j2``,
-                       the page task last at 260 s of its 600 s limit
-``formal-once``        165 s for ``prove`` and 201 s for ``cover``,
-                       each run alone
-``formal-cpl_once``    41 s for both tasks
-``formal-fill``        45 s for both tasks, and up to 125 s while
-                       other jobs ran
-=====================  ==============================================
+==========================  ==============================================
+Target                      Time
+==========================  ==============================================
+``formal-ddecode``          the six tasks passed in 261 s with ``make -j2``,
+                            the page task last at 260 s of its 600 s limit
+``formal-ddecode_time``     188 s for both tasks, 187 s for ``stall`` and
+                            36 s for ``cycle``, with the machine's load
+                            average near 19
+``formal-once``             165 s for ``prove`` and 201 s for ``cover``,
+                            each run alone
+``formal-cpl_once``         41 s for both tasks
+``formal-fill``             45 s for both tasks, and up to 125 s while
+                            other jobs ran
+==========================  ==============================================
 
 Before these three targets were added, the full ``make formal`` took four
 and a half minutes with ``make -j2`` on two cores.
@@ -479,13 +513,21 @@ literal state is checked only in the lane and unit testbenches on 4 KB pages.
 The harness supplies the source's beats and no more, which is the input
 buffer's rule, so the proof covers the parser's use of the stated length, not
 the read requests. Of the destination page bound, ``g_push``, ``a_op_in_page``
-and the line properties are proved. The cycle bound is not proved. The harness
-counts the cycles of a running job that do not wait on memory, and asserts
-that fewer than eight of them pass in a row without a byte consumed or
-written (``a_stall``), so that a job ends within 4,240 such cycles
-(``a_cycle_bound``). Both are checked in the simulation twin only, because
-k-induction with a depth of ten, which the stall limit needs, did not finish
-its base case within five minutes.
+and the line properties are proved.
+
+The time bounds count the cycles of a running job that do not wait on
+memory. A cycle waits on memory when the parser is starved while the source
+still owes beats and none is offered, or when the copy engine is blocked for
+want of a free line while the write side holds lines. A parser that is
+starved after the last beat has arrived is counted, so a parser that waits
+for bytes that will never come fails ``a_stall``. Cycles of a drain are not
+counted, because the drain's length is a free input here. The stall proof
+needs no deep induction, because its lemmas bound the stall count by the
+state of the job. The count is zero while segments are queued, no more than
+the beats taken before the first byte is consumed, at most one inside a
+sequence, and at most four while the last lines drain. The cycle proof
+carries one lemma (``l_cycle_run``), that the count of a running job stays
+within eight times the bytes consumed and written, plus the stall count.
 
 The fill proof covers the lane from its ports to the page buffer's fill port
 and rests on the read rule under Assumptions. A read engine or memory that
