@@ -332,14 +332,16 @@ beat held back after its job halted, and reset with an even beat staged.
 Run times on the shared eight-core machine, one target at a time. The tasks
 of one ``.sby`` file run side by side, and a time limit counts from the
 start of its task, front end included. Under ``make -j`` a task also waits
-for a job slot within its limit, which is why the page task, whose
-induction step alone took 128 s, has 600 s.
+for a job slot within its limit. The induction tasks of both decompression
+proof files therefore have 900 s, although the page task's induction step
+alone took 128 s, because the line task ran past a 300 s limit when
+``make -j3 formal`` shared the machine at a load near 20.
 
 ==========================  ==============================================
 Target                      Time
 ==========================  ==============================================
 ``formal-ddecode``          the six tasks passed in 261 s with ``make -j2``,
-                            the page task last at 260 s of its 600 s limit
+                            the page task last at 260 s
 ``formal-ddecode_time``     188 s for both tasks, 187 s for ``stall`` and
                             36 s for ``cycle``, with the machine's load
                             average near 19

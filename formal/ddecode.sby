@@ -13,10 +13,10 @@ push: depth 2
 queue: depth 2
 op: depth 2
 lines: depth 2
-push: timeout 300
-queue: timeout 300
-op: timeout 600
-lines: timeout 300
+push: timeout 900
+queue: timeout 900
+op: timeout 900
+lines: timeout 900
 cover: mode cover
 cover: depth 16
 

@@ -5,7 +5,7 @@ cycle
 [options]
 mode prove
 depth 2
-timeout 600
+timeout 900
 
 [engines]
 smtbmc bitwuzla
