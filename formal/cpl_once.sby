@@ -1,20 +1,22 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 2
+prove: timeout 900
 cover: mode cover
 cover: depth 16
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL --top tmc_cpl_once_fv tmc_pkg.sv tmc_fifo.sv tmc_cpl_writer.sv tmc_cpl_once_fv.sv
 prep -top tmc_cpl_once_fv
+flatten
 memory_map
 opt_clean
 

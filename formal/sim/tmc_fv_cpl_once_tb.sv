@@ -60,7 +60,7 @@ module tmc_fv_cpl_once_tb;
               2
           ) != 0 && !u_fv.held_jobs_r[slot] &&
               !(cpl_valid && u_fv.cpl_ready && cpl.job == job_id_t'(slot)) &&
-              int'(u_fv.queue_held_r[queue]) + int'(cpl_valid && u_fv.cpl_ready && cpl.queue ==
+              int'(u_fv.queue_held[queue]) + int'(cpl_valid && u_fv.cpl_ready && cpl.queue ==
                                                     queue_id_t'(queue)) < RING_SLOTS - 1) begin
         cpl_valid <= 1'b1;
         cpl <= {$urandom, $urandom, $urandom, $urandom, $urandom};
@@ -82,7 +82,7 @@ module tmc_fv_cpl_once_tb;
   // a queue is restarted only when the writer holds none of its records
   always @(posedge clk) begin
     for (int q = 0; q < QUEUES; q++) begin
-      q_restart[q] <= rst_n && u_fv.queue_held_r[q] == '0 && !(cpl_valid && cpl.queue == queue_id_t'(q))
+      q_restart[q] <= rst_n && u_fv.queue_held[q] == '0 && !(cpl_valid && cpl.queue == queue_id_t'(q))
                       && !(cpl_valid && u_fv.cpl_ready) && $urandom_range(99) == 0;
     end
     aw_ready <= ($urandom_range(2) != 0);
