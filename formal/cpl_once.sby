@@ -1,5 +1,7 @@
 [tasks]
-prove
+jobs prove
+writer prove
+follow prove
 cover
 
 [options]
@@ -19,6 +21,18 @@ prep -top tmc_cpl_once_fv
 flatten
 memory_map
 opt_clean
+select -assert-count 3 n:l_fifos n:l_jobs n:a_release_held
+select -assert-count 4 n:l_bursts n:l_records n:l_beat n:l_slots
+select -assert-count 4 n:l_copies n:l_follow n:a_one_record n:a_release_written
+jobs: chformal -remove n:l_bursts n:l_records n:l_beat n:l_slots n:l_copies n:l_follow n:a_one_record n:a_release_written
+writer: chformal -remove n:a_release_held n:l_copies n:l_follow n:a_one_record n:a_release_written
+writer: chformal -assert2assume n:l_fifos n:l_jobs
+follow: chformal -assert2assume n:l_fifos n:l_jobs n:a_release_held n:l_bursts n:l_records n:l_beat n:l_slots
+splitcells
+splitnets
+opt_clean
+select -set coi t:$check %ci*
+delete @coi %n
 
 [files]
 ../rtl/tmc_pkg.sv
