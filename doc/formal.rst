@@ -47,8 +47,16 @@ done, none of zero length, all ending inside the page). The ``op`` and
 ``lines`` tasks replace the parser's outputs with free values
 (``cutpoint``) and assume ``g_push``, and ``lines`` also assumes
 ``a_op_in_page``, which ``op`` proves. No task assumes what a later one
-proves, so the chain is sound. Each harness also has a cover task that reaches a followed token at
-the far end of its unit. The lemmas (``l_*``) exist only in the proofs.
+proves, so the chain is sound. The completion writer proof is split the same
+way into three tasks. The ``jobs`` task proves that every record in the writer
+holds its own job slot (``l_jobs``) and ``a_release_held``. The ``writer`` task
+assumes ``l_jobs`` and proves the lemmas over the writer's FIFOs, beat
+registers and slot counters, and the ``follow`` task assumes all of these and
+proves the followed record's lemmas with ``a_one_record`` and
+``a_release_written``. Each harness also has a cover task that reaches a
+followed token at the far end of its unit. The lemmas (``l_*``) exist only in
+the proofs, except those of the completion writer, which its simulation twin
+also checks.
 
 Three injected faults were run against the proofs. A FIFO that never counts
 down fails ``a_count_tokens``, and a write engine whose B job mux selects on
@@ -62,9 +70,16 @@ length (``CLIP_W'(lit_a) > rem_clip`` in place of ``CLIP_W'(1) +
 CLIP_W'(lit_a) > rem_clip``) leaves the ``input`` task of ``formal-ddecode``
 undecided on ``l_parse_step``. A dispatcher that does not pop the head of an
 aborting queue (``o_pf_pop_valid = pop_go && !i_q_aborting[grant]``) leaves
-``formal-once`` undecided on ``a_alloc_pop``. A completion writer that drops
-the W beat pushed while a burst is still open (``w_push = close_old ||
-close_new``) fails ``a_release_written`` at step 10 of ``formal-cpl_once``.
+``formal-once`` undecided on ``a_alloc_pop``. Two faulty copies of the
+completion writer were run against ``formal-cpl_once``. One drops the W beat
+pushed while a burst is still open (``w_push = close_old || close_new``), and
+its ``follow`` task ends undecided on ``l_copies`` and ``l_follow``. The other
+queues a response even when it has just retired the burst's only record
+(``answer_push = i_wr_b_valid``), and its ``writer`` task ends undecided on
+``l_bursts`` and ``l_records``. The target fails on both. A bounded run of the
+same harness without the lemmas (``abc bmc3``, 16 cycles, outside the target)
+fails ``a_release_written`` at step 10 for the first copy and at step 8 for
+the second.
 
 Sizes
 -----
@@ -95,17 +110,20 @@ stops it, and longer. The prefetch RAM's read data and the watchdog expiries
 are free values (``cutpoint``), which covers every descriptor and every expiry
 time. The completion writer harness uses two queues with eight-record
 completion rings and the writer's own sizes (eight bursts outstanding, four
-beats a burst).
+beats a burst, a 32-entry info FIFO). It counts the records held per queue
+from the job slots that the writer holds, each slot naming the queue it was
+handed over with.
 
 Results
 -------
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
 yices``, or ``smtbmc bitwuzla`` for the push, page and line tasks of the
-decompression proof, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
+decompression proof and for the completion writer, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
 (``l_*``) that tie the harness counters to the unit's own state. The lemmas
-are proved together with the properties.
+are proved together with the properties, or in an earlier task of the same
+file that the later ones assume.
 
 .. list-table::
    :header-rows: 1
@@ -210,8 +228,8 @@ are proved together with the properties.
      - ``formal-once``
    * - A record handed to the completion writer appears on W exactly once before its job slot is released (``a_one_record``, ``a_release_written``), and the writer releases only slots it holds (``a_release_held``)
      - ``tmc_cpl_once_fv``
-     - abc bmc3
-     - 12 cycles
+     - k-induction
+     - unbounded (depth 2)
      - pass
      - ``formal-cpl_once``
 
@@ -235,7 +253,7 @@ Target                 Time
 ``formal-ddecode-op``  300 s, its time limit
 ``formal-once``        165 s for ``prove`` and 201 s for ``cover``,
                        each run alone
-``formal-cpl_once``    41 s for both tasks
+``formal-cpl_once``    113 s for its four tasks with ``make -j2``
 =====================  ==============================================
 
 Before these three targets were added, the full ``make formal`` took four
@@ -365,12 +383,19 @@ decompression lane.
 The exactly-once proof is split at the completion writer's input. The
 fetcher-to-writer part is a full proof, but it assumes that the fetcher
 accepts a descriptor only into a free prefetch slot, which is the fetcher's
-own assertion and is checked in simulation only. The writer part is bounded to
-12 cycles after reset. Its cover reaches the release of a followed record at
-step 7, so one record's whole life and several records around it fit in the
-bound, but eight bursts outstanding do not. With k-induction the writer part
-failed without lemmas over the writer's record buffers, and deeper bounds took
-over a minute a cycle. The lanes are abstract, so the claim covers the lanes'
+own assertion and is checked in simulation only. The writer part is also a
+full proof. Its lemmas state that the followed record has one copy in
+the writer (input register, staged record, beat registers or W FIFO) until it
+is written, that its info FIFO entry lies behind the records of every burst
+answered or sent before its own, and that the last beat of its burst is still
+in the W FIFO. The harness numbers the records in info FIFO order and keeps the
+number that ends each sent or answered burst, so that a lemma compares a burst
+only with the one before it. It also keeps the info FIFO entry of every job
+slot, so that no two entries are compared. With sums over the FIFOs and
+pairwise job checks instead, Yices did not finish the induction step within
+ten minutes. With the present lemmas Yices still ran past 200 seconds on the
+job and record lemmas, which Bitwuzla proves in under two minutes, and ``abc
+pdr`` without lemmas had not converged after twenty minutes. The lanes are abstract, so the claim covers the lanes'
 seam (one done report a job, errors before done) and not their internals.
 Verify jobs take part, but a compression lane holds one job here instead of
 two.
