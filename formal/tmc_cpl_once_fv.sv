@@ -226,10 +226,7 @@ module tmc_cpl_once_fv
     end
   end
 
-  // Induction view of the writer. The followed record is tracked through its
-  // info FIFO entry and its burst's entry in the sent FIFO. FIFO entries are
-  // read by their own index, with their place behind the head where order
-  // matters.
+  // induction view of the writer
   localparam int unsigned INFO_DEPTH = NUM_JOBS;
   localparam int unsigned INFO_PTR_W = $clog2(INFO_DEPTH);
   localparam int unsigned W_DEPTH = 4;
