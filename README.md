@@ -88,6 +88,9 @@ latency of 80 cycles for the throughput and latency figures.
 | Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.3% (877 of 883 points) | `make coverage` |
 | Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 98.9% (1,135 of 1,148 points) | `make coverage` |
 | Cover points of the test plan | every bin hit or given a reason | 135 of 207 hit, 72 empty, each with a reason | `make coverage` |
+| Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
+| Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog) | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
+| Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met, 2 ps to spare | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit | `make synth-units` |
 | Layout at 2,353 ps: `tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl` | routed, no DRC, no negative WC setup or BC hold slack | met by all four (worst setup 138 ps, worst hold 28 ps) | `make pnr`, `make pnr-report` |
@@ -117,16 +120,17 @@ with its reason.
   not repeated.
 - The macros' Liberty files give one operating point, so their timing is the
   same at the slow and the fast corner.
-- Decompression bounds (`doc/formal.rst`): the input bound, the parser push
-  seam and the line bounds are proved on a 256-byte page, but the page bound
-  (`formal-ddecode-op`) stays undecided within its 300 s limit. It runs in CI
-  and is counted as failed without failing the step. The line bounds assume
-  it. The cycle bound is checked in simulation only, and literal runs of 270
-  bytes or more are not reachable on the proof's page size.
-- Exactly one completion per accepted descriptor is proved without a depth
-  bound from the fetcher to the completion writer's input, and only to 12
-  cycles inside the writer. After a record write error, later records of that
-  queue are written but not published, the one stated exception.
+- The decompression bounds are proved on a 256-byte page only, where literal
+  runs of 270 bytes or more always overrun the page, so the second literal
+  extension byte is checked in simulation on 4 KB pages only. The proved
+  cycle bound counts only cycles that do not wait on memory, and the job
+  watchdog covers memory that never answers.
+- Exactly one completion per accepted descriptor is proved in two parts that
+  meet at the completion writer's input. The fetcher part assumes the
+  fetcher's own rule that it accepts a descriptor only into a free prefetch
+  slot, which is checked in simulation only. After a record write error,
+  later records of that queue are written but not published, the one stated
+  exception.
 - `regs_header` fails in Verilator only: it reads registers as 0 there and
   trips the top's APB enable assertion, and passes in the simulator. A race
   in that testbench's APB driving is suspected, not confirmed.
