@@ -435,7 +435,7 @@ Measured coverage
 These figures are from ``make coverage`` on the RTL and tests as they stood
 when this section was written, with ``COV_JOBS=4``. Every one of the 44 rows
 that run RTL was built and run. 43 passed and ``regs_header`` failed in
-Verilator only (see below). From an empty build folder the run took 40 minutes
+Verilator only, for the reason given below. From an empty build folder the run took 40 minutes
 on a machine shared with other work (load average 33 to 46 on 8 cores), of
 which the top-level build took 26 minutes and ``detect`` 12. How long the step
 takes on an idle 8-core machine, as in CI, was not measured.
@@ -460,10 +460,16 @@ Every other module reached every point. The annotated sources that the run
 leaves in ``build/coverage/annotated`` mark each point missed. Of the 207
 bins, 131 were hit and 76 are empty, each with the reason given above.
 
-``regs_header`` reads every second register as 0 in Verilator while it passes
-in the simulator. Its testbench samples ``PRDATA`` at the clock edge that ends
-the access, which the two simulators may order differently. This cause is
-suspected and not confirmed.
+``regs_header`` failed in that run because its testbench gave the APB select
+two nonblocking assignments in one time step, 0 at the end of one read and 1
+at the start of the next. Verilator 5.052 kept 0, the assignment that comes
+later in the source, where the simulator keeps the one executed last. Every
+second setup phase therefore had the select low, the read returned 0, and the
+top's ``a_apb_enable_selected`` assertion fired. The testbench now drives the
+bus with blocking assignments at the falling edge and samples a quarter period
+before the rising edge, as the other testbenches do. It passes in Verilator
+(``make coverage ONLY=regs_header``) and in the simulator (``make test
+ONLY=regs_header``), and it is no longer listed in ``dv/coverage_known.txt``.
 
 Results
 -------

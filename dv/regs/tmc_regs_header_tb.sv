@@ -3,7 +3,7 @@ module tmc_regs_header_tb;
 
   import "DPI-C" function int tmc_header_entries();
   import "DPI-C" function void tmc_header_entry(
-    input int index,
+    input  int index,
     output int offset,
     output int reset_value,
     output int mask
@@ -15,86 +15,97 @@ module tmc_regs_header_tb;
   logic                  penable;
   logic                  pwrite;
   logic [APB_ADDR_W-1:0] paddr;
-  logic [31:0]           pwdata;
-  logic [31:0]           prdata;
+  logic [          31:0] pwdata;
+  logic [          31:0] prdata;
   logic                  pready;
   logic                  pslverr;
   int                    errors;
 
+  localparam real HALF_PERIOD = 1.176;
+  localparam real SAMPLE_DELAY = HALF_PERIOD / 2.0;
+  localparam int MAX_WAIT = 16;
+
   initial clk = 1'b0;
-  always #1.176 clk = ~clk;
+  always #(HALF_PERIOD) clk = ~clk;
 
   tmc_top u_dut (
-    .i_clk         (clk),
-    .i_rst_n       (rst_n),
-    .i_psel        (psel),
-    .i_penable     (penable),
-    .i_pwrite      (pwrite),
-    .i_paddr       (paddr),
-    .i_pwdata      (pwdata),
-    .i_pstrb       (4'hF),
-    .i_pprot       (3'b000),
-    .o_prdata      (prdata),
-    .o_pready      (pready),
-    .o_pslverr     (pslverr),
-    .o_axi_arvalid (),
-    .i_axi_arready (1'b0),
-    .o_axi_arid    (),
-    .o_axi_araddr  (),
-    .o_axi_arlen   (),
-    .o_axi_arsize  (),
-    .o_axi_arburst (),
-    .o_axi_arlock  (),
-    .o_axi_arcache (),
-    .o_axi_arprot  (),
-    .o_axi_arqos   (),
-    .i_axi_rvalid  (1'b0),
-    .o_axi_rready  (),
-    .i_axi_rid     ('0),
-    .i_axi_rdata   ('0),
-    .i_axi_rresp   ('0),
-    .i_axi_rlast   (1'b0),
-    .o_axi_awvalid (),
-    .i_axi_awready (1'b0),
-    .o_axi_awid    (),
-    .o_axi_awaddr  (),
-    .o_axi_awlen   (),
-    .o_axi_awsize  (),
-    .o_axi_awburst (),
-    .o_axi_awlock  (),
-    .o_axi_awcache (),
-    .o_axi_awprot  (),
-    .o_axi_awqos   (),
-    .o_axi_wvalid  (),
-    .i_axi_wready  (1'b0),
-    .o_axi_wdata   (),
-    .o_axi_wstrb   (),
-    .o_axi_wlast   (),
-    .i_axi_bvalid  (1'b0),
-    .o_axi_bready  (),
-    .i_axi_bid     ('0),
-    .i_axi_bresp   ('0),
-    .o_irq         (),
-    .o_irq_err     ()
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_psel       (psel),
+    .i_penable    (penable),
+    .i_pwrite     (pwrite),
+    .i_paddr      (paddr),
+    .i_pwdata     (pwdata),
+    .i_pstrb      (4'hF),
+    .i_pprot      (3'b000),
+    .o_prdata     (prdata),
+    .o_pready     (pready),
+    .o_pslverr    (pslverr),
+    .o_axi_arvalid(),
+    .i_axi_arready(1'b0),
+    .o_axi_arid   (),
+    .o_axi_araddr (),
+    .o_axi_arlen  (),
+    .o_axi_arsize (),
+    .o_axi_arburst(),
+    .o_axi_arlock (),
+    .o_axi_arcache(),
+    .o_axi_arprot (),
+    .o_axi_arqos  (),
+    .i_axi_rvalid (1'b0),
+    .o_axi_rready (),
+    .i_axi_rid    ('0),
+    .i_axi_rdata  ('0),
+    .i_axi_rresp  ('0),
+    .i_axi_rlast  (1'b0),
+    .o_axi_awvalid(),
+    .i_axi_awready(1'b0),
+    .o_axi_awid   (),
+    .o_axi_awaddr (),
+    .o_axi_awlen  (),
+    .o_axi_awsize (),
+    .o_axi_awburst(),
+    .o_axi_awlock (),
+    .o_axi_awcache(),
+    .o_axi_awprot (),
+    .o_axi_awqos  (),
+    .o_axi_wvalid (),
+    .i_axi_wready (1'b0),
+    .o_axi_wdata  (),
+    .o_axi_wstrb  (),
+    .o_axi_wlast  (),
+    .i_axi_bvalid (1'b0),
+    .o_axi_bready (),
+    .i_axi_bid    ('0),
+    .i_axi_bresp  ('0),
+    .o_irq        (),
+    .o_irq_err    ()
   );
 
+  // Drive at the falling edge and sample before the rising one. Verilator can
+  // commit two nonblocking writes to one signal in a time step out of order,
+  // and a read at the edge that ends the access races the design.
   task automatic apb_read(input int address, output logic [31:0] data, output logic error);
     int waited;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= 1'b0;
-    paddr   <= APB_ADDR_W'(address);
-    @(posedge clk);
-    penable <= 1'b1;
-    waited = 0;
-    do begin
-      @(posedge clk);
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = APB_ADDR_W'(address);
+    @(negedge clk);
+    penable = 1'b1;
+    waited  = 0;
+    #(SAMPLE_DELAY);
+    while (pready !== 1'b1 && waited < MAX_WAIT) begin
+      @(negedge clk);
+      #(SAMPLE_DELAY);
       waited++;
-    end while (!pready && waited < 16);
+    end
     data  = prdata;
-    error = pslverr | !pready;
-    psel    <= 1'b0;
-    penable <= 1'b0;
+    error = pslverr !== 1'b0 || pready !== 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
   endtask
 
   initial begin
@@ -117,8 +128,9 @@ module tmc_regs_header_tb;
       tmc_header_entry(index, offset, reset_value, mask);
       apb_read(offset, data, error);
       if (error || ((data ^ reset_value) & mask) != 0) begin
-        $display("header mismatch at 0x%03x: read 0x%08x error %0d, header expects 0x%08x under 0x%08x",
-                 offset, data, error, reset_value, mask);
+        $display(
+          "header mismatch at 0x%03x: read 0x%08x error %0d, header expects 0x%08x under 0x%08x",
+          offset, data, error, reset_value, mask);
         errors++;
       end
     end
