@@ -87,17 +87,24 @@ hands each to the scoreboard, and writes ``CQ_HEAD`` no further than the
 ``CQ_TAIL`` that it reads back. Setting up or enabling a queue clears its CQ
 memory first.
 
-The interrupt sink counts the records of each record burst with an OKAY
-response per queue, one a cycle from the B response, and predicts each raise
-from ``IRQ_COUNT`` and ``IRQ_TIME``. Because ``CQ_TAIL`` moves a few cycles
-after the B response, a raise is accepted from 2 cycles before to 12 cycles
-after the predicted cycle. A raise with no prediction in that window is an
-error, and so is a predicted raise that does not come while the line stays
-low through the window. A predicted raise in a window where the line was high
-is counted as hidden. After a record burst of a queue gets an error response,
-the queue's later records are lost, and the sink counts none of them until
-the queue is configured again. The sink clears ``IRQ_STATUS`` as soon as it
-sees the line high.
+The interrupt sink gives every record of a record burst a publication cycle,
+one a cycle from the B response. Records retire one a cycle whatever their
+queue, so a burst answered while an earlier one is still retiring follows it.
+The sink counts the records with an OKAY response per queue and predicts each
+raise from ``IRQ_COUNT`` and ``IRQ_TIME``, with the specification's rule for a
+record published in the cycle of a time raise. A time raise is taken one
+cycle after it is due, once every record of that cycle has been counted.
+Because ``CQ_TAIL`` moves a few cycles after the B response, a raise is
+accepted from 2 cycles before to 12 cycles after the predicted cycle. A raise
+with no prediction in that window is an error, and so is a predicted raise
+that does not come while the line stays low through the window. A predicted
+raise in a window where the line was high is counted as hidden. The window
+also hides a shift of a few cycles, so a record counted in the wrong interval
+is caught only where it changes whether a raise comes, not where it moves one.
+After a record burst of a queue gets an error response, the queue's later
+records are lost, and the sink counts none of them until the queue is
+configured again. The sink clears ``IRQ_STATUS`` as soon as it sees the line
+high.
 
 Scoreboard
 ~~~~~~~~~~
@@ -271,7 +278,9 @@ outstanding               1, 2 to 8, 9 to 16, 17 to 31 and 32, for reads and
                           for writes
 events                    read error, write error, interleaved read data,
                           partial write strobe, CQ wrap, interrupt raise,
-                          raise while pending
+                          raise while pending, a record in the cycle of a
+                          time raise that opens the next interval or
+                          reaches the count and closes the current one
 ========================  ===================================================
 
 Target measurements

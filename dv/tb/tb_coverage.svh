@@ -50,6 +50,8 @@ class tb_coverage;
       bins ring_wrap = {4};
       bins irq_raise = {5};
       bins irq_hidden = {6};
+      bins irq_time_opens = {7};
+      bins irq_time_closes = {8};
     }
   endgroup
 
@@ -74,5 +76,7 @@ typedef enum int {
   COV_PARTIAL_STROBE = 3,
   COV_RING_WRAP = 4,
   COV_IRQ_RAISE = 5,
-  COV_IRQ_HIDDEN = 6
+  COV_IRQ_HIDDEN = 6,
+  COV_IRQ_TIME_OPENS = 7,
+  COV_IRQ_TIME_CLOSES = 8
 } tb_cov_event_e;

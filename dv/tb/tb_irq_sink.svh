@@ -14,6 +14,7 @@ class tb_irq_sink extends tb_b_listener;
   int count[NUM_QUEUES];
   bit timing[NUM_QUEUES];
   longint unsigned timer_start[NUM_QUEUES];
+  longint unsigned retire_next;
   longint unsigned predicted[NUM_QUEUES][$];
   bit previous[NUM_QUEUES];
   bit clearing[NUM_QUEUES];
@@ -21,6 +22,8 @@ class tb_irq_sink extends tb_b_listener;
   int raises[NUM_QUEUES];
   int hidden[NUM_QUEUES];
   bit lost[NUM_QUEUES];
+  int time_opens;
+  int time_closes;
 
   function new(int instance_id, tb_host host);
     this.instance_id = instance_id;
@@ -38,6 +41,7 @@ class tb_irq_sink extends tb_b_listener;
   endfunction
 
   function void reset_state();
+    retire_next = 0;
     foreach (count[q]) begin
       configure(q, 0, 0);
       previous[q] = 0;
@@ -61,14 +65,48 @@ class tb_irq_sink extends tb_b_listener;
     timing[q] = 0;
   endfunction
 
-  // the records of one burst are published one a cycle after its response;
-  // after a record write error the queue's later records are lost, not published
+  // a record in the cycle of a time raise opens the next interval, unless it
+  // also reaches the count and closes the current one
+  function void publish(int q, longint unsigned when);
+    longint unsigned due;
+    if (timing[q] && time_limit[q] != 0) begin
+      due = timer_start[q] + 64'(time_limit[q]);
+      if (when == due && count_limit[q] != 0 && count[q] + 1 >= count_limit[q]) begin
+        raise(q, when);
+        tb_coverage::get().event_cg.sample(COV_IRQ_TIME_CLOSES);
+        time_closes++;
+        return;
+      end
+      if (when >= due) begin
+        raise(q, due);
+        if (when == due) begin
+          tb_coverage::get().event_cg.sample(COV_IRQ_TIME_OPENS);
+          time_opens++;
+        end
+      end
+    end
+    count[q]++;
+    if (!timing[q]) begin
+      timing[q] = 1;
+      timer_start[q] = when;
+    end
+    if (count_limit[q] != 0 && count[q] >= count_limit[q]) begin
+      raise(q, when);
+    end
+  endfunction
+
+  // Records retire one a cycle across all queues, so a burst answered while
+  // another is still retiring waits for it. Records of a burst with an error
+  // response take their cycles too, and the queue's later records are lost.
   virtual function void write_done_records(int instance_id, int id, longint unsigned addr,
                                            int resp, int records, longint unsigned cycle);
     int q;
+    longint unsigned first;
     if (instance_id != this.instance_id || id != 0) begin
       return;
     end
+    first = cycle > retire_next ? cycle : retire_next;
+    retire_next = first + 64'(records);
     q = queue_of(addr);
     if (q < 0) begin
       return;
@@ -80,14 +118,7 @@ class tb_irq_sink extends tb_b_listener;
       return;
     end
     for (int r = 0; r < records; r++) begin
-      count[q]++;
-      if (!timing[q]) begin
-        timing[q] = 1;
-        timer_start[q] = cycle + 64'(r);
-      end
-      if (count_limit[q] != 0 && count[q] >= count_limit[q]) begin
-        raise(q, cycle + 64'(r));
-      end
+      publish(q, first + 64'(r));
     end
   endfunction
 
@@ -101,8 +132,10 @@ class tb_irq_sink extends tb_b_listener;
         reset_state();
         continue;
       end
+      // a time raise is taken a cycle late, once every record of its own
+      // cycle has been seen, and is predicted at the cycle it is due
       foreach (count[q]) begin
-        if (timing[q] && time_limit[q] != 0 && now - timer_start[q] >= 64'(time_limit[q])) begin
+        if (timing[q] && time_limit[q] != 0 && now > timer_start[q] + 64'(time_limit[q])) begin
           raise(q, timer_start[q] + 64'(time_limit[q]));
         end
         observe(q, vif.irq[q] === 1'b1, now);

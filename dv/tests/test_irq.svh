@@ -1,7 +1,30 @@
 class test_irq extends tb_test;
+  localparam int HELD_JOBS = 6;
+  localparam int HELD_TIME = 2;
+  localparam int HELD_OPENS = 4;
+  localparam int HELD_CLOSES = 5;
+
   function new(tb_env env);
     super.new(env, "irq");
   endfunction
+
+  // Records held behind their responses are published one a cycle on release,
+  // so with IRQ_TIME 2 the third record lands in the cycle of the time raise.
+  task held_records(int q, int count);
+    byte unsigned zero[];
+    zero = new[PAGE_4K];
+    env.irq[0].configure(q, count, HELD_TIME);
+    env.host[0].setup_queue(q, 4, 4, 1, count, HELD_TIME);
+    env.port[0].b_hold[0] = 1;
+    for (int i = 0; i < HELD_JOBS; i++) begin
+      env.host[0].post(q, new_compress(0, zero, 0));
+    end
+    env.host[0].ring(q);
+    repeat (4000) @(negedge env.ctl[0].clk);
+    env.port[0].b_hold[0] = 0;
+    env.host[0].wait_done(100_000);
+    repeat (200) @(negedge env.ctl[0].clk);
+  endtask
 
   virtual task run();
     byte unsigned page[];
@@ -29,6 +52,15 @@ class test_irq extends tb_test;
     env.host[0].wait_done(500_000);
     repeat (3000) @(negedge env.ctl[0].clk);
 
+    // a record in the cycle of a time raise, then one that also reaches the count
+    held_records(HELD_OPENS, 0);
+    held_records(HELD_CLOSES, 3);
+    figure($sformatf("held records: %0d opened and %0d closed an interval at a time raise",
+                     env.irq[0].time_opens, env.irq[0].time_closes));
+    if (env.irq[0].time_opens == 0 || env.irq[0].time_closes == 0) begin
+      tb_report::error("the held records did not meet a time raise as intended");
+    end
+
     for (int q = 0; q < 4; q++) begin
       figure($sformatf("queue %0d count %0d time %0d: %0d interrupts, %0d hidden while pending",
                        q, counts[q], times[q], env.irq[0].raises[q], env.irq[0].hidden[q]));
@@ -37,7 +69,7 @@ class test_irq extends tb_test;
         tb_report::error($sformatf("queue %0d never raised its interrupt", q));
       end
     end
-    for (int q = 4; q < NUM_QUEUES; q++) begin
+    for (int q = HELD_CLOSES + 1; q < NUM_QUEUES; q++) begin
       if (env.irq[0].raises[q] != 0) begin
         tb_report::error($sformatf("idle queue %0d raised its interrupt", q));
       end
