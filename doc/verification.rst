@@ -166,8 +166,8 @@ abort and drain                                   ``abort``, ``abort_decomp``, `
                                                   ``regs``
 verify mode                                       ``verify``, ``dual``
 weighted round-robin                              ``wrr``
-interrupt coalescing                              ``irq``, ``irq_pending``, and the sink
-                                                  in every test
+interrupt coalescing                              ``irq``, ``irq_pending``, ``random``,
+                                                  and the sink in every test
 error log, ``ERR_STATUS``, ``o_irq_err``          ``axi_err``, ``watchdog``, ``ras_parity``,
                                                   ``ras_pbuf``, ``ras_dobuf``
 hash table parity                                 ``ras_parity``

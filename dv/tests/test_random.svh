@@ -15,6 +15,10 @@ class test_random extends tb_test;
   int write_errors;
   byte unsigned last_stream[];
   tb_record_meter meters[2];
+  int irq_count[2][NUM_QUEUES];
+  int irq_time[2][NUM_QUEUES];
+  bit holding;
+  int holds;
 
   function new(tb_env env);
     super.new(env, "random");
@@ -256,18 +260,26 @@ class test_random extends tb_test;
     int low;
     int high;
     int count;
+    int interval;
     low = $urandom_range(120, 1);
     high = low + $urandom_range(240, 0);
     env.port[inst].set_latency(low, high);
     env.port[inst].set_backpressure($urandom_range(100, 50), $urandom_range(100, 50));
     env.port[inst].interleave = $urandom_range(3, 0) != 0;
-    // coalescing by count only, because a record published in the cycle of a
-    // time raise may count towards either interval
+    // short intervals put records of one burst in the cycle of a time raise
     for (int q = 0; q < NUM_QUEUES; q++) begin
       count = $urandom_range(2, 0) == 0 ? 0 : $urandom_range(6, 1);
-      env.irq[inst].configure(q, count, 0);
+      case ($urandom_range(3, 0))
+        0: interval = 0;
+        1: interval = $urandom_range(8, 1);
+        2: interval = $urandom_range(400, 9);
+        default: interval = $urandom_range(4000, 401);
+      endcase
+      env.irq[inst].configure(q, count, interval);
       env.host[inst].setup_queue(q, $urandom_range(5, 2), $urandom_range(5, 2), $urandom_range(8, 0
-                                 ), count, 0);
+                                 ), count, interval);
+      irq_count[inst][q] = count;
+      irq_time[inst][q] = interval;
     end
     figure($sformatf(
            "instance %0d: latency %0d to %0d, ready %0d%%, valid %0d%%, interleave %0d",
@@ -278,6 +290,27 @@ class test_random extends tb_test;
            env.port[inst].r_valid_pct,
            env.port[inst].interleave
            ));
+  endtask
+
+  // Record responses are held now and then, so that records of one queue wait
+  // together and leave in bursts, one a cycle, across the interrupt intervals.
+  task hold_records(int inst);
+    int gap;
+    int span;
+    while (holding) begin
+      gap = $urandom_range(3_000, 300);
+      span = $urandom_range(2_000, 30);
+      for (int i = 0; i < gap && holding; i++) begin
+        @(negedge env.ctl[inst].clk);
+      end
+      if (!holding) begin
+        break;
+      end
+      env.port[inst].b_hold[0] = 1;
+      holds++;
+      repeat (span) @(negedge env.ctl[inst].clk);
+      env.port[inst].b_hold[0] = 0;
+    end
   endtask
 
   virtual task run();
@@ -298,10 +331,16 @@ class test_random extends tb_test;
     end
 
     start = env.host[0].cycle();
+    holding = 1;
+    fork
+      hold_records(0);
+      hold_records(1);
+    join_none
     fork
       run_jobs(0, jobs[0], NUM_QUEUES, 20_000_000);
       run_jobs(1, jobs[1], NUM_QUEUES, 20_000_000);
     join
+    holding = 0;
     env.mem.clear_errors();
 
     figure($sformatf(
@@ -347,5 +386,37 @@ class test_random extends tb_test;
            env.sb.by_status[ST_STREAM_CRC_ERR],
            env.sb.by_status[ST_CRC_ERR]
            ));
+    check_interrupts();
   endtask
+
+  // the sink checks every raise; here every queue with coalescing on must have raised
+  function void check_interrupts();
+    int queues[4];
+    int raises;
+    int hidden;
+    for (int inst = 0; inst < 2; inst++) begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        queues[int'(irq_count[inst][q] != 0)+2*int'(irq_time[inst][q] != 0)]++;
+        raises += env.irq[inst].raises[q];
+        hidden += env.irq[inst].hidden[q];
+        if ((irq_count[inst][q] != 0 || irq_time[inst][q] != 0) && env.irq[inst].raises[q] == 0)
+        begin
+          tb_report::error($sformatf("irq%0d q %0d (count %0d, time %0d) never raised", inst, q,
+                                     irq_count[inst][q], irq_time[inst][q]));
+        end
+      end
+    end
+    figure($sformatf(
+           "coalescing: %0d queues off, %0d by count, %0d by time, %0d by both; %0d record holds; %0d interrupts, %0d hidden while pending, %0d records opening and %0d closing an interval at a time raise",
+           queues[0],
+           queues[1],
+           queues[2],
+           queues[3],
+           holds,
+           raises,
+           hidden,
+           env.irq[0].time_opens + env.irq[1].time_opens,
+           env.irq[0].time_closes + env.irq[1].time_closes
+           ));
+  endfunction
 endclass
