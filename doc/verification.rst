@@ -469,10 +469,13 @@ Every other module reached every point. The annotated sources that the run
 leaves in ``build/coverage/annotated`` mark each point missed. Of the 207
 bins, 131 were hit and 76 are empty, each with the reason given above.
 
-``regs_header`` failed in that run because its testbench gave the APB select
-two nonblocking assignments in one time step, 0 at the end of one read and 1
-at the start of the next. Verilator 5.052 kept 0, the assignment that comes
-later in the source, where the simulator keeps the one executed last. Every
+``regs_header`` failed in that run because its testbench, reading the
+registers in a loop, gave the APB select two nonblocking assignments in one
+time step, 0 at the end of one read and 1 at the start of the next. Verilator
+5.052 kept 0, the assignment that comes later in the source, where the
+simulator keeps the one executed last. A small testbench with no design shows
+the same in Verilator when the reads are called from a loop, and not when
+they are written out one after another. Every
 second setup phase therefore had the select low, the read returned 0, and the
 top's ``a_apb_enable_selected`` assertion fired. The testbench now drives the
 bus with blocking assignments at the falling edge and samples a quarter period
