@@ -561,3 +561,57 @@ Test             Seeds    Failed    Time for all seeds (s)
 ``dual``         1 to 20  none      1,089
 ``random``       1 to 20  none      1,330
 ===============  =======  ========  ===================================
+
+Time coalescing and a further seed sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are on ``random`` with time coalescing and held record responses,
+``irq`` with its held records, ``smoke`` with its word-mode page and the
+interrupt sink that models record retirement. They ran in the simulator, and
+in Verilator 5.052 where the verdict says both, at a load of 20 to 25 on 8
+cores.
+
+===========================  ===================================================  ==========
+Test                         Result                                               Verdict
+===========================  ===================================================  ==========
+``smoke``                    a byte-mode and a word-mode page each compressed     pass, both
+                             and decompressed
+``irq``                      every raise as predicted, and 2 records opened and   pass, both
+                             2 closed an interval at a time raise
+``irq_pending``              every check                                          pass, both
+``random``, seeds 1 to 4     138 to 176 interrupts per run, every queue with      pass, both
+                             coalescing on raised, and one record in the cycle
+                             of a time raise in two runs of each simulator
+``cpl_rate``, ``cpl_err``    as before                                            pass
+===========================  ===================================================  ==========
+
+``make seeds`` (``JOBS=2``) then ran the tests below. Except for ``random``,
+whose traffic changed with these additions, no earlier sweep used these
+seeds. The first four ``random`` seeds ran one at a time.
+
+===============  ========  ======  ======================
+Test             Seeds     Failed  Time for all seeds (s)
+===============  ========  ======  ======================
+``random``       5 to 24   none    2,251
+``abort``        21 to 30  none    172
+``axi_err``      21 to 30  none    161
+``drain``        81 to 90  none    163
+``reset``        21 to 30  none    141
+``watchdog``     21 to 30  none    198
+``ras_pbuf``     21 to 30  none    73
+``ras_dobuf``    21 to 30  none    82
+``ras_parity``   21 to 30  none    70
+``cpl_err``      21 to 30  none    163
+===============  ========  ======  ======================
+
+Over the 20 ``random`` seeds the sink checked 3,041 interrupts and counted
+102 raises as hidden. A record fell in the cycle of a time raise 9 times,
+each opening the next interval, and never reached the count there, so the
+closing case is run only by ``irq``. Record bursts held at most 3 records.
+
+The interrupt checks were tried against two copies of the sink with a planted
+fault, outside the project. A sink that predicts each time raise 30 cycles
+late fails ``random`` seed 1 with 101 errors. A sink that keeps a record
+published in the cycle of a time raise in the closing interval passes every
+raise check of ``irq`` and fails only its own count of such records, which
+shows that the acceptance window cannot tell the two rules apart.
