@@ -101,6 +101,10 @@ that does not come while the line stays low through the window. A predicted
 raise in a window where the line was high is counted as hidden. The window
 also hides a shift of a few cycles, so a record counted in the wrong interval
 is caught only where it changes whether a raise comes, not where it moves one.
+``irq`` therefore also lets two held records through exactly ``IRQ_TIME``
+cycles apart, with the port's hold changed between its drive and its sample,
+so that the rule decides whether a second interrupt comes after the first has
+been cleared.
 After a record burst of a queue gets an error response, the queue's later
 records are lost, and the sink counts none of them until the queue is
 configured again. The sink clears ``IRQ_STATUS`` as soon as it sees the line
@@ -576,8 +580,10 @@ Test                         Result                                             
 ===========================  ===================================================  ==========
 ``smoke``                    a byte-mode and a word-mode page each compressed     pass, both
                              and decompressed
-``irq``                      every raise as predicted, and 2 records opened and   pass, both
+``irq`` with held records    every raise as predicted, and 2 records opened and   pass, both
                              2 closed an interval at a time raise
+``irq`` with spaced records  2 interrupts on queue 6 and 1 on queue 7, as the     pass
+                             rule gives them
 ``irq_pending``              every check                                          pass, both
 ``random``, seeds 1 to 4     138 to 176 interrupts per run, every queue with      pass, both
                              coalescing on raised, and one record in the cycle
@@ -612,6 +618,8 @@ closing case is run only by ``irq``. Record bursts held at most 3 records.
 The interrupt checks were tried against two copies of the sink with a planted
 fault, outside the project. A sink that predicts each time raise 30 cycles
 late fails ``random`` seed 1 with 101 errors. A sink that keeps a record
-published in the cycle of a time raise in the closing interval passes every
-raise check of ``irq`` and fails only its own count of such records, which
-shows that the acceptance window cannot tell the two rules apart.
+published in the cycle of a time raise in the closing interval passed every
+raise check of ``irq`` while it had only the held records, which showed that
+the acceptance window cannot tell the two rules apart. With the spaced
+records added, the same sink fails ``irq`` on an interrupt of queue 6 that it
+did not predict.
