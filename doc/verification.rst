@@ -593,7 +593,8 @@ Test                         Result                                             
 
 ``make seeds`` (``JOBS=2``) then ran the tests below. Except for ``random``,
 whose traffic changed with these additions, no earlier sweep used these
-seeds. The first four ``random`` seeds ran one at a time.
+seeds. The first four ``random`` seeds ran one at a time, and ``irq`` ran
+with its spaced records.
 
 ===============  ========  ======  ======================
 Test             Seeds     Failed  Time for all seeds (s)
@@ -608,6 +609,7 @@ Test             Seeds     Failed  Time for all seeds (s)
 ``ras_dobuf``    21 to 30  none    82
 ``ras_parity``   21 to 30  none    70
 ``cpl_err``      21 to 30  none    163
+``irq``          1 to 6    none    about 132
 ===============  ========  ======  ======================
 
 Over the 20 ``random`` seeds the sink checked 3,041 interrupts and counted
