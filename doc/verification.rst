@@ -582,7 +582,7 @@ Test                         Result                                             
                              and decompressed
 ``irq`` with held records    every raise as predicted, and 2 records opened and   pass, both
                              2 closed an interval at a time raise
-``irq`` with spaced records  2 interrupts on queue 6 and 1 on queue 7, as the     pass
+``irq`` with spaced records  2 interrupts on queue 6 and 1 on queue 7, as the     pass, both
                              rule gives them
 ``irq_pending``              every check                                          pass, both
 ``random``, seeds 1 to 4     138 to 176 interrupts per run, every queue with      pass, both
