@@ -612,7 +612,11 @@ Test             Seeds     Failed  Time for all seeds (s)
 ``irq``          1 to 6    none    about 132
 ===============  ========  ======  ======================
 
-Over the 20 ``random`` seeds the sink checked 3,041 interrupts and counted
+The Verilator build of the testbench also ran ``random`` on seeds 25 to 34
+and ``irq`` on seeds 1 to 6, two at a time, outside ``make``. Every run
+passed.
+
+Over the 20 ``random`` seeds of the simulator the sink checked 3,041 interrupts and counted
 102 raises as hidden. A record fell in the cycle of a time raise 9 times,
 each opening the next interval, and never reached the count there, so the
 closing case is run only by ``irq``. Record bursts held at most 3 records.
