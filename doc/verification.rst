@@ -87,17 +87,28 @@ hands each to the scoreboard, and writes ``CQ_HEAD`` no further than the
 ``CQ_TAIL`` that it reads back. Setting up or enabling a queue clears its CQ
 memory first.
 
-The interrupt sink counts the records of each record burst with an OKAY
-response per queue, one a cycle from the B response, and predicts each raise
-from ``IRQ_COUNT`` and ``IRQ_TIME``. Because ``CQ_TAIL`` moves a few cycles
-after the B response, a raise is accepted from 2 cycles before to 12 cycles
-after the predicted cycle. A raise with no prediction in that window is an
-error, and so is a predicted raise that does not come while the line stays
-low through the window. A predicted raise in a window where the line was high
-is counted as hidden. After a record burst of a queue gets an error response,
-the queue's later records are lost, and the sink counts none of them until
-the queue is configured again. The sink clears ``IRQ_STATUS`` as soon as it
-sees the line high.
+The interrupt sink gives every record of a record burst a publication cycle,
+one a cycle from the B response. Records retire one a cycle whatever their
+queue, so a burst answered while an earlier one is still retiring follows it.
+The sink counts the records with an OKAY response per queue and predicts each
+raise from ``IRQ_COUNT`` and ``IRQ_TIME``, with the specification's rule for a
+record published in the cycle of a time raise. A time raise is taken one
+cycle after it is due, once every record of that cycle has been counted.
+Because ``CQ_TAIL`` moves a few cycles after the B response, a raise is
+accepted from 2 cycles before to 12 cycles after the predicted cycle. A raise
+with no prediction in that window is an error, and so is a predicted raise
+that does not come while the line stays low through the window. A predicted
+raise in a window where the line was high is counted as hidden. The window
+also hides a shift of a few cycles, so a record counted in the wrong interval
+is caught only where it changes whether a raise comes, not where it moves one.
+``irq`` therefore also lets two held records through exactly ``IRQ_TIME``
+cycles apart, with the port's hold changed between its drive and its sample,
+so that the rule decides whether a second interrupt comes after the first has
+been cleared.
+After a record burst of a queue gets an error response, the queue's later
+records are lost, and the sink counts none of them until the queue is
+configured again. The sink clears ``IRQ_STATUS`` as soon as it sees the line
+high.
 
 Scoreboard
 ~~~~~~~~~~
@@ -159,8 +170,8 @@ abort and drain                                   ``abort``, ``abort_decomp``, `
                                                   ``regs``
 verify mode                                       ``verify``, ``dual``
 weighted round-robin                              ``wrr``
-interrupt coalescing                              ``irq``, ``irq_pending``, and the sink
-                                                  in every test
+interrupt coalescing                              ``irq``, ``irq_pending``, ``random``,
+                                                  and the sink in every test
 error log, ``ERR_STATUS``, ``o_irq_err``          ``axi_err``, ``watchdog``, ``ras_parity``,
                                                   ``ras_pbuf``, ``ras_dobuf``
 hash table parity                                 ``ras_parity``
@@ -271,7 +282,9 @@ outstanding               1, 2 to 8, 9 to 16, 17 to 31 and 32, for reads and
                           for writes
 events                    read error, write error, interleaved read data,
                           partial write strobe, CQ wrap, interrupt raise,
-                          raise while pending
+                          raise while pending, a record in the cycle of a
+                          time raise that opens the next interval or
+                          reaches the count and closes the current one
 ========================  ===================================================
 
 Target measurements
@@ -435,7 +448,7 @@ Measured coverage
 These figures are from ``make coverage`` on the RTL and tests as they stood
 when this section was written, with ``COV_JOBS=4``. Every one of the 44 rows
 that run RTL was built and run. 43 passed and ``regs_header`` failed in
-Verilator only (see below). From an empty build folder the run took 40 minutes
+Verilator only, for the reason given below. From an empty build folder the run took 40 minutes
 on a machine shared with other work (load average 33 to 46 on 8 cores), of
 which the top-level build took 26 minutes and ``detect`` 12. How long the step
 takes on an idle 8-core machine, as in CI, was not measured.
@@ -460,10 +473,19 @@ Every other module reached every point. The annotated sources that the run
 leaves in ``build/coverage/annotated`` mark each point missed. Of the 207
 bins, 131 were hit and 76 are empty, each with the reason given above.
 
-``regs_header`` reads every second register as 0 in Verilator while it passes
-in the simulator. Its testbench samples ``PRDATA`` at the clock edge that ends
-the access, which the two simulators may order differently. This cause is
-suspected and not confirmed.
+``regs_header`` failed in that run because its testbench, reading the
+registers in a loop, gave the APB select two nonblocking assignments in one
+time step, 0 at the end of one read and 1 at the start of the next. Verilator
+5.052 kept 0, the assignment that comes later in the source, where the
+simulator keeps the one executed last. A small testbench with no design shows
+the same in Verilator when the reads are called from a loop, and not when
+they are written out one after another. Every
+second setup phase therefore had the select low, the read returned 0, and the
+top's ``a_apb_enable_selected`` assertion fired. The testbench now drives the
+bus with blocking assignments at the falling edge and samples a quarter period
+before the rising edge, as the other testbenches do. It passes in Verilator
+(``make coverage ONLY=regs_header``) and in the simulator (``make test
+ONLY=regs_header``), and it is no longer listed in ``dv/coverage_known.txt``.
 
 Results
 -------
@@ -543,3 +565,67 @@ Test             Seeds    Failed    Time for all seeds (s)
 ``dual``         1 to 20  none      1,089
 ``random``       1 to 20  none      1,330
 ===============  =======  ========  ===================================
+
+Time coalescing and a further seed sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are on ``random`` with time coalescing and held record responses,
+``irq`` with its held records, ``smoke`` with its word-mode page and the
+interrupt sink that models record retirement. They ran in the simulator, and
+in Verilator 5.052 where the verdict says both, at a load of 20 to 25 on 8
+cores.
+
+===========================  ===================================================  ==========
+Test                         Result                                               Verdict
+===========================  ===================================================  ==========
+``smoke``                    a byte-mode and a word-mode page each compressed     pass, both
+                             and decompressed
+``irq`` with held records    every raise as predicted, and 2 records opened and   pass, both
+                             2 closed an interval at a time raise
+``irq`` with spaced records  2 interrupts on queue 6 and 1 on queue 7, as the     pass, both
+                             rule gives them
+``irq_pending``              every check                                          pass, both
+``random``, seeds 1 to 4     138 to 176 interrupts per run, every queue with      pass, both
+                             coalescing on raised, and one record in the cycle
+                             of a time raise in two runs of each simulator
+``cpl_rate``, ``cpl_err``    as before                                            pass
+===========================  ===================================================  ==========
+
+``make seeds`` (``JOBS=2``) then ran the tests below. Except for ``random``,
+whose traffic changed with these additions, no earlier sweep used these
+seeds. The first four ``random`` seeds ran one at a time, and ``irq`` ran
+with its spaced records.
+
+===============  ========  ======  ======================
+Test             Seeds     Failed  Time for all seeds (s)
+===============  ========  ======  ======================
+``random``       5 to 24   none    2,251
+``abort``        21 to 30  none    172
+``axi_err``      21 to 30  none    161
+``drain``        81 to 90  none    163
+``reset``        21 to 30  none    141
+``watchdog``     21 to 30  none    198
+``ras_pbuf``     21 to 30  none    73
+``ras_dobuf``    21 to 30  none    82
+``ras_parity``   21 to 30  none    70
+``cpl_err``      21 to 30  none    163
+``irq``          1 to 6    none    about 132
+===============  ========  ======  ======================
+
+The Verilator build of the testbench also ran ``random`` on seeds 25 to 34
+and ``irq`` on seeds 1 to 6, two at a time, outside ``make``. Every run
+passed.
+
+Over the 20 ``random`` seeds of the simulator the sink checked 3,041 interrupts and counted
+102 raises as hidden. A record fell in the cycle of a time raise 9 times,
+each opening the next interval, and never reached the count there, so the
+closing case is run only by ``irq``. Record bursts held at most 3 records.
+
+The interrupt checks were tried against two copies of the sink with a planted
+fault, outside the project. A sink that predicts each time raise 30 cycles
+late fails ``random`` seed 1 with 101 errors. A sink that keeps a record
+published in the cycle of a time raise in the closing interval passed every
+raise check of ``irq`` while it had only the held records, which showed that
+the acceptance window cannot tell the two rules apart. With the spaced
+records added, the same sink fails ``irq`` on an interrupt of queue 6 that it
+did not predict.
