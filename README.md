@@ -131,9 +131,6 @@ with its reason.
   slot, which is checked in simulation only. After a record write error,
   later records of that queue are written but not published, the one stated
   exception.
-- `regs_header` fails in Verilator only: it reads registers as 0 there and
-  trips the top's APB enable assertion, and passes in the simulator. A race
-  in that testbench's APB driving is suspected, not confirmed.
 - `ram_1r1w` fails in Verilator only, because its check that a same-address
   read and write returns X cannot hold in two-state values. The simulator
   runs the check.
@@ -141,8 +138,9 @@ with its reason.
   which the coverage step's Verilator build of the top is the largest part.
 - A page-buffer fill assertion of the match finder fired once in a top-level
   drain run and has not been reproduced (25 `cmf_unit`, 58
-  `clane_cmf_unit` and over 90 `top_drain` seeds, and seeds 1 to 20 of six
-  other top-level tests, with `make seeds`). `make formal-fill` proves it unreachable from the compression
+  `clane_cmf_unit` and over 100 `top_drain` seeds, seeds 1 to 20 of six other
+  top-level tests, seeds 21 to 30 of eight, and seeds 5 to 34 of `top_random`, with
+  `make seeds`). `make formal-fill` proves it unreachable from the compression
   lane's ports for any jobs, stops, read errors, halts and resets, assuming
   that 16 KB jobs go only to idle lanes and that read bursts return all their
   beats in order. A read port that returns a short or long burst, a break of
@@ -158,10 +156,8 @@ with its reason.
   single-bit error is corrected, counted in `CNT_ECC_CORR` and logged at every
   read (`doc/interface.rst`), and a second flip in it later becomes an
   uncorrectable error.
-- The random mixed-traffic test coalesces interrupts by count only. Time
-  coalescing is checked by `top_irq` and `top_irq_pending`.
-- `top_smoke` compresses in byte mode only, so at gate level word mode is
-  run only by `top_verify` (`make gate-top-verify`).
+- The random mixed-traffic test rarely places a record in the cycle of a
+  time-coalescing raise, so `top_irq` checks that rule directly.
 - Mutant M01 survives its test. It is proved equivalent by eqy as the lane
   reads it (`make formal-m01`, about 30 minutes, outside CI). M05 and M10 are
   waived as equivalent by reasoning (`dv/mutants_units.txt`).
