@@ -436,9 +436,9 @@ never asserts the reset fails it. On the netlist of commit 0414892 that copy,
 run by hand, found unknown control outputs in all 257 cycles it checks.
 
 ``make gate-smoke`` runs the top-level test ``top_smoke`` with both
-instances of the testbench built from the netlist. Note that this test
-compresses one page in byte mode and decompresses one page, so word mode is
-not part of it. ``make gate-top-verify GATE_SEED=10`` runs ``top_verify``
+instances of the testbench built from the netlist. The test compresses one
+4 KB page in byte mode and one in word mode and decompresses the model's
+stream of each. ``make gate-top-verify GATE_SEED=10`` runs ``top_verify``
 on the netlist, which adds word-mode compressions and the verify
 decompressions. Any other top-level test runs as ``make gate-top-NAME``.
 
@@ -446,7 +446,7 @@ decompressions. Any other top-level test runs as ``make gate-top-NAME``.
 Target                                 Test                     Result  Time     Memory
 =====================================  =======================  ======  =======  ======
 ``make gate-reset``                    ``tb_gate_reset``        passed  21 s     1.9 GB
-``make gate-smoke``                    ``top_smoke``, seed 1    passed  75 s     3.2 GB
+``make gate-smoke``                    ``top_smoke``, seed 1    passed  35 s     3.2 GB
 ``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  4.0 min  3.2 GB
 =====================================  =======================  ======  =======  ======
 
@@ -458,6 +458,11 @@ that the top-level tests name. Both top-level runs above were made after
 commit aa8745b added it. That change touches the testbench alone, and the
 hooks themselves are not bound to the netlist, whose RAM wrappers are
 flattened.
+
+The ``make gate-smoke`` row was measured again at commit 0891d98, after the
+smoke test gained its word-mode page, on a netlist synthesized again with
+``make synth`` at that commit (the same 1,322,954 cells and 2 ps of slack).
+The other two rows are from the netlist of commit 0414892.
 
 Run record
 ----------
