@@ -337,7 +337,11 @@ format of ``dv/tests.txt``. ``make test-top`` runs it in the simulator through
 ``dv/regress.py``, and ``make test-top-verilator`` builds the testbench once
 in Verilator and runs the same rows. Both print one line per test and a
 total. A row with ``random-init:N`` starts both instances from a random state
-(``+verilator+rand+reset+2`` in Verilator).
+(``+verilator+rand+reset+2`` in Verilator). A row whose file list is
+``total`` runs the script in its top column on the logs of the rows that it
+names, once they have finished. The 20,000 pages of ``detect`` run this way,
+as four rows of 5,000 pages each in parallel and the ``top_detect`` row,
+which adds them up, lists every miss and applies the 99.9% target.
 
 ``make seeds TEST=name FIRST=n COUNT=m`` runs the row of one top-level test
 over seeds ``n`` to ``n + m - 1`` in the simulator, ``JOBS`` at a time, and

@@ -11,7 +11,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import ROOT, load  # noqa: E402
+from regress import ROOT, run, select  # noqa: E402
 
 MANIFESTS = ['dv/tests.txt', 'dv/tests/top_tests.txt']
 EXCLUDE = 'dv/coverage_exclude.txt'
@@ -336,14 +336,18 @@ def main():
     known = read_known()
     start = time.time()
 
-    tests = [t for m in MANIFESTS for t in load(os.path.join(ROOT, m)) if re.search(args.only, t['name'])]
+    tests = select([os.path.join(ROOT, m) for m in MANIFESTS], args.only)
     if not tests:
         sys.exit('no test selected')
     builds = {}
     simulated = []
+    totals = []
     for test in tests:
         if test['filelist'] == 'make':
             say(f'{"NOT RUN":20s} {test["name"]:32s} runs no RTL (make {test["top"]}), so only make test runs it')
+            continue
+        if test['filelist'] == 'total':
+            totals.append(test)
             continue
         libraries, sources, _ = split_extra(test['extra'])
         key = (test['filelist'], test['top'], tuple(libraries), tuple(sources))
@@ -355,6 +359,24 @@ def main():
 
     counts = dict(passed=0, failed=0, known=0)
     failures = []
+
+    def count(result):
+        test, passed, code, seconds, log, figures = result
+        if passed:
+            verdict = 'PASS'
+            counts['passed'] += 1
+        elif test['kind'] == 'known' or test['name'] in known:
+            verdict = 'FAIL (known issue)'
+            counts['known'] += 1
+        else:
+            verdict = 'FAIL'
+            counts['failed'] += 1
+            failures.append(test['name'])
+        say(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  '
+            f'{os.path.relpath(log, ROOT)}')
+        for figure in figures:
+            say(f'    {figure}')
+
     if not args.report_only:
         # the biggest build gets a share of the cores; the rest build on one each
         top_jobs = args.top_jobs or max(1, args.jobs // 2)
@@ -362,26 +384,12 @@ def main():
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
             for build in ordered:
                 pool.submit(build.run, top_jobs if whole_top(build.filelist) else 1, args.timeout)
-            # longest runs first, so they overlap the short ones
-            order = sorted(simulated, key=lambda pair: pair[0]['name'] not in ('top_detect', 'top_throughput',
-                                                                                'top_ratio'))
-            futures = [pool.submit(run_test, test, build, run_dir, args.timeout) for test, build in order]
+            # the long rows come first from select(), so they overlap the short ones
+            futures = [pool.submit(run_test, test, build, run_dir, args.timeout) for test, build in simulated]
             for future in concurrent.futures.as_completed(futures):
-                test, passed, code, seconds, log, figures = future.result()
-                if passed:
-                    verdict = 'PASS'
-                    counts['passed'] += 1
-                elif test['kind'] == 'known' or test['name'] in known:
-                    verdict = 'FAIL (known issue)'
-                    counts['known'] += 1
-                else:
-                    verdict = 'FAIL'
-                    counts['failed'] += 1
-                    failures.append(test['name'])
-                say(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  '
-                    f'{os.path.relpath(log, ROOT)}')
-                for figure in figures:
-                    say(f'    {figure}')
+                count(future.result())
+        for test in totals:
+            count(run(test, run_dir, None, args.timeout))
 
     problems = [f'build {b.name} failed ({os.path.relpath(b.log, ROOT)})'
                 for b in builds.values() if b.ok is False]

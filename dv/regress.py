@@ -3,7 +3,9 @@
 
 A simulation test passes when it exits 0 and prints TEST PASSED and no TEST FAILED.
 A test whose FILELIST is "make" runs the make target named as TOP and passes when
-it exits 0 and prints "N passed, 0 failed" with N above 0.
+it exits 0 and prints "N passed, 0 failed" with N above 0. A test whose FILELIST is
+"total" runs the script named as TOP on the logs of the rows named in EXTRA, once
+they have finished, and passes like a simulation test.
 """
 import argparse
 import concurrent.futures
@@ -15,6 +17,9 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 os.environ.setdefault('ROOT', ROOT)
+
+# rows that take minutes start first, so that the short ones fill in around them
+LONG = re.compile(r'top_(detect|throughput|ratio)')
 
 
 def load(manifest):
@@ -35,14 +40,16 @@ def run(test, build, sim, timeout):
     log = os.path.join(build, test['name'] + '.log')
     extra = [os.path.expandvars(word) for word in test['extra']]
     start = time.time()
+    pattern = r'^TEST PASSED\b'
     if test['filelist'] == 'make':
         command = ['make', '--no-print-directory', test['top']] + extra
         pattern = r'^[1-9][0-9]* passed, 0 failed$'
+    elif test['filelist'] == 'total':
+        command = [sys.executable, test['top']] + [os.path.join(build, part + '.log') for part in extra]
     else:
         command = [sim, test['filelist'], test['top'], test['seed'], log] + extra
-        pattern = r'^TEST PASSED\b'
     try:
-        if test['filelist'] == 'make':
+        if test['filelist'] in ('make', 'total'):
             with open(log, 'w') as handle:
                 code = subprocess.run(command, cwd=ROOT, timeout=timeout, stdout=handle,
                                       stderr=subprocess.STDOUT).returncode
@@ -57,6 +64,16 @@ def run(test, build, sim, timeout):
     return test, passed, code, time.time() - start, log, figures
 
 
+def select(manifests, only):
+    """Rows whose names match, with the parts of every total row, the long rows first."""
+    rows = [t for m in manifests for t in load(m)]
+    chosen = {t['name'] for t in rows if re.search(only, t['name'])}
+    for test in rows:
+        if test['name'] in chosen and test['filelist'] == 'total':
+            chosen.update(test['extra'])
+    return sorted((t for t in rows if t['name'] in chosen), key=lambda t: not LONG.match(t['name']))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--manifest', action='append', default=[])
@@ -69,26 +86,36 @@ def main():
     os.makedirs(args.build, exist_ok=True)
     manifests = args.manifest or [os.path.join(ROOT, 'dv', 'tests.txt'),
                                   os.path.join(ROOT, 'dv', 'tests', 'top_tests.txt')]
-    tests = [t for m in manifests for t in load(m) if re.search(args.only, t['name'])]
+    tests = select(manifests, args.only)
     if not tests:
         sys.exit('no test selected')
     counts = dict(passed=0, failed=0, known=0)
+
+    def count(result):
+        test, passed, code, seconds, log, figures = result
+        if passed:
+            verdict = 'PASS'
+            counts['passed'] += 1
+        elif test['kind'] == 'known':
+            verdict = 'FAIL (known issue)'
+            counts['known'] += 1
+        else:
+            verdict = 'FAIL'
+            counts['failed'] += 1
+        print(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  {os.path.relpath(log, ROOT)}',
+              flush=True)
+        for figure in figures:
+            print(f'    {figure}', flush=True)
+
+    # total rows read the logs of their parts, so they run last
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run, t, args.build, args.sim, args.timeout) for t in tests]
+        futures = [pool.submit(run, t, args.build, args.sim, args.timeout) for t in tests
+                   if t['filelist'] != 'total']
         for future in concurrent.futures.as_completed(futures):
-            test, passed, code, seconds, log, figures = future.result()
-            if passed:
-                verdict = 'PASS'
-                counts['passed'] += 1
-            elif test['kind'] == 'known':
-                verdict = 'FAIL (known issue)'
-                counts['known'] += 1
-            else:
-                verdict = 'FAIL'
-                counts['failed'] += 1
-            print(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  {os.path.relpath(log, ROOT)}')
-            for figure in figures:
-                print(f'    {figure}')
+            count(future.result())
+    for test in tests:
+        if test['filelist'] == 'total':
+            count(run(test, args.build, args.sim, args.timeout))
     if counts['known']:
         print(f'{counts["known"]} test(s) failed that the known-issues list names; they do not fail the run')
     print(f'{counts["passed"]} passed, {counts["failed"] + counts["known"]} failed')

@@ -59,6 +59,8 @@ def main():
     row = choose(regress.load(args.manifest), args.test)
     if row['filelist'] == 'make':
         sys.exit(f'{row["name"]} runs a make target and takes no seed')
+    if row['filelist'] == 'total':
+        sys.exit(f'{row["name"]} adds up the rows {", ".join(row["extra"])}; name one of them')
     build = os.path.join(args.build, row['name'])
     os.makedirs(build, exist_ok=True)
     seeds = range(args.first, args.first + args.count)

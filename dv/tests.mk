@@ -46,23 +46,26 @@ $(TB_ENV_BIN): $(TB_MODEL) $(TB_SOURCES)
 		|| (tail -40 $(TB_BUILD)/verilator/env_build.log; exit 1)
 
 # Runs the manifest's rows on the Verilator builds, one line per test.
-# random-init:N becomes Verilator's random start with seed N.
+# random-init:N becomes Verilator's random start with seed N, and a total row
+# reads the logs of the rows before it.
 test-top-verilator: $(TB_VERILOG) $(TB_ENV_BIN)
 	@mkdir -p $(TB_BUILD)/verilator
 	@passed=0; failed=0; \
 	while read -r name filelist top seed kind extra; do \
 	  case "$$name" in ''|\#*) continue ;; esac; \
-	  case "$$top" in \
-	    tb) binary=$(TB_VERILOG) ;; \
-	    tb_env_check) binary=$(TB_ENV_BIN) ;; \
+	  case "$$filelist:$$top" in \
+	    *:tb) binary=$(TB_VERILOG) ;; \
+	    *:tb_env_check) binary=$(TB_ENV_BIN) ;; \
+	    total:*) binary="python3 $$top" ;; \
 	    *) continue ;; \
 	  esac; \
 	  echo "$$name" | grep -Eq '$(ONLY)' || continue; \
-	  args="+verilator+seed+$$seed"; \
+	  case "$$filelist" in total) args= ;; *) args="+verilator+seed+$$seed" ;; esac; \
 	  for word in $$extra; do \
-	    case "$$word" in \
-	      +*) args="$$args $$word" ;; \
-	      random-init:*) args="$$args +verilator+rand+reset+2 +verilator+seed+$${word#random-init:}" ;; \
+	    case "$$filelist:$$word" in \
+	      total:*) args="$$args $(TB_BUILD)/verilator/$$word.log" ;; \
+	      *:+*) args="$$args $$word" ;; \
+	      *:random-init:*) args="$$args +verilator+rand+reset+2 +verilator+seed+$${word#random-init:}" ;; \
 	    esac; \
 	  done; \
 	  log=$(TB_BUILD)/verilator/$$name.log; \

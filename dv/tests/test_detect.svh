@@ -2,6 +2,7 @@ class test_detect extends tb_test;
   localparam int POOL = 64;
   localparam int QUEUES = 4;
   localparam int SLOTS = 64;
+  localparam int ALL_PAGES = 20_000;
 
   byte unsigned streams[POOL][];
   int unsigned page_crc[POOL];
@@ -13,6 +14,7 @@ class test_detect extends tb_test;
   int caught[4][4];
   int tried[4];
   string misses[$];
+  int first;
   int total;
   int done_count;
 
@@ -108,13 +110,20 @@ class test_detect extends tb_test;
     end
   endtask
 
+  // A run given +FIRST is one part of the 20,000 pages, and the rate is
+  // checked on the sum of the parts (dv/detect_total.py).
   virtual task run();
     int per_queue;
     int flagged;
+    int part;
     real rate;
     string names[4] = '{"one bit flip", "several bit flips", "truncation", "splice"};
+    part = $value$plusargs("FIRST=%d", first);
+    if (!part) begin
+      first = 0;
+    end
     if (!$value$plusargs("PAGES=%d", total)) begin
-      total = 20_000;
+      total = ALL_PAGES - first;
     end
     build_pool();
     watchdog_limit = 60_000_000;
@@ -132,6 +141,7 @@ class test_detect extends tb_test;
       end
     end
 
+    // each queue takes its own run of page numbers
     per_queue = (total + 2 * QUEUES - 1) / (2 * QUEUES);
     feeders[0] = 2 * QUEUES;
     for (int inst = 0; inst < 2; inst++) begin
@@ -139,8 +149,11 @@ class test_detect extends tb_test;
         fork
           automatic int i = inst;
           automatic int k = q;
+          automatic int offset = (inst * QUEUES + q) * per_queue;
+          automatic int count = offset >= total ? 0 :
+              (total - offset < per_queue ? total - offset : per_queue);
           begin
-            feed_queue(i, k, (i * QUEUES + k) * per_queue, per_queue);
+            feed_queue(i, k, first + offset, count);
             feeders[0]--;
           end
         join_none
@@ -150,6 +163,7 @@ class test_detect extends tb_test;
       @(negedge env.ctl[0].clk);
     end
 
+    figure($sformatf("pages %0d to %0d", first, first + total - 1));
     foreach (tried[kind]) begin
       figure($sformatf("%s: %0d pages, parser %0d, stream CRC %0d, page CRC %0d, missed %0d",
                        names[kind], tried[kind], caught[kind][1], caught[kind][2],
@@ -162,11 +176,10 @@ class test_detect extends tb_test;
     foreach (misses[i]) begin
       figure($sformatf("missed: %s", misses[i]));
     end
-    if (done_count != 2 * QUEUES * per_queue) begin
-      tb_report::error($sformatf("%0d records for %0d corrupted pages", done_count,
-                                 2 * QUEUES * per_queue));
+    if (done_count != total) begin
+      tb_report::error($sformatf("%0d records for %0d corrupted pages", done_count, total));
     end
-    if (rate < 0.999) begin
+    if (!part && rate < 0.999) begin
       tb_report::error("detection below 99.9%");
     end
   endtask
