@@ -365,8 +365,11 @@ every top-level row runs from that binary with its own seed and plusargs. The
 rows that run no RTL (``model_selftest``, ``model_dpi_smoke``) are listed as
 not run. ``verilator_coverage`` merges the data of every run, and
 ``dv/coverage.py`` reports each module and the total. ``COV_JOBS`` sets the
-number of builds and runs at once (the number of cores by default), and the
-top-level build gets half of them. ``make coverage-report`` prints the figures
+number of builds and runs at once (the number of cores by default). The
+top-level build is started first and compiles with all of them, while the
+unit testbenches build on one job each. A row is queued only once its binary
+exists, so no job waits on a build. The ``top_detect`` total row adds up the
+logs of its parts from this run. ``make coverage-report`` prints the figures
 again from the data of the last run.
 
 Verilator places a line point on every statement block and a branch point on

@@ -378,16 +378,26 @@ def main():
             say(f'    {figure}')
 
     if not args.report_only:
-        # the biggest build gets a share of the cores; the rest build on one each
-        top_jobs = args.top_jobs or max(1, args.jobs // 2)
+        # the top build takes every job, and the small builds and the runs fill in
+        top_jobs = args.top_jobs or args.jobs
         ordered = sorted(builds.values(), key=lambda b: not whole_top(b.filelist))
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for build in ordered:
-                pool.submit(build.run, top_jobs if whole_top(build.filelist) else 1, args.timeout)
-            # the long rows come first from select(), so they overlap the short ones
-            futures = [pool.submit(run_test, test, build, run_dir, args.timeout) for test, build in simulated]
-            for future in concurrent.futures.as_completed(futures):
-                count(future.result())
+
+            # rows queue once their binary exists, so that no worker waits on a build
+            def build_then_queue(build):
+                build.run(top_jobs if whole_top(build.filelist) else 1, args.timeout)
+                return [pool.submit(run_test, test, build, run_dir, args.timeout)
+                        for test, owner in simulated if owner is build]
+
+            pending = {pool.submit(build_then_queue, build) for build in ordered}
+            while pending:
+                done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    result = future.result()
+                    if isinstance(result, list):
+                        pending.update(result)
+                    else:
+                        count(result)
         for test in totals:
             count(run(test, run_dir, None, args.timeout))
 
