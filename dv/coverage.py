@@ -11,7 +11,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import ROOT, run, select  # noqa: E402
+from regress import ROOT, SLOTS, run, select  # noqa: E402
 
 MANIFESTS = ['dv/tests.txt', 'dv/tests/top_tests.txt']
 EXCLUDE = 'dv/coverage_exclude.txt'
@@ -63,7 +63,13 @@ class Build:
         self.done = threading.Event()
         self.seconds = 0.0
 
+    # A build holds one job slot, although the top compiles on several threads,
+    # because waiting for several free slots would leave the ones it holds idle.
     def run(self, jobs, timeout):
+        with SLOTS.hold():
+            return self.build(jobs, timeout)
+
+    def build(self, jobs, timeout):
         start = time.time()
         os.makedirs(self.directory, exist_ok=True)
         libraries = list(self.libraries)
@@ -114,9 +120,9 @@ def run_test(test, build, directory, timeout):
     _, _, plusargs = split_extra(test['extra'])
     command = [build.binary, '+verilator+seed+' + test['seed']] + plusargs + \
         ['+verilator+coverage+file+' + data]
-    start = time.time()
     try:
-        with open(log, 'w') as handle:
+        with open(log, 'w') as handle, SLOTS.hold():
+            start = time.time()
             code = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
     except subprocess.TimeoutExpired:

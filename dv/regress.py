@@ -9,6 +9,8 @@ they have finished, and passes like a simulation test.
 """
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import re
 import subprocess
@@ -20,6 +22,49 @@ os.environ.setdefault('ROOT', ROOT)
 
 # rows that take minutes start first, so that the short ones fill in around them
 LONG = re.compile(r'top_(detect|throughput|ratio)')
+
+
+class Slots:
+    """Job slots that several steps share, so that together they keep to the cores.
+
+    JOB_SLOTS=FOLDER:COUNT makes each slot a lock file in FOLDER; a job holds one
+    while it runs, and a killed job frees its own. Without it nothing is held.
+    """
+
+    def __init__(self, spec):
+        folder, _, count = spec.rpartition(':')
+        self.folder = folder
+        self.count = int(count) if spec else 0
+        if self.count:
+            os.makedirs(folder, exist_ok=True)
+
+    def take(self):
+        for index in range(self.count):
+            handle = open(os.path.join(self.folder, str(index)), 'w')
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except OSError:
+                handle.close()
+        return None
+
+    @contextlib.contextmanager
+    def hold(self, number=1):
+        handles = []
+        try:
+            while len(handles) < min(number, self.count):
+                handle = self.take()
+                if handle:
+                    handles.append(handle)
+                else:
+                    time.sleep(0.5)
+            yield
+        finally:
+            for handle in handles:
+                handle.close()
+
+
+SLOTS = Slots(os.environ.get('JOB_SLOTS', ''))
 
 
 def load(manifest):
@@ -54,7 +99,9 @@ def run(test, build, sim, timeout):
                 code = subprocess.run(command, cwd=ROOT, timeout=timeout, stdout=handle,
                                       stderr=subprocess.STDOUT).returncode
         else:
-            code = subprocess.run(command, cwd=ROOT, timeout=timeout).returncode
+            with SLOTS.hold():
+                start = time.time()
+                code = subprocess.run(command, cwd=ROOT, timeout=timeout).returncode
         text = open(log, errors='replace').read() if os.path.exists(log) else ''
     except subprocess.TimeoutExpired:
         code, text = 'timeout', ''
