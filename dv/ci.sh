@@ -2,49 +2,81 @@
 # run lint, elab, formal, test, coverage and mutants; every step runs, and the last line totals them
 set -u
 cd "$(dirname "$0")/.."
-mkdir -p build/ci
-passed=0
-failed=0
-failed_steps=""
+logs=build/ci
+mkdir -p "$logs"
+rm -f "$logs"/*.log "$logs"/*.status
+half=$(($(nproc) / 2))
+[ "$half" -ge 1 ] || half=1
+start=$SECONDS
 
+# a step writes its own log, then its exit code and seconds beside it
 step() {
   local name=$1
   shift
-  echo "=== $name"
-  # the step's own exit code, not tee's
-  "$@" 2>&1 | tee "build/ci/$name.log"
-  local code=${PIPESTATUS[0]}
-  if [ "$code" -eq 0 ]; then
-    echo "STEP PASS $name"
-  else
-    echo "STEP FAIL $name (exit $code)"
-    failed_steps="$failed_steps $name"
-  fi
-  return "$code"
+  local begin=$SECONDS
+  "$@" >"$logs/$name.log" 2>&1
+  local code=$?
+  echo "$code $((SECONDS - begin))" >"$logs/$name.status"
+  echo "done $name after $((SECONDS - begin)) s, exit $code"
 }
 
-for name in lint elab; do
-  if step "$name" make "$name"; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
-done
+# Test and coverage draw their jobs from one set of slots, one per core, so
+# that the cores stay busy until both end. Coverage starts its top-level build
+# at once because that build is its longest task. The short steps and formal
+# run beside them on two jobs, outside the slots. The test inputs are built
+# first because test and coverage both load them.
+step inputs make test-inputs
+export JOB_SLOTS="$PWD/$logs/slots:$(nproc)"
+step coverage make coverage COV_TOP_JOBS="$half" &
+step test make test &
+{
+  step lint make lint
+  step elab make elab
+  step formal make -j2 formal
+  step mutants make mutants JOBS=2
+} &
+wait
+if ! grep -q '^0 ' "$logs/inputs.status"; then
+  echo "=== inputs (test and coverage fail without them)"
+  cat "$logs/inputs.log"
+fi
 
-if step formal make -j4 formal; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
-# a proof known not to finish runs and counts as failed, without failing the step
-known_proofs=$(grep -c '^KNOWN FAIL' build/ci/formal.log || true)
-failed=$((failed + known_proofs))
-
-for name in test coverage mutants; do
-  step "$name" make "$name"
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "build/ci/$name.log" | tail -1)
-  if [ -z "$line" ]; then
-    echo "STEP FAIL $name: no summary line"
-    failed=$((failed + 1))
+passed=0
+failed=0
+failed_steps=""
+for name in lint elab formal test coverage mutants; do
+  echo "=== $name"
+  cat "$logs/$name.log"
+  read -r code seconds <"$logs/$name.status" || code=missing seconds=0
+  if [ "$code" = 0 ]; then
+    echo "STEP PASS $name ($seconds s)"
+  else
+    echo "STEP FAIL $name (exit $code, $seconds s)"
     failed_steps="$failed_steps $name"
-    continue
   fi
-  passed=$((passed + $(echo "$line" | cut -d' ' -f1)))
-  failed=$((failed + $(echo "$line" | cut -d' ' -f3)))
+  case $name in
+    lint | elab | formal)
+      if [ "$code" = 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
+      ;;
+    *)
+      line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$logs/$name.log" | tail -1)
+      if [ -z "$line" ]; then
+        echo "STEP FAIL $name: no summary line"
+        failed=$((failed + 1))
+        [ "$code" = 0 ] && failed_steps="$failed_steps $name"
+        continue
+      fi
+      passed=$((passed + $(echo "$line" | cut -d' ' -f1)))
+      failed=$((failed + $(echo "$line" | cut -d' ' -f3)))
+      ;;
+  esac
 done
 
+# a proof known not to finish runs and counts as failed, without failing the step
+known=$(grep -c '^KNOWN FAIL' "$logs/formal.log" 2>/dev/null)
+failed=$((failed + ${known:-0}))
+
+echo "ci took $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
 [ -n "$failed_steps" ] && echo "failed steps:$failed_steps"
 echo "$passed passed, $failed failed"
 [ -z "$failed_steps" ]

@@ -78,3 +78,8 @@ test-top-verilator: $(TB_VERILOG) $(TB_ENV_BIN)
 	done < $(TB_TESTS); \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# the model and DPI libraries that make test and make coverage load, built once
+# before CI starts both
+.PHONY: test-inputs
+test-inputs: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so
