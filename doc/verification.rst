@@ -472,6 +472,27 @@ in the simulator. Its testbench samples ``PRDATA`` at the clock edge that ends
 the access, which the two simulators may order differently. This cause is
 suspected and not confirmed.
 
+Continuous integration
+----------------------
+
+``make ci`` runs ``dv/ci.sh``. It builds the model and DPI libraries once and
+then runs the six steps side by side, each into its own log in ``build/ci``.
+Test and coverage start together and share one job slot per core. Every
+simulation, coverage build and coverage run holds a slot while it runs (a
+lock file in the folder that ``JOB_SLOTS`` names), so the two steps keep
+every core busy and neither waits for the other to end. Coverage starts its
+top-level build at once, compiling on half of the cores, because that build
+and the longest coverage run after it form the longest chain of the run.
+Lint, elab, formal (``make -j2 formal``) and mutants (two jobs) run one after
+another beside them, outside the slots.
+
+Each step keeps its own exit code and time. Once all have ended, the logs
+are printed in step order, each followed by ``STEP PASS`` or ``STEP FAIL``.
+Lint, elab and formal count one each, and a proof known not to finish counts
+as failed without failing its step. Test, coverage and mutants add the counts
+of their own last line, and such a step fails when that line is missing. The
+run ends with ``N passed, N failed``.
+
 Results
 -------
 
