@@ -348,10 +348,25 @@ over seeds ``n`` to ``n + m - 1`` in the simulator, ``JOBS`` at a time, and
 ends with the pass and fail counts and the failing seeds. It is not part of
 CI. A seed that fails there is added to ``top_tests.txt`` as a row of its own.
 
-The target tests are long in the simulator, which runs this testbench about
-eight times slower than Verilator. In Verilator, ``throughput`` takes about
-80 s, ``ratio`` about 50 s and ``detect`` about 400 s, and every other test
-under 15 s. A Verilator build of both instances takes about 10 minutes.
+The target tests are the long ones, and they are slower in Verilator than in
+the simulator. Run side by side on one shared machine, 1,000 pages of
+``detect`` took 59 s of CPU time in Verilator without coverage and 105 s in the
+coverage build, against 30 to 50 s in the simulator. Profiling the coverage
+build put 98% of the time in the evaluation of the two instances, about 12% of
+it in Verilator's checks that assertions are enabled, and under 2% in
+testbench classes and DPI-C calls. In the coverage build ``throughput`` took
+520 s of CPU time, the longest of any row.
+
+Verilator's build options were measured on the coverage build of the top
+level, with the machine shared by other work (load average 10 to 25 on 8
+cores). Compiled with ``OPT_FAST=-O1 OPT_SLOW=-O0`` and ``-j 4`` the build took
+308 s, 44 s of it in Verilator itself. With ``OPT_FAST=-O2`` two of the three
+fast-path files were still compiling after 21 CPU-minutes each, against at
+most 4.3 minutes at ``-O1``, so ``-O2`` cannot pay for itself. With
+``--threads 2`` the build took 735 s at ``-j 3``, and 1,000 pages of
+``detect`` took 171 s of wall time and 260 s of CPU time against 109 s for one
+thread at the same load. The builds therefore stay at ``-O1``, ``-O0`` and one
+thread, and the long rows run in parallel instead.
 
 Coverage
 --------
