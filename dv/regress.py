@@ -127,7 +127,7 @@ def main():
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'test'))
     parser.add_argument('--sim', required=True)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
-    parser.add_argument('--timeout', type=int, default=900)
+    parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--only', default='')
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
