@@ -11,7 +11,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import ROOT, SLOTS, run, select  # noqa: E402
+from regress import LONG, ROOT, SLOTS, run, select  # noqa: E402
 
 MANIFESTS = ['dv/tests.txt', 'dv/tests/top_tests.txt']
 EXCLUDE = 'dv/coverage_exclude.txt'
@@ -62,10 +62,15 @@ class Build:
         self.ok = None
         self.done = threading.Event()
         self.seconds = 0.0
+        self.first = False
 
     # A build holds one job slot, although the top compiles on several threads,
     # because waiting for several free slots would leave the ones it holds idle.
+    # The build of the long rows holds none and starts at once, because it and
+    # the longest run after it are the longest chain of the step.
     def run(self, jobs, timeout):
+        if self.first:
+            return self.build(jobs, timeout)
         with SLOTS.hold():
             return self.build(jobs, timeout)
 
@@ -121,7 +126,7 @@ def run_test(test, build, directory, timeout):
     command = [build.binary, '+verilator+seed+' + test['seed']] + plusargs + \
         ['+verilator+coverage+file+' + data]
     try:
-        with open(log, 'w') as handle, SLOTS.hold():
+        with open(log, 'w') as handle, SLOTS.hold(LONG.match(test['name']) is not None):
             start = time.time()
             code = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
@@ -362,6 +367,8 @@ def main():
             builds[key] = Build(name, test['filelist'], test['top'], libraries, sources,
                                 os.path.join(build_root, 'obj', name))
         simulated.append((test, builds[key]))
+        if LONG.match(test['name']):
+            builds[key].first = True
 
     counts = dict(passed=0, failed=0, known=0)
     failures = []

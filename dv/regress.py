@@ -48,19 +48,19 @@ class Slots:
                 handle.close()
         return None
 
+    # A long job looks for a free slot twenty times as often as a short one,
+    # so that it takes a freed slot ahead of them.
     @contextlib.contextmanager
-    def hold(self, number=1):
-        handles = []
+    def hold(self, long=False):
+        handle = None
         try:
-            while len(handles) < min(number, self.count):
+            while self.count and not handle:
                 handle = self.take()
-                if handle:
-                    handles.append(handle)
-                else:
-                    time.sleep(0.5)
+                if not handle:
+                    time.sleep(0.05 if long else 1.0)
             yield
         finally:
-            for handle in handles:
+            if handle:
                 handle.close()
 
 
@@ -99,7 +99,7 @@ def run(test, build, sim, timeout):
                 code = subprocess.run(command, cwd=ROOT, timeout=timeout, stdout=handle,
                                       stderr=subprocess.STDOUT).returncode
         else:
-            with SLOTS.hold():
+            with SLOTS.hold(LONG.match(test['name']) is not None):
                 start = time.time()
                 code = subprocess.run(command, cwd=ROOT, timeout=timeout).returncode
         text = open(log, errors='replace').read() if os.path.exists(log) else ''
