@@ -21,18 +21,18 @@ step() {
 }
 
 # Test and coverage draw their jobs from one set of slots, one per core, so
-# that the cores stay busy until both end. Coverage starts its top-level build
-# at once because that build is its longest task. The short steps and formal
-# run beside them on two jobs, outside the slots. The test inputs are built
-# first because test and coverage both load them.
+# that the cores stay busy until both end. Formal starts beside them on four
+# jobs, because its longest proof takes minutes, and lint, elab and mutants
+# run in turn on two. The test inputs are built first because test and
+# coverage both load them.
 step inputs make test-inputs
 export JOB_SLOTS="$PWD/$logs/slots:$(nproc)"
 step coverage make coverage COV_TOP_JOBS="$half" &
 step test make test &
+step formal make -j4 formal &
 {
   step lint make lint
   step elab make elab
-  step formal make -j2 formal
   step mutants make mutants JOBS=2
 } &
 wait
