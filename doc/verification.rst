@@ -496,10 +496,13 @@ Test and coverage start together and share one job slot per core. Every
 simulation, coverage build and coverage run holds a slot while it runs (a
 lock file in the folder that ``JOB_SLOTS`` names), so the two steps keep
 every core busy and neither waits for the other to end. Coverage starts its
-top-level build at once, compiling on half of the cores, because that build
-and the longest coverage run after it form the longest chain of the run.
-Lint, elab, formal (``make -j2 formal``) and mutants (two jobs) run one after
-another beside them, outside the slots.
+top-level build at once, compiling on half of the cores and holding no slot,
+because that build and the longest coverage run after it form the longest
+chain of the run. A long row (``throughput``, ``ratio`` and the ``detect``
+rows) looks for a free slot twenty times as often as a short one, so it takes
+a freed slot first. Formal (``make -j4 formal``) starts at the same time, and
+lint, elab and mutants (two jobs) run one after another beside it, all
+outside the slots.
 
 Each step keeps its own exit code and time. Once all have ended, the logs
 are printed in step order, each followed by ``STEP PASS`` or ``STEP FAIL``.
@@ -507,6 +510,47 @@ Lint, elab and formal count one each, and a proof known not to finish counts
 as failed without failing its step. Test, coverage and mutants add the counts
 of their own last line, and such a step fails when that line is missing. The
 run ends with ``N passed, N failed``.
+
+One run of ``.ci/run`` in a clean clone took 30 minutes 53 seconds on 8
+cores, with every step passing and ``147 passed, 3 failed`` (the three are
+the known failures). The machine was shared with other work, and the load
+average over the run went from 8 to 60. That run used the order of steps
+before the last two changes above: formal ran on two jobs after lint and
+elab, and the top-level coverage build held a slot like any other job, so it
+waited 18 minutes for one while the test step's simulations held them all.
+
+========  ==========  ==================================================
+Step      Wall time   Longest part
+========  ==========  ==================================================
+lint      159 s
+elab      17 s
+formal    1,404 s     AXI read engine proof, 1,037 s
+test      1,038 s     ``top_detect_1`` 655 s, ``top_throughput`` 334 s
+coverage  1,850 s     top-level build 324 s after 1,116 s waiting, then
+                      ``top_detect_4`` 490 s, ``top_throughput`` 467 s
+mutants   92 s
+========  ==========  ==================================================
+
+The longest part of each step was also run alone after that run, at a load
+average of 2 to 4 unless given. The times show how much of the run went to
+sharing the machine.
+
+================  ==================================  ==========
+Step              Part                                Wall time
+================  ==================================  ==========
+lint              ``make lint``                       34 s
+formal            AXI read engine proof               138 s
+formal            ``ddecode`` ``op``, known failure   300 s, its
+                                                      time limit
+test              ``top_throughput``                  69 s
+test              ``top_detect_1``                    104 s
+coverage          top-level build, ``-j 4``, load     308 s
+                  average about 10
+coverage          ``top_throughput``                  423 s
+================  ==================================  ==========
+
+The longest chain of CI is therefore the coverage build of the top level
+followed by its ``throughput`` run, about 12 minutes on an idle machine.
 
 Results
 -------
