@@ -532,7 +532,8 @@ mutants   92 s
 ========  ==========  ==================================================
 
 The longest part of each step was also run alone after that run, at a load
-average of 2 to 4 unless given. The times show how much of the run went to
+average of 1 to 4 unless given. The ``op`` task is the time of the CI run,
+because it always runs to its limit. The times show how much of the run went to
 sharing the machine.
 
 ================  ==================================  ==========
@@ -540,8 +541,7 @@ Step              Part                                Wall time
 ================  ==================================  ==========
 lint              ``make lint``                       34 s
 formal            AXI read engine proof               138 s
-formal            ``ddecode`` ``op``, known failure   300 s, its
-                                                      time limit
+formal            ``ddecode`` ``op``, known failure   301 s
 test              ``top_throughput``                  69 s
 test              ``top_detect_1``                    104 s
 coverage          top-level build, ``-j 4``, load     308 s
