@@ -349,9 +349,10 @@ ends with the pass and fail counts and the failing seeds. It is not part of
 CI. A seed that fails there is added to ``top_tests.txt`` as a row of its own.
 
 The target tests are the long ones, and they are slower in Verilator than in
-the simulator. Run side by side on one shared machine, 1,000 pages of
-``detect`` took 59 s of CPU time in Verilator without coverage and 105 s in the
-coverage build, against 30 to 50 s in the simulator. Profiling the coverage
+the simulator. At a load average of about 20 on 8 cores, 1,000 pages of
+``detect`` took 59 s of CPU time in Verilator without coverage and 105 s in
+the coverage build, run side by side, against 29 to 50 s of wall time in the
+simulator. Profiling the coverage
 build put 98% of the time in the evaluation of the two instances, about 12% of
 it in Verilator's checks that assertions are enabled, and under 2% in
 testbench classes and DPI-C calls. In the coverage build ``throughput`` took
