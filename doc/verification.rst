@@ -350,17 +350,37 @@ format of ``dv/tests.txt``. ``make test-top`` runs it in the simulator through
 ``dv/regress.py``, and ``make test-top-verilator`` builds the testbench once
 in Verilator and runs the same rows. Both print one line per test and a
 total. A row with ``random-init:N`` starts both instances from a random state
-(``+verilator+rand+reset+2`` in Verilator).
+(``+verilator+rand+reset+2`` in Verilator). A row whose file list is
+``total`` runs the script in its top column on the logs of the rows that it
+names, once they have finished. The 20,000 pages of ``detect`` run this way,
+as four rows of 5,000 pages each in parallel and the ``top_detect`` row,
+which adds them up, lists every miss and applies the 99.9% target.
 
 ``make seeds TEST=name FIRST=n COUNT=m`` runs the row of one top-level test
 over seeds ``n`` to ``n + m - 1`` in the simulator, ``JOBS`` at a time, and
 ends with the pass and fail counts and the failing seeds. It is not part of
 CI. A seed that fails there is added to ``top_tests.txt`` as a row of its own.
 
-The target tests are long in the simulator, which runs this testbench about
-eight times slower than Verilator. In Verilator, ``throughput`` takes about
-80 s, ``ratio`` about 50 s and ``detect`` about 400 s, and every other test
-under 15 s. A Verilator build of both instances takes about 10 minutes.
+The target tests are the long ones, and they are slower in Verilator than in
+the simulator. At a load average of about 20 on 8 cores, 1,000 pages of
+``detect`` took 59 s of CPU time in Verilator without coverage and 105 s in
+the coverage build, run side by side, against 29 to 50 s of wall time in the
+simulator. Profiling the coverage
+build put 98% of the time in the evaluation of the two instances, about 12% of
+it in Verilator's checks that assertions are enabled, and under 2% in
+testbench classes and DPI-C calls. In the coverage build ``throughput`` took
+520 s of CPU time, the longest of any row.
+
+Verilator's build options were measured on the coverage build of the top
+level, with the machine shared by other work (load average 10 to 25 on 8
+cores). Compiled with ``OPT_FAST=-O1 OPT_SLOW=-O0`` and ``-j 4`` the build took
+308 s, 44 s of it in Verilator itself. With ``OPT_FAST=-O2`` two of the three
+fast-path files were still compiling after 21 CPU-minutes each, against at
+most 4.3 minutes at ``-O1``, so ``-O2`` cannot pay for itself. With
+``--threads 2`` the build took 735 s at ``-j 3``, and 1,000 pages of
+``detect`` took 171 s of wall time and 260 s of CPU time against 109 s for one
+thread at the same load. The builds therefore stay at ``-O1``, ``-O0`` and one
+thread, and the long rows run in parallel instead.
 
 Coverage
 --------
@@ -374,8 +394,11 @@ every top-level row runs from that binary with its own seed and plusargs. The
 rows that run no RTL (``model_selftest``, ``model_dpi_smoke``) are listed as
 not run. ``verilator_coverage`` merges the data of every run, and
 ``dv/coverage.py`` reports each module and the total. ``COV_JOBS`` sets the
-number of builds and runs at once (the number of cores by default), and the
-top-level build gets half of them. ``make coverage-report`` prints the figures
+number of builds and runs at once (the number of cores by default). The
+top-level build is started first and compiles with all of them, while the
+unit testbenches build on one job each. A row is queued only once its binary
+exists, so no job waits on a build. The ``top_detect`` total row adds up the
+logs of its parts from this run. ``make coverage-report`` prints the figures
 again from the data of the last run.
 
 Verilator places a line point on every statement block and a branch point on
@@ -486,6 +509,71 @@ bus with blocking assignments at the falling edge and samples a quarter period
 before the rising edge, as the other testbenches do. It passes in Verilator
 (``make coverage ONLY=regs_header``) and in the simulator (``make test
 ONLY=regs_header``), and it is no longer listed in ``dv/coverage_known.txt``.
+
+Continuous integration
+----------------------
+
+``make ci`` runs ``dv/ci.sh``. It builds the model and DPI libraries once and
+then runs the six steps side by side, each into its own log in ``build/ci``.
+Test and coverage start together and share one job slot per core. Every
+simulation, coverage build and coverage run holds a slot while it runs (a
+lock file in the folder that ``JOB_SLOTS`` names), so the two steps keep
+every core busy and neither waits for the other to end. Coverage starts its
+top-level build at once, compiling on half of the cores and holding no slot,
+because that build and the longest coverage run after it form the longest
+chain of the run. A long row (``throughput``, ``ratio`` and the ``detect``
+rows) looks for a free slot twenty times as often as a short one, so it takes
+a freed slot first. Formal (``make -j4 formal``) starts at the same time, and
+lint, elab and mutants (two jobs) run one after another beside it, all
+outside the slots.
+
+Each step keeps its own exit code and time. Once all have ended, the logs
+are printed in step order, each followed by ``STEP PASS`` or ``STEP FAIL``.
+Lint, elab and formal count one each, and a proof known not to finish counts
+as failed without failing its step. Test, coverage and mutants add the counts
+of their own last line, and such a step fails when that line is missing. The
+run ends with ``N passed, N failed``.
+
+One run of ``.ci/run`` in a clean clone took 30 minutes 53 seconds on 8
+cores, with every step passing and ``147 passed, 3 failed`` (the three are
+the known failures). The machine was shared with other work, and the load
+average over the run went from 8 to 60. That run used the order of steps
+before the last two changes above: formal ran on two jobs after lint and
+elab, and the top-level coverage build held a slot like any other job, so it
+waited 18 minutes for one while the test step's simulations held them all.
+
+========  ==========  ==================================================
+Step      Wall time   Longest part
+========  ==========  ==================================================
+lint      159 s
+elab      17 s
+formal    1,404 s     AXI read engine proof, 1,037 s
+test      1,038 s     ``top_detect_1`` 655 s, ``top_throughput`` 334 s
+coverage  1,850 s     top-level build 324 s after 1,116 s waiting, then
+                      ``top_detect_4`` 490 s, ``top_throughput`` 467 s
+mutants   92 s
+========  ==========  ==================================================
+
+The longest part of each step was also run alone after that run, at a load
+average of 1 to 4 unless given. The ``op`` task is the time of the CI run,
+because it always runs to its limit. The times show how much of the run went to
+sharing the machine.
+
+================  ==================================  ==========
+Step              Part                                Wall time
+================  ==================================  ==========
+lint              ``make lint``                       34 s
+formal            AXI read engine proof               138 s
+formal            ``ddecode`` ``op``, known failure   301 s
+test              ``top_throughput``                  69 s
+test              ``top_detect_1``                    104 s
+coverage          top-level build, ``-j 4``, load     308 s
+                  average about 10
+coverage          ``top_throughput``                  423 s
+================  ==================================  ==========
+
+The longest chain of CI is therefore the coverage build of the top level
+followed by its ``throughput`` run, about 12 minutes on an idle machine.
 
 Results
 -------

@@ -11,7 +11,7 @@ import threading
 import time
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
-from regress import ROOT, load  # noqa: E402
+from regress import LONG, ROOT, SLOTS, run, select  # noqa: E402
 
 MANIFESTS = ['dv/tests.txt', 'dv/tests/top_tests.txt']
 EXCLUDE = 'dv/coverage_exclude.txt'
@@ -62,8 +62,19 @@ class Build:
         self.ok = None
         self.done = threading.Event()
         self.seconds = 0.0
+        self.first = False
 
+    # A build holds one job slot, although the top compiles on several threads,
+    # because waiting for several free slots would leave the ones it holds idle.
+    # The build of the long rows holds none and starts at once, because it and
+    # the longest run after it are the longest chain of the step.
     def run(self, jobs, timeout):
+        if self.first:
+            return self.build(jobs, timeout)
+        with SLOTS.hold():
+            return self.build(jobs, timeout)
+
+    def build(self, jobs, timeout):
         start = time.time()
         os.makedirs(self.directory, exist_ok=True)
         libraries = list(self.libraries)
@@ -114,9 +125,9 @@ def run_test(test, build, directory, timeout):
     _, _, plusargs = split_extra(test['extra'])
     command = [build.binary, '+verilator+seed+' + test['seed']] + plusargs + \
         ['+verilator+coverage+file+' + data]
-    start = time.time()
     try:
-        with open(log, 'w') as handle:
+        with open(log, 'w') as handle, SLOTS.hold(LONG.match(test['name']) is not None):
+            start = time.time()
             code = subprocess.run(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
                                   timeout=timeout).returncode
     except subprocess.TimeoutExpired:
@@ -336,14 +347,18 @@ def main():
     known = read_known()
     start = time.time()
 
-    tests = [t for m in MANIFESTS for t in load(os.path.join(ROOT, m)) if re.search(args.only, t['name'])]
+    tests = select([os.path.join(ROOT, m) for m in MANIFESTS], args.only)
     if not tests:
         sys.exit('no test selected')
     builds = {}
     simulated = []
+    totals = []
     for test in tests:
         if test['filelist'] == 'make':
             say(f'{"NOT RUN":20s} {test["name"]:32s} runs no RTL (make {test["top"]}), so only make test runs it')
+            continue
+        if test['filelist'] == 'total':
+            totals.append(test)
             continue
         libraries, sources, _ = split_extra(test['extra'])
         key = (test['filelist'], test['top'], tuple(libraries), tuple(sources))
@@ -352,36 +367,52 @@ def main():
             builds[key] = Build(name, test['filelist'], test['top'], libraries, sources,
                                 os.path.join(build_root, 'obj', name))
         simulated.append((test, builds[key]))
+        if LONG.match(test['name']):
+            builds[key].first = True
 
     counts = dict(passed=0, failed=0, known=0)
     failures = []
+
+    def count(result):
+        test, passed, code, seconds, log, figures = result
+        if passed:
+            verdict = 'PASS'
+            counts['passed'] += 1
+        elif test['kind'] == 'known' or test['name'] in known:
+            verdict = 'FAIL (known issue)'
+            counts['known'] += 1
+        else:
+            verdict = 'FAIL'
+            counts['failed'] += 1
+            failures.append(test['name'])
+        say(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  '
+            f'{os.path.relpath(log, ROOT)}')
+        for figure in figures:
+            say(f'    {figure}')
+
     if not args.report_only:
-        # the biggest build gets a share of the cores; the rest build on one each
-        top_jobs = args.top_jobs or max(1, args.jobs // 2)
+        # the top build takes every job, and the small builds and the runs fill in
+        top_jobs = args.top_jobs or args.jobs
         ordered = sorted(builds.values(), key=lambda b: not whole_top(b.filelist))
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-            for build in ordered:
-                pool.submit(build.run, top_jobs if whole_top(build.filelist) else 1, args.timeout)
-            # longest runs first, so they overlap the short ones
-            order = sorted(simulated, key=lambda pair: pair[0]['name'] not in ('top_detect', 'top_throughput',
-                                                                                'top_ratio'))
-            futures = [pool.submit(run_test, test, build, run_dir, args.timeout) for test, build in order]
-            for future in concurrent.futures.as_completed(futures):
-                test, passed, code, seconds, log, figures = future.result()
-                if passed:
-                    verdict = 'PASS'
-                    counts['passed'] += 1
-                elif test['kind'] == 'known' or test['name'] in known:
-                    verdict = 'FAIL (known issue)'
-                    counts['known'] += 1
-                else:
-                    verdict = 'FAIL'
-                    counts['failed'] += 1
-                    failures.append(test['name'])
-                say(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  '
-                    f'{os.path.relpath(log, ROOT)}')
-                for figure in figures:
-                    say(f'    {figure}')
+
+            # rows queue once their binary exists, so that no worker waits on a build
+            def build_then_queue(build):
+                build.run(top_jobs if whole_top(build.filelist) else 1, args.timeout)
+                return [pool.submit(run_test, test, build, run_dir, args.timeout)
+                        for test, owner in simulated if owner is build]
+
+            pending = {pool.submit(build_then_queue, build) for build in ordered}
+            while pending:
+                done, pending = concurrent.futures.wait(pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    result = future.result()
+                    if isinstance(result, list):
+                        pending.update(result)
+                    else:
+                        count(result)
+        for test in totals:
+            count(run(test, run_dir, None, args.timeout))
 
     problems = [f'build {b.name} failed ({os.path.relpath(b.log, ROOT)})'
                 for b in builds.values() if b.ok is False]

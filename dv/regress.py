@@ -3,10 +3,14 @@
 
 A simulation test passes when it exits 0 and prints TEST PASSED and no TEST FAILED.
 A test whose FILELIST is "make" runs the make target named as TOP and passes when
-it exits 0 and prints "N passed, 0 failed" with N above 0.
+it exits 0 and prints "N passed, 0 failed" with N above 0. A test whose FILELIST is
+"total" runs the script named as TOP on the logs of the rows named in EXTRA, once
+they have finished, and passes like a simulation test.
 """
 import argparse
 import concurrent.futures
+import contextlib
+import fcntl
 import os
 import re
 import subprocess
@@ -15,6 +19,52 @@ import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 os.environ.setdefault('ROOT', ROOT)
+
+# rows that take minutes start first, so that the short ones fill in around them
+LONG = re.compile(r'top_(detect|throughput|ratio)')
+
+
+class Slots:
+    """Job slots that several steps share, so that together they keep to the cores.
+
+    JOB_SLOTS=FOLDER:COUNT makes each slot a lock file in FOLDER; a job holds one
+    while it runs, and a killed job frees its own. Without it nothing is held.
+    """
+
+    def __init__(self, spec):
+        folder, _, count = spec.rpartition(':')
+        self.folder = folder
+        self.count = int(count) if spec else 0
+        if self.count:
+            os.makedirs(folder, exist_ok=True)
+
+    def take(self):
+        for index in range(self.count):
+            handle = open(os.path.join(self.folder, str(index)), 'w')
+            try:
+                fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
+                return handle
+            except OSError:
+                handle.close()
+        return None
+
+    # A long job looks for a free slot twenty times as often as a short one,
+    # so that it takes a freed slot ahead of them.
+    @contextlib.contextmanager
+    def hold(self, long=False):
+        handle = None
+        try:
+            while self.count and not handle:
+                handle = self.take()
+                if not handle:
+                    time.sleep(0.05 if long else 1.0)
+            yield
+        finally:
+            if handle:
+                handle.close()
+
+
+SLOTS = Slots(os.environ.get('JOB_SLOTS', ''))
 
 
 def load(manifest):
@@ -35,19 +85,23 @@ def run(test, build, sim, timeout):
     log = os.path.join(build, test['name'] + '.log')
     extra = [os.path.expandvars(word) for word in test['extra']]
     start = time.time()
+    pattern = r'^TEST PASSED\b'
     if test['filelist'] == 'make':
         command = ['make', '--no-print-directory', test['top']] + extra
         pattern = r'^[1-9][0-9]* passed, 0 failed$'
+    elif test['filelist'] == 'total':
+        command = [sys.executable, test['top']] + [os.path.join(build, part + '.log') for part in extra]
     else:
         command = [sim, test['filelist'], test['top'], test['seed'], log] + extra
-        pattern = r'^TEST PASSED\b'
     try:
-        if test['filelist'] == 'make':
+        if test['filelist'] in ('make', 'total'):
             with open(log, 'w') as handle:
                 code = subprocess.run(command, cwd=ROOT, timeout=timeout, stdout=handle,
                                       stderr=subprocess.STDOUT).returncode
         else:
-            code = subprocess.run(command, cwd=ROOT, timeout=timeout).returncode
+            with SLOTS.hold(LONG.match(test['name']) is not None):
+                start = time.time()
+                code = subprocess.run(command, cwd=ROOT, timeout=timeout).returncode
         text = open(log, errors='replace').read() if os.path.exists(log) else ''
     except subprocess.TimeoutExpired:
         code, text = 'timeout', ''
@@ -57,38 +111,58 @@ def run(test, build, sim, timeout):
     return test, passed, code, time.time() - start, log, figures
 
 
+def select(manifests, only):
+    """Rows whose names match, with the parts of every total row, the long rows first."""
+    rows = [t for m in manifests for t in load(m)]
+    chosen = {t['name'] for t in rows if re.search(only, t['name'])}
+    for test in rows:
+        if test['name'] in chosen and test['filelist'] == 'total':
+            chosen.update(test['extra'])
+    return sorted((t for t in rows if t['name'] in chosen), key=lambda t: not LONG.match(t['name']))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument('--manifest', action='append', default=[])
     parser.add_argument('--build', default=os.path.join(ROOT, 'build', 'test'))
     parser.add_argument('--sim', required=True)
     parser.add_argument('--jobs', type=int, default=os.cpu_count() or 2)
-    parser.add_argument('--timeout', type=int, default=900)
+    parser.add_argument('--timeout', type=int, default=1800)
     parser.add_argument('--only', default='')
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
     manifests = args.manifest or [os.path.join(ROOT, 'dv', 'tests.txt'),
                                   os.path.join(ROOT, 'dv', 'tests', 'top_tests.txt')]
-    tests = [t for m in manifests for t in load(m) if re.search(args.only, t['name'])]
+    tests = select(manifests, args.only)
     if not tests:
         sys.exit('no test selected')
     counts = dict(passed=0, failed=0, known=0)
+
+    def count(result):
+        test, passed, code, seconds, log, figures = result
+        if passed:
+            verdict = 'PASS'
+            counts['passed'] += 1
+        elif test['kind'] == 'known':
+            verdict = 'FAIL (known issue)'
+            counts['known'] += 1
+        else:
+            verdict = 'FAIL'
+            counts['failed'] += 1
+        print(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  {os.path.relpath(log, ROOT)}',
+              flush=True)
+        for figure in figures:
+            print(f'    {figure}', flush=True)
+
+    # total rows read the logs of their parts, so they run last
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        futures = [pool.submit(run, t, args.build, args.sim, args.timeout) for t in tests]
+        futures = [pool.submit(run, t, args.build, args.sim, args.timeout) for t in tests
+                   if t['filelist'] != 'total']
         for future in concurrent.futures.as_completed(futures):
-            test, passed, code, seconds, log, figures = future.result()
-            if passed:
-                verdict = 'PASS'
-                counts['passed'] += 1
-            elif test['kind'] == 'known':
-                verdict = 'FAIL (known issue)'
-                counts['known'] += 1
-            else:
-                verdict = 'FAIL'
-                counts['failed'] += 1
-            print(f'{verdict:20s} {test["name"]:32s} {seconds:7.1f} s  exit {code}  {os.path.relpath(log, ROOT)}')
-            for figure in figures:
-                print(f'    {figure}')
+            count(future.result())
+    for test in tests:
+        if test['filelist'] == 'total':
+            count(run(test, args.build, args.sim, args.timeout))
     if counts['known']:
         print(f'{counts["known"]} test(s) failed that the known-issues list names; they do not fail the run')
     print(f'{counts["passed"]} passed, {counts["failed"] + counts["known"]} failed')
