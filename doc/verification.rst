@@ -529,8 +529,7 @@ outside the slots.
 
 Each step keeps its own exit code and time. Once all have ended, the logs
 are printed in step order, each followed by ``STEP PASS`` or ``STEP FAIL``.
-Lint, elab and formal count one each, and a proof known not to finish counts
-as failed without failing its step. Test, coverage and mutants add the counts
+Lint, elab and formal count one each. Test, coverage and mutants add the counts
 of their own last line, and such a step fails when that line is missing. The
 run ends with ``N passed, N failed``.
 
