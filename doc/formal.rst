@@ -351,9 +351,10 @@ Run times on the shared eight-core machine, one target at a time. The tasks
 of one ``.sby`` file run side by side, and a time limit counts from the
 start of its task, front end included. Under ``make -j`` a task also waits
 for a job slot within its limit. The induction tasks of both decompression
-proof files therefore have 900 s, although the page task's induction step
-alone took 128 s, because the line task ran past a 300 s limit when
-``make -j3 formal`` shared the machine at a load near 20.
+proof files and of the completion writer therefore have 1,800 s, although
+the page task's induction step alone took 128 s. In a CI run with formal on
+four make jobs beside the test and coverage steps, the page and line tasks
+waited about twelve minutes for job slots and ran past a 900 s limit.
 
 ==========================  ==============================================
 Target                      Time

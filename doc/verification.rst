@@ -523,7 +523,7 @@ top-level build at once, compiling on half of the cores and holding no slot,
 because that build and the longest coverage run after it form the longest
 chain of the run. A long row (``throughput``, ``ratio`` and the ``detect``
 rows) looks for a free slot twenty times as often as a short one, so it takes
-a freed slot first. Formal (``make -j4 formal``) starts at the same time, and
+a freed slot first. Formal (``make -j6 formal``) starts at the same time, and
 lint, elab and mutants (two jobs) run one after another beside it, all
 outside the slots.
 

@@ -21,7 +21,7 @@ step() {
 }
 
 # Test and coverage draw their jobs from one set of slots, one per core, so
-# that the cores stay busy until both end. Formal starts beside them on four
+# that the cores stay busy until both end. Formal starts beside them on six
 # jobs, because its longest proof takes minutes, and lint, elab and mutants
 # run in turn on two. The test inputs are built first because test and
 # coverage both load them.
@@ -29,7 +29,7 @@ step inputs make test-inputs
 export JOB_SLOTS="$PWD/$logs/slots:$(nproc)"
 step coverage make coverage COV_TOP_JOBS="$half" &
 step test make test &
-step formal make -j4 formal &
+step formal make -j6 formal &
 {
   step lint make lint
   step elab make elab

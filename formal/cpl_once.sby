@@ -7,7 +7,7 @@ cover
 [options]
 prove: mode prove
 prove: depth 2
-prove: timeout 900
+prove: timeout 1800
 cover: mode cover
 cover: depth 16
 

@@ -13,10 +13,10 @@ push: depth 2
 queue: depth 2
 op: depth 2
 lines: depth 2
-push: timeout 900
-queue: timeout 900
-op: timeout 900
-lines: timeout 900
+push: timeout 1800
+queue: timeout 1800
+op: timeout 1800
+lines: timeout 1800
 cover: mode cover
 cover: depth 16
 

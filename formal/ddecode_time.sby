@@ -5,7 +5,7 @@ cycle
 [options]
 mode prove
 depth 2
-timeout 900
+timeout 1800
 
 [engines]
 smtbmc bitwuzla
