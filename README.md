@@ -85,9 +85,9 @@ latency of 80 cycles for the throughput and latency figures.
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 875 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.3% (877 of 883 points) | `make coverage` |
+| Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.3% (878 of 884 points) | `make coverage` |
 | Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 98.9% (1,135 of 1,148 points) | `make coverage` |
-| Cover points of the test plan | every bin hit or given a reason | 135 of 207 hit, 72 empty, each with a reason | `make coverage` |
+| Cover points of the test plan | every bin hit or given a reason | 138 of 210 hit, 72 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog) | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
