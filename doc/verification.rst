@@ -533,37 +533,38 @@ Lint, elab and formal count one each. Test, coverage and mutants add the counts
 of their own last line, and such a step fails when that line is missing. The
 run ends with ``N passed, N failed``.
 
-One run of ``.ci/run`` in a clean clone took 30 minutes 53 seconds on 8
-cores, with every step passing and ``147 passed, 3 failed`` (the three are
-the known failures). The machine was shared with other work, and the load
-average over the run went from 8 to 60. That run used the order of steps
-before the last two changes above: formal ran on two jobs after lint and
-elab, and the top-level coverage build held a slot like any other job, so it
-waited 18 minutes for one while the test step's simulations held them all.
+One run of ``.ci/run`` in a clean clone with an empty ``HOME``, at commit
+9fd6054, took 22 minutes 1 second on 8 cores, with every step passing and
+``148 passed, 1 failed`` (the one is ``ram_1r1w`` in Verilator, a known
+failure). Nothing else ran on the machine, and the load average reached 43
+while formal, test and coverage overlapped.
 
 ========  ==========  ==================================================
 Step      Wall time   Longest part
 ========  ==========  ==================================================
-lint      159 s
-elab      17 s
-formal    1,404 s     AXI read engine proof, 1,037 s
-test      1,038 s     ``top_detect_1`` 655 s, ``top_throughput`` 334 s
-coverage  1,850 s     top-level build 324 s after 1,116 s waiting, then
-                      ``top_detect_4`` 490 s, ``top_throughput`` 467 s
-mutants   92 s
+lint      97 s
+elab      8 s
+formal    962 s       ``ddecode`` page task, about 16 minutes from its
+                      start, waits for make job slots included
+test      747 s       ``top_detect_1`` 476 s
+coverage  1,319 s     top-level build 920 s, then ``top_detect_2`` 364 s
+                      and ``top_throughput`` 335 s
+mutants   189 s
 ========  ==========  ==================================================
 
-The longest part of each step was also run alone after that run, at a load
-average of 1 to 4 unless given. The ``op`` task is the time of the CI run,
-because it always runs to its limit. The times show how much of the run went to
-sharing the machine.
+An earlier run of the same kind, before the top-level coverage build started
+at once and before formal ran beside the other long steps, took 30 minutes
+53 seconds. Its top-level coverage build waited 18 minutes for a job slot.
+The longest parts of the steps were also run alone after that run, at a load
+average of 1 to 4 unless given.
 
 ================  ==================================  ==========
 Step              Part                                Wall time
 ================  ==================================  ==========
 lint              ``make lint``                       34 s
 formal            AXI read engine proof               138 s
-formal            ``ddecode`` ``op``, known failure   301 s
+formal            ``ddecode`` page task, induction    128 s
+                  step alone (``doc/formal.rst``)
 test              ``top_throughput``                  69 s
 test              ``top_detect_1``                    104 s
 coverage          top-level build, ``-j 4``, load     308 s
@@ -572,7 +573,7 @@ coverage          ``top_throughput``                  423 s
 ================  ==================================  ==========
 
 The longest chain of CI is therefore the coverage build of the top level
-followed by its ``throughput`` run, about 12 minutes on an idle machine.
+followed by its longest run, about 12 minutes on an idle machine.
 
 Results
 -------

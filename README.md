@@ -91,6 +91,7 @@ latency of 80 cycles for the throughput and latency figures.
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog) | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 1 s (148 passed, 1 known failure) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met, 2 ps to spare | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit | `make synth-units` |
 | Layout at 2,353 ps: `tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl` | routed, no DRC, no negative WC setup or BC hold slack | met by all four (worst setup 138 ps, worst hold 28 ps) | `make pnr`, `make pnr-report` |
@@ -134,8 +135,6 @@ with its reason.
 - `ram_1r1w` fails in Verilator only, because its check that a same-address
   read and write returns X cannot hold in two-state values. The simulator
   runs the check.
-- CI takes longer than the half hour it aims at: 54 minutes for `.ci/run`, of
-  which the coverage step's Verilator build of the top is the largest part.
 - A page-buffer fill assertion of the match finder fired once in a top-level
   drain run and has not been reproduced (25 `cmf_unit`, 58
   `clane_cmf_unit` and over 100 `top_drain` seeds, seeds 1 to 20 of six other
