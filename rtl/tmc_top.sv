@@ -96,7 +96,8 @@ module tmc_top
   rd_req_t              lane_ar [NUM_LANES];
   logic [NUM_LANES-1:0] lane_ar_ready;
   logic [NUM_LANES-1:0] ar_border_idle;
-  logic [NUM_DLANES-1:0] dlane_beat_valid_r;
+  // held inverted, because the library's flops have only an inverting output
+  logic [NUM_DLANES-1:0] dlane_beat_valid_n_r;
   rd_beat_t             dlane_beat_r;
   logic [NUM_JOBS-1:0]  border_busy;
   logic [NUM_JOBS-1:0]  job_busy;
@@ -277,9 +278,9 @@ module tmc_top
   // Beats cannot be stalled, so this is a plain pipeline register.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dlane_beat_valid_r <= '0;
+      dlane_beat_valid_n_r <= '1;
     end else begin
-      dlane_beat_valid_r <= rd_beat_valid[REQ_DLANE0+:NUM_DLANES];
+      dlane_beat_valid_n_r <= ~rd_beat_valid[REQ_DLANE0+:NUM_DLANES];
     end
   end
 
@@ -479,7 +480,7 @@ module tmc_top
       .o_rd_req_valid  (lane_ar_valid[NUM_CLANES+lane]),
       .o_rd_req        (lane_ar[NUM_CLANES+lane]),
       .i_rd_req_ready  (lane_ar_ready[NUM_CLANES+lane]),
-      .i_rd_beat_valid (dlane_beat_valid_r[lane]),
+      .i_rd_beat_valid (!dlane_beat_valid_n_r[lane]),
       .i_rd_beat       (dlane_beat_r),
       .o_wr_aw_valid   (lane_aw_valid[NUM_CLANES+lane]),
       .o_wr_aw         (lane_aw[NUM_CLANES+lane]),
