@@ -118,49 +118,69 @@ Compression packer                     room and push checks loaded with each chu
 Decompression ECC count                the corrected-error pulses, in ``tmc_top``
 =====================================  ===================================================
 
+The valid of the read beat register in ``tmc_top`` is held inverted
+(``dlane_beat_valid_n_r``). The flip-flops of the library have an inverting
+output only, and synthesis keeps the polarity of every register, so a
+register that drives a port directly is followed by an inverter. Held
+inverted, the valid reaches the lane inputs straight from the flip-flops.
+
 Synthesis results
 -----------------
 
-Every figure of this section was measured on the RTL of commit 0414892. The
+Every figure of this section was measured on the RTL of commit 4dc2279. The
 whole top was synthesized with ``make synth`` on three threads, and it meets
-the clock by the estimate with 2 ps to spare.
+the clock by the estimate with 4 ps to spare.
 
 ===========  =========  ==========  ==========  ==================
 Design           Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
 ===========  =========  ==========  ==========  ==================
-``tmc_top``  1,322,954     290,161           2                -430
+``tmc_top``  1,321,546     290,086           4                -595
 ===========  =========  ==========  ==========  ==================
 
 The cells include the 388 RAM macros (106,182 µm² of the area), and 219,001
 of them are registers. The slack is the estimate of the whole design, which
 times every path across the unit borders, and its latest path runs inside the
-parser of a decompression lane. The worst paths of the estimate of each
+match finder of a compression lane. The worst paths of the estimate of each
 module follow.
 
-=======================================================================  ==========  ================================================
-Path                                                                     Slack (ps)  Note
-=======================================================================  ==========  ================================================
-``g_clane[*]`` ``done_r``, ``err_out_r`` to ``o_done``, ``o_err``                -8  register to port, against the lane's port budget
-``dlane_beat_valid_r`` to ``g_dlane[*]`` ``i_rd_beat_valid``                     -5  register to port, against the lane's port budget
-``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``                    -1  register to port, against the lane's port budget
-``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                                2  the latest path of the whole design
-``g_clane[*]`` ``u_cmf/u_hash`` ``rd_row_r`` to ``u_fifo.slots_r``                8  hash bank read into the candidate FIFO
-``g_dlane[*]`` ``u_dcopy`` ``head_partial_r`` to ``u_dsegq`` ``held_r``          29  copy head into the segment queue
-``g_clane[*]`` ``i_stop_job`` to ``err_status_r``                                85  stop request into the lane's error state
-=======================================================================  ==========  ================================================
+===================================================================================================  ==========  ================================================
+Path                                                                                                 Slack (ps)  Note
+===================================================================================================  ==========  ================================================
+``g_clane[*]`` ``err_valid_r``, ``done_r``, ``err_out_r`` to ``o_err_valid``, ``o_done``, ``o_err``          -8  register to port, against the lane's port budget
+``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``                                                -1  register to port, against the lane's port budget
+``g_clane[*]`` ``u_cmf`` ``end_max_r`` to ``u_cmf/u_scan`` ``line_r``                                         4  the latest path of the whole design
+``dlane_beat_r`` to ``g_dlane[*]`` ``i_rd_beat``                                                              7  the latest register-to-port path of the top
+``g_dlane[*]`` ``u_dcopy`` ``head_partial_r`` to ``u_dsegq`` ``held_r``                                      16  copy head into the segment queue
+``g_dlane[*]`` ``u_dparse`` ``run_r`` to ``win_r``                                                           21  run length into the parser's input window
+``g_clane[*]`` ``i_stop_job`` to ``err_status_r``                                                            72  stop request into the lane's error state
+===================================================================================================  ==========  ================================================
 
 The compression and decompression lanes are each built once and placed four
 times, so the estimate gives each lane port the time that the tightest of its
-four places leaves. The first three rows are segments of one flip-flop and
-the inverter at its output, which arrive at the port after 117 to 127 ps
-where the port budget is 113 to 120 ps. They missed by the same amounts
-before the last timing changes. The whole paths through these ports are
-timed in the estimate of the whole design, whose worst slack is 2 ps, so
-they meet the clock. With fan-out wires, 168 of the 200 worst endpoints are
-in the decompression lanes, worst at the output buffer's read enables
-(-416 ps), which fan out to nine macros each. Another 28 are in the match
-finders, and four are the dispatcher's lane reservation registers, among
-them the worst of all (-430 ps).
+four places leaves. The first two rows are segments of one flip-flop and the
+inverter at its output. In the compression lane they arrive at the port after
+125 to 127 ps where the port budget is 117 to 119 ps, and in the
+decompression lane after 121 ps where it is 120 ps. The whole paths through
+these ports are timed in the estimate of the whole design, so they meet the
+clock.
+
+The read beat valid into each decompression lane missed the lane's port
+budget by 5 ps in the same way until it was held inverted (see Border
+registers), and it is no longer among the four latest register-to-port paths
+of the top. A trial build that also held the done and error reports of both
+lanes inverted was synthesized with ``make synth`` and not committed. There
+each flip-flop drives the port net itself, with a load of 5 to 7 fF in the
+tightest place, and the segments came out at -16 ps in the compression lane
+and -6 ps in the decompression lane. A flip-flop of the library is slower
+at that load than a smaller flip-flop with an inverter behind it, so the
+reports keep the polarity of their registers.
+
+With fan-out wires, 172 of the 200 worst endpoints are in the decompression
+lanes, worst at the output buffer's read enables (-595 ps), which fan out to
+nine macros each. Another 12 are in the packers of the compression lanes,
+nine are prefetch index registers of the descriptor fetcher, four are the
+dispatcher's lane reservation registers and three are slot registers of the
+job table.
 
 Every unit was then synthesized alone with ``make -j3 synth-units``, and
 every unit meets the clock alone by the estimate. The least period comes
@@ -421,8 +441,8 @@ other figure of this document was measured again.
 Gate level
 ----------
 
-The netlist of ``make synth`` (the whole top, 1,322,954 cells with the RAM
-macros, from the RTL of commit 0414892) runs in the simulator with the asap7
+The netlist of ``make synth`` (the whole top, 1,321,546 cells with the RAM
+macros, from the RTL of commit 4dc2279) runs in the simulator with the asap7
 cell models of the flow and without timing, from unknown register values.
 The macros run on their RTL models in ``rtl/macros``.
 
@@ -432,7 +452,7 @@ unknown, and then checks for 256 cycles that no control output is unknown
 (``o_axi_arvalid``, ``o_axi_rready``, ``o_axi_awvalid``, ``o_axi_wvalid``,
 ``o_axi_bready``, ``o_pready``, ``o_pslverr``, ``o_irq`` and ``o_irq_err``).
 The same check is made in the last reset cycle. A copy of the testbench that
-never asserts the reset fails it. On the netlist of commit 0414892 that copy,
+never asserts the reset fails it. On the netlist of commit 4dc2279 that copy,
 run by hand, found unknown control outputs in all 257 cycles it checks.
 
 ``make gate-smoke`` runs the top-level test ``top_smoke`` with both
@@ -442,27 +462,19 @@ stream of each. ``make gate-top-verify GATE_SEED=10`` runs ``top_verify``
 on the netlist, which adds word-mode compressions and the verify
 decompressions. Any other top-level test runs as ``make gate-top-NAME``.
 
-=====================================  =======================  ======  =======  ======
-Target                                 Test                     Result  Time     Memory
-=====================================  =======================  ======  =======  ======
-``make gate-reset``                    ``tb_gate_reset``        passed  21 s     1.9 GB
-``make gate-smoke``                    ``top_smoke``, seed 1    passed  35 s     3.2 GB
-``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  4.0 min  3.2 GB
-=====================================  =======================  ======  =======  ======
+=====================================  =======================  ======  ======  ======
+Target                                 Test                     Result  Time    Memory
+=====================================  =======================  ======  ======  ======
+``make gate-reset``                    ``tb_gate_reset``        passed  20 s    1.9 GB
+``make gate-smoke``                    ``top_smoke``, seed 1    passed  59 s    3.2 GB
+``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  77 s    3.2 GB
+=====================================  =======================  ======  ======  ======
 
-Times include the build of the netlist in the simulator, one thread each, on
-a machine with a load of 7 to 20. At commit 0414892 the testbench of
-``make gate-smoke`` and ``make gate-top-NAME`` did not build, because its
-file list (``dv/gate/tb_top.f``) lacked the package of the RAM fault hooks
-that the top-level tests name. Both top-level runs above were made after
-commit aa8745b added it. That change touches the testbench alone, and the
-hooks themselves are not bound to the netlist, whose RAM wrappers are
-flattened.
-
-The ``make gate-smoke`` row was measured again at commit 0891d98, after the
-smoke test gained its word-mode page, on a netlist synthesized again with
-``make synth`` at that commit (the same 1,322,954 cells and 2 ps of slack).
-The other two rows are from the netlist of commit 0414892.
+All three runs were made one after another on the netlist of commit 4dc2279,
+one thread each, on a shared machine with a load of 27 to 33. Times are wall
+times of the make target. The first two include the build of the netlist in
+the simulator, and ``make gate-top-verify`` reused the build of
+``make gate-smoke`` from the simulator's cache.
 
 Run record
 ----------
