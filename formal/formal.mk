@@ -12,6 +12,11 @@ FORMAL_TASKS_ddecode := input push queue op lines cover
 FORMAL_TASKS_ddecode_time := stall cycle
 FORMAL_TASKS_fill := prove cover
 
+# read path from every requester's own ports, through the top's border registers
+FORMAL_PROOFS += rd_burst
+FORMAL_SIMS += tmc_fv_rd_burst_tb
+FORMAL_TASKS_rd_burst := prove cover
+
 .PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: formal-proofs formal-sim
