@@ -12,8 +12,8 @@ bmc: mode bmc
 bmc: depth 16
 
 [engines]
-prove: smtbmc yices
-cover: smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]

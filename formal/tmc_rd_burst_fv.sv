@@ -1,8 +1,6 @@
 module tmc_rd_burst_fv
   import tmc_pkg::*;
-#(
-    parameter bit TOP = 1'b1
-) (
+(
     input logic                   i_clk,
     input logic                   i_rst_n,
     input logic    [ NUM_REQ-1:0] i_req_valid,
@@ -36,128 +34,129 @@ module tmc_rd_burst_fv
 
   // The top runs with every unit but the read engine cut away by the proof
   // script, so that the lanes' border registers and the beat register of the
-  // decompression lanes are part of the path.
-  if (TOP) begin : g_top
-    tmc_top u_top (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_psel       (1'b0),
-        .i_penable    (1'b0),
-        .i_pwrite     (1'b0),
-        .i_paddr      ('0),
-        .i_pwdata     ('0),
-        .i_pstrb      ('0),
-        .i_pprot      ('0),
-        .o_prdata     (),
-        .o_pready     (),
-        .o_pslverr    (),
-        .o_axi_arvalid(arvalid),
-        .i_axi_arready(i_axi_arready),
-        .o_axi_arid   (arid),
-        .o_axi_araddr (),
-        .o_axi_arlen  (arlen),
-        .o_axi_arsize (),
-        .o_axi_arburst(),
-        .o_axi_arlock (),
-        .o_axi_arcache(),
-        .o_axi_arprot (),
-        .o_axi_arqos  (),
-        .i_axi_rvalid (i_axi_rvalid),
-        .o_axi_rready (rready),
-        .i_axi_rid    (i_axi_rid),
-        .i_axi_rdata  (i_axi_rdata),
-        .i_axi_rresp  (i_axi_rresp),
-        .i_axi_rlast  (i_axi_rlast),
-        .o_axi_awvalid(),
-        .i_axi_awready(1'b0),
-        .o_axi_awid   (),
-        .o_axi_awaddr (),
-        .o_axi_awlen  (),
-        .o_axi_awsize (),
-        .o_axi_awburst(),
-        .o_axi_awlock (),
-        .o_axi_awcache(),
-        .o_axi_awprot (),
-        .o_axi_awqos  (),
-        .o_axi_wvalid (),
-        .i_axi_wready (1'b0),
-        .o_axi_wdata  (),
-        .o_axi_wstrb  (),
-        .o_axi_wlast  (),
-        .i_axi_bvalid (1'b0),
-        .o_axi_bready (),
-        .i_axi_bid    ('0),
-        .i_axi_bresp  ('0),
-        .o_irq        (),
-        .o_irq_err    ()
-    );
+  // decompression lanes are part of the path. The simulator cannot cut units,
+  // so the simulation twin drives the read engine alone.
+`ifdef FORMAL
+  tmc_top u_top (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (1'b0),
+      .i_penable    (1'b0),
+      .i_pwrite     (1'b0),
+      .i_paddr      ('0),
+      .i_pwdata     ('0),
+      .i_pstrb      ('0),
+      .i_pprot      ('0),
+      .o_prdata     (),
+      .o_pready     (),
+      .o_pslverr    (),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (),
+      .o_axi_arlen  (arlen),
+      .o_axi_arsize (),
+      .o_axi_arburst(),
+      .o_axi_arlock (),
+      .o_axi_arcache(),
+      .o_axi_arprot (),
+      .o_axi_arqos  (),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast),
+      .o_axi_awvalid(),
+      .i_axi_awready(1'b0),
+      .o_axi_awid   (),
+      .o_axi_awaddr (),
+      .o_axi_awlen  (),
+      .o_axi_awsize (),
+      .o_axi_awburst(),
+      .o_axi_awlock (),
+      .o_axi_awcache(),
+      .o_axi_awprot (),
+      .o_axi_awqos  (),
+      .o_axi_wvalid (),
+      .i_axi_wready (1'b0),
+      .o_axi_wdata  (),
+      .o_axi_wstrb  (),
+      .o_axi_wlast  (),
+      .i_axi_bvalid (1'b0),
+      .o_axi_bready (),
+      .i_axi_bid    ('0),
+      .i_axi_bresp  ('0),
+      .o_irq        (),
+      .o_irq_err    ()
+  );
 
-    // fetcher on the engine itself, lanes at their own side of the borders
-    always_comb begin
-      port_take[REQ_CTL] = u_top.rd_req_valid[REQ_CTL] && u_top.rd_req_ready[REQ_CTL];
-      port_req[REQ_CTL]  = u_top.rd_req[REQ_CTL];
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        port_take[REQ_CLANE0+lane] = u_top.lane_ar_valid[lane] && u_top.lane_ar_ready[lane];
-        port_req[REQ_CLANE0+lane]  = u_top.lane_ar[lane];
-      end
-      for (int r = 0; r < REQ_DLANE0; r++) begin
-        port_beat_valid[r] = u_top.rd_beat_valid[r];
-        port_beat[r] = u_top.rd_beat;
-      end
-      for (int lane = 0; lane < NUM_DLANES; lane++) begin
-        port_beat_valid[REQ_DLANE0+lane] = u_top.dlane_beat_valid_r[lane];
-        port_beat[REQ_DLANE0+lane] = u_top.dlane_beat_r;
-      end
+  // fetcher on the engine itself, lanes at their own side of the borders
+  always_comb begin
+    port_take[REQ_CTL] = u_top.rd_req_valid[REQ_CTL] && u_top.rd_req_ready[REQ_CTL];
+    port_req[REQ_CTL]  = u_top.rd_req[REQ_CTL];
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      port_take[REQ_CLANE0+lane] = u_top.lane_ar_valid[lane] && u_top.lane_ar_ready[lane];
+      port_req[REQ_CLANE0+lane]  = u_top.lane_ar[lane];
     end
-  end else begin : g_engine
-    rd_req_t                req_unpacked[NUM_REQ];
-    logic     [NUM_REQ-1:0] req_ready;
-    logic     [NUM_REQ-1:0] beat_valid;
-    rd_beat_t               beat;
-
-    always_comb begin
-      for (int r = 0; r < NUM_REQ; r++) begin
-        req_unpacked[r] = i_req[r];
-      end
+    for (int r = 0; r < REQ_DLANE0; r++) begin
+      port_beat_valid[r] = u_top.rd_beat_valid[r];
+      port_beat[r] = u_top.rd_beat;
     end
-
-    tmc_axi_rd u_axi_rd (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_req_valid  (i_req_valid),
-        .i_req        (req_unpacked),
-        .o_req_ready  (req_ready),
-        .o_beat_valid (beat_valid),
-        .o_beat       (beat),
-        .o_idle       (),
-        .o_axi_arvalid(arvalid),
-        .i_axi_arready(i_axi_arready),
-        .o_axi_arid   (arid),
-        .o_axi_araddr (),
-        .o_axi_arlen  (arlen),
-        .o_axi_arsize (),
-        .o_axi_arburst(),
-        .o_axi_arlock (),
-        .o_axi_arcache(),
-        .o_axi_arprot (),
-        .o_axi_arqos  (),
-        .i_axi_rvalid (i_axi_rvalid),
-        .o_axi_rready (rready),
-        .i_axi_rid    (i_axi_rid),
-        .i_axi_rdata  (i_axi_rdata),
-        .i_axi_rresp  (i_axi_rresp),
-        .i_axi_rlast  (i_axi_rlast)
-    );
-
-    always_comb begin
-      for (int r = 0; r < NUM_REQ; r++) begin
-        port_take[r] = i_req_valid[r] && req_ready[r];
-        port_req[r] = i_req[r];
-        port_beat_valid[r] = beat_valid[r];
-        port_beat[r] = beat;
-      end
+    for (int lane = 0; lane < NUM_DLANES; lane++) begin
+      port_beat_valid[REQ_DLANE0+lane] = u_top.dlane_beat_valid_r[lane];
+      port_beat[REQ_DLANE0+lane] = u_top.dlane_beat_r;
     end
   end
+`else
+  rd_req_t                req_unpacked[NUM_REQ];
+  logic     [NUM_REQ-1:0] req_ready;
+  logic     [NUM_REQ-1:0] beat_valid;
+  rd_beat_t               beat;
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      req_unpacked[r] = i_req[r];
+    end
+  end
+
+  tmc_axi_rd u_axi_rd (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req_valid  (i_req_valid),
+      .i_req        (req_unpacked),
+      .o_req_ready  (req_ready),
+      .o_beat_valid (beat_valid),
+      .o_beat       (beat),
+      .o_idle       (),
+      .o_axi_arvalid(arvalid),
+      .i_axi_arready(i_axi_arready),
+      .o_axi_arid   (arid),
+      .o_axi_araddr (),
+      .o_axi_arlen  (arlen),
+      .o_axi_arsize (),
+      .o_axi_arburst(),
+      .o_axi_arlock (),
+      .o_axi_arcache(),
+      .o_axi_arprot (),
+      .o_axi_arqos  (),
+      .i_axi_rvalid (i_axi_rvalid),
+      .o_axi_rready (rready),
+      .i_axi_rid    (i_axi_rid),
+      .i_axi_rdata  (i_axi_rdata),
+      .i_axi_rresp  (i_axi_rresp),
+      .i_axi_rlast  (i_axi_rlast)
+  );
+
+  always_comb begin
+    for (int r = 0; r < NUM_REQ; r++) begin
+      port_take[r] = i_req_valid[r] && req_ready[r];
+      port_req[r] = i_req[r];
+      port_beat_valid[r] = beat_valid[r];
+      port_beat[r] = beat;
+    end
+  end
+`endif
 
   // bus handshakes
   logic ar_take;
@@ -314,7 +313,11 @@ module tmc_rd_burst_fv
     end
   end
 
-  assign port_stage = (TOP && 32'(pick_req_r) >= REQ_DLANE0) ? 2'd2 : 2'd1;
+`ifdef FORMAL
+  assign port_stage = (32'(pick_req_r) >= REQ_DLANE0) ? 2'd2 : 2'd1;
+`else
+  assign port_stage = 2'd1;
+`endif
   assign port_trail = trail_r[port_stage];
 
 `ifdef FORMAL
@@ -392,15 +395,15 @@ module tmc_rd_burst_fv
   assign border_req[REQ_CTL]   = '0;
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_border_of
-    assign border_valid[REQ_CLANE0+lane] = g_top.u_top.g_rd_border[lane].ar_valid_r;
-    assign border_req[REQ_CLANE0+lane]   = g_top.u_top.g_rd_border[lane].ar_r;
+    assign border_valid[REQ_CLANE0+lane] = u_top.g_rd_border[lane].ar_valid_r;
+    assign border_req[REQ_CLANE0+lane]   = u_top.g_rd_border[lane].ar_r;
   end
 
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_tags_of
-    assign tag_count_of[r] = OPEN_W'(g_top.u_top.u_axi_rd.g_tags[r].u_tags.count_r);
-    assign tag_rd_of[r]    = g_top.u_top.u_axi_rd.g_tags[r].u_tags.rd_ptr_r;
-    assign tag_wr_of[r]    = g_top.u_top.u_axi_rd.g_tags[r].u_tags.wr_ptr_r;
-    assign tag_slot_of[r]  = g_top.u_top.u_axi_rd.g_tags[r].u_tags.slots_r[tag_slot_idx];
+    assign tag_count_of[r] = OPEN_W'(u_top.u_axi_rd.g_tags[r].u_tags.count_r);
+    assign tag_rd_of[r]    = u_top.u_axi_rd.g_tags[r].u_tags.rd_ptr_r;
+    assign tag_wr_of[r]    = u_top.u_axi_rd.g_tags[r].u_tags.wr_ptr_r;
+    assign tag_slot_of[r]  = u_top.u_axi_rd.g_tags[r].u_tags.slots_r[tag_slot_idx];
   end
 
   // beat pipeline of the followed ID
@@ -409,12 +412,12 @@ module tmc_rd_burst_fv
   axi_resp_e [DELAY-1:0] stage_resp;
 
   always_comb begin
-    stage_valid[0] = g_top.u_top.u_axi_rd.r_valid_r && g_top.u_top.u_axi_rd.r_id_r == pick_req_r;
-    stage_last[0]  = g_top.u_top.u_axi_rd.r_last_r;
-    stage_resp[0]  = g_top.u_top.u_axi_rd.r_resp_r;
-    stage_valid[1] = g_top.u_top.u_axi_rd.beat_valid_r[pick_req_r];
-    stage_last[1]  = g_top.u_top.u_axi_rd.beat_r.last;
-    stage_resp[1]  = g_top.u_top.u_axi_rd.beat_r.resp;
+    stage_valid[0] = u_top.u_axi_rd.r_valid_r && u_top.u_axi_rd.r_id_r == pick_req_r;
+    stage_last[0]  = u_top.u_axi_rd.r_last_r;
+    stage_resp[0]  = u_top.u_axi_rd.r_resp_r;
+    stage_valid[1] = u_top.u_axi_rd.beat_valid_r[pick_req_r];
+    stage_last[1]  = u_top.u_axi_rd.beat_r.last;
+    stage_resp[1]  = u_top.u_axi_rd.beat_r.resp;
     stage_valid[2] = pick_beat_valid;
     stage_last[2]  = pick_beat.last;
     stage_resp[2]  = pick_beat.resp;
@@ -436,14 +439,14 @@ module tmc_rd_burst_fv
 
   assign pick_border = border_valid[pick_req_r];
   assign pick_border_req = border_req[pick_req_r];
-  assign out_is_pick = g_top.u_top.u_axi_rd.u_ar_slice.out_valid_r
-      && g_top.u_top.u_axi_rd.u_ar_slice.out_data_r[AR_BITS-1-:AXI_ID_W] == pick_req_r;
-  assign skid_is_pick = g_top.u_top.u_axi_rd.u_ar_slice.skid_valid_r
-      && g_top.u_top.u_axi_rd.u_ar_slice.skid_data_r[AR_BITS-1-:AXI_ID_W] == pick_req_r;
+  assign out_is_pick = u_top.u_axi_rd.u_ar_slice.out_valid_r
+      && u_top.u_axi_rd.u_ar_slice.out_data_r[AR_BITS-1-:AXI_ID_W] == pick_req_r;
+  assign skid_is_pick = u_top.u_axi_rd.u_ar_slice.skid_valid_r
+      && u_top.u_axi_rd.u_ar_slice.skid_data_r[AR_BITS-1-:AXI_ID_W] == pick_req_r;
   assign pick_slice_held = OPEN_W'(out_is_pick) + OPEN_W'(skid_is_pick);
   assign pre_ar = tracked_seq_r - ar_seq_r;
   assign pick_slice_entry = (out_is_pick && pre_ar == '0)
-      ? g_top.u_top.u_axi_rd.u_ar_slice.out_data_r : g_top.u_top.u_axi_rd.u_ar_slice.skid_data_r;
+      ? u_top.u_axi_rd.u_ar_slice.out_data_r : u_top.u_axi_rd.u_ar_slice.skid_data_r;
   assign pick_bus_open = bus_open_r[pick_req_r];
   assign pick_tag_count = tag_count_of[pick_req_r];
   assign stage0_last = stage_valid[0] && stage_last[0];
@@ -484,8 +487,7 @@ module tmc_rd_burst_fv
       l_tag_count :
       assert (pick_tag_count == pick_slice_held + pick_bus_open + OPEN_W'(stage0_last));
       l_slice :
-      assert (!g_top.u_top.u_axi_rd.u_ar_slice.skid_valid_r
-          || g_top.u_top.u_axi_rd.u_ar_slice.out_valid_r);
+      assert (!u_top.u_axi_rd.u_ar_slice.skid_valid_r || u_top.u_axi_rd.u_ar_slice.out_valid_r);
       l_tracked_open : assert (!tracked_r || tracked_seq_r - done_seq_r < take_seq_r - done_seq_r);
       l_tracked_border :
       assert (!tracked_r || !pick_border || tracked_seq_r != take_seq_r - 1'b1
@@ -503,7 +505,7 @@ module tmc_rd_burst_fv
           || tag_slot_of[pick_req_r] == tracked_req_r.job);
       l_tracked_beat :
       assert (!tracked_r || !stage_valid[1] || trail_r[1].seq != tracked_seq_r
-          || g_top.u_top.u_axi_rd.beat_r.job == tracked_req_r.job);
+          || u_top.u_axi_rd.beat_r.job == tracked_req_r.job);
       l_tracked_dlane :
       assert (!tracked_r || port_stage != 2'd2 || !stage_valid[2] || trail_r[2].seq != tracked_seq_r
           || pick_beat.job == tracked_req_r.job);

@@ -53,9 +53,7 @@ module tmc_fv_rd_burst_tb;
   int unsigned                r_sent    [NUM_REQ];
   int unsigned                open_ids  [      $];
 
-  tmc_rd_burst_fv #(
-      .TOP(1'b0)
-  ) u_fv (
+  tmc_rd_burst_fv u_fv (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_req_valid  (req_valid),
