@@ -419,8 +419,11 @@ Harness               Assumption
                       job's ID differs from the IDs of the jobs the lane holds.
                       The read engine returns the beats of the lane's accepted
                       bursts in request order, every beat of each burst, with
-                      the job of its request. Job offers, stops, request ready,
-                      beat timing, responses and data, and write ready are free.
+                      the job of its request. ``formal-rd_burst`` proves this
+                      read rule at the lane's ports for a memory that keeps the
+                      AXI4 rules (see Read Path). Job offers, stops, request
+                      ready, beat timing, responses and data, and write ready
+                      are free.
 ====================  ============================================================
 
 Simulation
@@ -475,6 +478,135 @@ were stopped and ended with read errors. With seed 1 it drops 92 beats, stops
 The six testbenches also pass in Verilator 5.052 (``--binary --assert``).
 The fill testbench also passes in Verilator 5.052 with random reset values
 (``+verilator+rand+reset+2``, seed 1).
+
+Read Path
+---------
+
+``tmc_rd_burst_fv`` proves the read rule that the fill proof assumes, that
+every requester of the read engine receives exactly the beats of the bursts
+it asked for, in the order it asked, with the last flag on the last beat of
+each burst and the job of its request. The harness instantiates ``tmc_top``.
+The proof script reads the control block, the scheduler, the lanes and the
+write engine as black boxes (``read_slang --blackboxed-module``) and turns
+their outputs into free values in every cycle (``cutpoint -blackbox``). What
+is left is the read engine and the logic of ``tmc_top`` between the engine
+and the requesters, and every requester is observed at its own ports. The
+fetcher is wired to the engine directly. The requests of every lane pass its
+one-entry border register (``g_rd_border``), and the beats of the
+decompression lanes pass the register ``dlane_beat_r``. The ports of a
+compression lane are therefore the ``o_rd_req`` and ``i_rd_beat`` ports of
+``tmc_clane`` that ``tmc_fill_fv`` drives. Because the lanes and the fetcher
+are cut, their requests are free, and may change or be withdrawn before they
+are taken.
+
+A free input picks one requester at reset, and another picks one of its
+bursts when the requester's port takes it. The harness counts the bursts
+taken at the request port, the last beats delivered at the beat port, and
+the beats delivered since the last one. These properties are proved:
+
+==================  ==========================================================
+Property            Statement
+==================  ==========================================================
+``a_beat_open``     A beat reaches the requester only while one of its bursts
+                    has been taken and has not had its last beat.
+``a_beat_last``     A beat of the followed burst carries the last flag exactly
+                    when it is beat ``beats_m1`` of the burst, counted from 0
+                    after the last beat of the burst before. The burst
+                    therefore gets ``beats_m1 + 1`` beats, and the beat after
+                    its last one belongs to the next burst.
+``a_beat_job``      Every beat of the followed burst carries the job of its
+                    request.
+``a_beat_resp``     Every beat carries the response of the R beat it came
+                    from.
+``a_ar_len``        ``ARLEN`` is at most 7, so the harness keeps three bits of
+                    it for each burst.
+==================  ==========================================================
+
+Since the requester and the burst are arbitrary, the properties hold for
+every burst of every requester. A beat with ``SLVERR`` or ``DECERR`` counts
+as a beat of its burst like any other. The engine neither drops nor marks
+it. It passes the beat on with its response (``a_beat_resp``) and its data
+(``a_beat_payload`` of ``formal-axi_rd``, at the engine's ports), and the
+requester records the error and discards the data (``tmc_clane`` keeps the
+beat out of the fill queue but counts it). The beats of a burst at the
+requester are therefore all ``ARLEN+1`` beats, whatever their responses.
+This is the read model of ``tmc_fill_fv``, in which the bursts taken at the
+lane's port are answered in the order taken, every beat of each, with the
+last flag set by the beat's place in its burst and the job of its request,
+and with free timing, data and responses.
+
+The memory is free within these rules of AXI4, which are the only
+assumptions:
+
+* Its state is reset with the engine, so no burst is open after reset.
+* Every R beat carries an ID that has an accepted AR without its last beat.
+* On the followed ID, the bursts return in AR order, and ``RLAST`` is high
+  on beat ``ARLEN`` of each burst and on no other, so each burst gets exactly
+  ``ARLEN+1`` beats.
+
+``ARREADY``, the timing of ``RVALID``, the interleaving of IDs, ``RDATA``
+and ``RRESP`` (all four codes, per beat) are free. On the IDs that are not
+followed only the second rule is assumed, which every AXI4 memory keeps.
+
+To state the third rule, the harness keeps for the followed ID what a memory
+keeps: the ``ARLEN`` of every accepted AR in order, in eight entries (the
+engine holds at most eight bursts per ID, ``l_bus_open``), and the index of
+the next beat. A trail of three registers records each R beat of the
+followed ID (burst number, index, burst length, last flag and response)
+until it reaches the port. The induction lemmas tie the harness counters to
+the border register, the AR slice, the memory entries and the engine's tag
+FIFO, and place the followed request's length and job in each of them.
+``l_walk`` states that, starting from the port's burst number and beat count
+and stepping over the beats still in the pipeline, one arrives at the
+memory's burst number and beat index. The table gives the results of ``make
+formal-rd_burst`` for the RTL of commit 613a4ee.
+
+==========  ======================  ===========  ==================  ======
+Task        Engine                  Depth        Result              Time
+==========  ======================  ===========  ==================  ======
+``prove``   k-induction, ``smtbmc   unbounded    pass                24 s
+            bitwuzla``              (depth 4)
+``cover``   ``smtbmc bitwuzla``     24 cycles    all three covers    78 s
+                                                 reached, the last
+                                                 at step 15
+==========  ======================  ===========  ==================  ======
+
+``make formal-rd_burst`` runs both tasks side by side and took 80 s, with
+the machine's load average near 30. With ``smtbmc yices`` the two tasks took
+197 s and 286 s under a similar load, so both use Bitwuzla.
+
+The cover task reaches the end of an eight-beat burst that follows another
+burst of its requester (``c_long_burst``), a burst of a decompression lane
+that ends with an ``SLVERR`` beat (``c_dlane_error``), and the third burst
+of compression lane 1 through its border register (``c_clane_border``).
+
+Two copies of the RTL with one line changed were run against the proof. An
+engine that never passes on a last beat (``r_valid_r && !r_last_r && (r_id_r
+== AXI_ID_W'(r))`` for ``beat_valid_nxt[r]``) leaves the ``prove`` task
+undecided on ``l_stage``, and the ``bmc`` task of ``rd_burst.sby``, which
+drops the lemmas, fails ``a_beat_last`` at step 8. A border register that
+takes a lane's request whenever it is valid, also while it still holds the
+one before (``if (lane_ar_valid[lane]) begin`` in place of ``if
+(lane_ar_valid[lane] && lane_ar_ready[lane]) begin`` in ``tmc_top``), fails
+the ``prove`` task at step 3 on ``l_tracked_border``, and the ``bmc`` task
+fails ``a_beat_job`` at step 8. ``make formal-rd_burst`` fails on both.
+
+The simulation twin ``tmc_fv_rd_burst_tb`` runs in ``make formal-sim``. The
+simulator cannot cut units, so outside the proof (without ``FORMAL``) the
+harness holds the read engine alone, observed at its own ports. The border
+registers and the beat register of ``tmc_top`` are therefore proved here but
+simulated only in the top-level tests. The testbench offers random requests
+inside one 256-byte block on all nine requesters. Its memory answers every
+ID in AR order with ``ARLEN+1`` beats, chooses among the IDs with open
+bursts at random, leaves one cycle in four idle, and returns ``SLVERR`` and
+``DECERR`` on one beat in sixteen each. The memory rules are checked on it
+as assertions (``m_rid_open``, ``m_rlast``). It runs 20,000 cycles with rare
+reset pulses and fails unless at least 80 followed bursts ended and 20 error
+beats reached the followed requester. With seed 1 it passes with 119 bursts
+followed and 207 error beats, and in Verilator 5.052 (``--binary --assert``)
+with 103 bursts and 221 error beats. On the copy that never passes on a last
+beat, it fails ``a_beat_open``, ``a_beat_last`` and ``a_beat_job``, and the
+engine's own ``a_beat_from_r``.
 
 Mutant M01
 ----------
@@ -558,11 +690,13 @@ carries one lemma (``l_cycle_run``), that the count of a running job stays
 within eight times the bytes consumed and written, plus the stall count.
 
 The fill proof covers the lane from its ports to the page buffer's fill port
-and rests on the read rule under Assumptions. A read engine or memory that
-returns more or fewer beats than a burst asked for, or a burst's beats out of
-order, is outside it. The read engine's proof covers the order of bursts and
-their job tags, but leaves the burst length on R free, so a short or long
-burst from memory is not excluded by either proof. The finder, the encoder and
+and rests on the read rule under Assumptions. ``formal-rd_burst`` proves that
+rule at the compression lane's ports, through the lane's border register in
+``tmc_top`` and the read engine, for every memory that keeps the AXI4 rules
+stated under Read Path. The two proofs meet at the lane's read ports and are
+not run as one model. A memory that breaks those rules, for example one that
+returns more or fewer than ``ARLEN+1`` beats on an ID or a beat on an ID with
+no open burst, is outside both proofs. The finder, the encoder and
 the packer are replaced by free values, so the proof says nothing about their
 own behaviour, only that none of it can break the fill path. The proof is
 two-state, and simulation is four-state. An X at the fill port in simulation
