@@ -564,16 +564,17 @@ formal-rd_burst`` for the RTL of commit 613a4ee.
 ==========  ======================  ===========  ==================  ======
 Task        Engine                  Depth        Result              Time
 ==========  ======================  ===========  ==================  ======
-``prove``   k-induction, ``smtbmc   unbounded    pass                24 s
+``prove``   k-induction, ``smtbmc   unbounded    pass                19 s
             bitwuzla``              (depth 4)
-``cover``   ``smtbmc bitwuzla``     24 cycles    all three covers    78 s
+``cover``   ``smtbmc bitwuzla``     24 cycles    all three covers    67 s
                                                  reached, the last
                                                  at step 15
 ==========  ======================  ===========  ==================  ======
 
-``make formal-rd_burst`` runs both tasks side by side and took 80 s, with
-the machine's load average near 30. With ``smtbmc yices`` the two tasks took
-197 s and 286 s under a similar load, so both use Bitwuzla.
+``make formal-rd_burst`` runs both tasks side by side and took 69 s, with
+the machine's load average near 28 (80 s in an earlier run). With ``smtbmc
+yices`` the two tasks took 197 s and 286 s under a similar load, so both use
+Bitwuzla.
 
 The cover task reaches the end of an eight-beat burst that follows another
 burst of its requester (``c_long_burst``), a burst of a decompression lane
@@ -589,7 +590,9 @@ takes a lane's request whenever it is valid, also while it still holds the
 one before (``if (lane_ar_valid[lane]) begin`` in place of ``if
 (lane_ar_valid[lane] && lane_ar_ready[lane]) begin`` in ``tmc_top``), fails
 the ``prove`` task at step 3 on ``l_tracked_border``, and the ``bmc`` task
-fails ``a_beat_job`` at step 8. ``make formal-rd_burst`` fails on both.
+fails ``a_beat_job`` at step 8. ``make formal-rd_burst``, run in a copy of
+the repository with each change, fails on both (on the first copy the cover
+task fails too, because no burst ends).
 
 The simulation twin ``tmc_fv_rd_burst_tb`` runs in ``make formal-sim``. The
 simulator cannot cut units, so outside the proof (without ``FORMAL``) the

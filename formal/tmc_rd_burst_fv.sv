@@ -327,10 +327,11 @@ module tmc_rd_burst_fv
     init_r <= 1'b0;
   end
 
-  // Memory rules of AXI4. A beat belongs to an accepted AR of its ID that
-  // has not had its last beat. On the followed ID every burst returns in AR
-  // order with exactly ARLEN+1 beats and RLAST on the last one only. Timing,
-  // interleaving across IDs, data and responses are free.
+  // Memory rules of AXI4. The memory is reset with the engine, and a beat
+  // belongs to an accepted AR of its ID that has not had its last beat. On
+  // the followed ID every burst returns in AR order with exactly ARLEN+1
+  // beats and RLAST on the last one only. Timing, interleaving across IDs,
+  // data and responses are free.
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
