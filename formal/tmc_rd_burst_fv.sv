@@ -104,7 +104,7 @@ module tmc_rd_burst_fv
       port_beat[r] = u_top.rd_beat;
     end
     for (int lane = 0; lane < NUM_DLANES; lane++) begin
-      port_beat_valid[REQ_DLANE0+lane] = u_top.dlane_beat_valid_r[lane];
+      port_beat_valid[REQ_DLANE0+lane] = !u_top.dlane_beat_valid_n_r[lane];
       port_beat[REQ_DLANE0+lane] = u_top.dlane_beat_r;
     end
   end
