@@ -173,6 +173,16 @@ module tmc_top
   logic [NUM_DLANES-1:0] decc_corr;
   logic [NUM_DLANES-1:0] decc_corr_r;
 
+  // lane reports, one cycle late
+  logic [NUM_CLANES-1:0] cdone_valid_r;
+  lane_done_t            cdone_r [NUM_CLANES];
+  logic [NUM_CLANES-1:0] cerr_valid_r;
+  job_err_t              cerr_r [NUM_CLANES];
+  logic [NUM_DLANES-1:0] ddone_valid_r;
+  lane_done_t            ddone_r [NUM_DLANES];
+  logic [NUM_DLANES-1:0] derr_valid_r;
+  job_err_t              derr_r [NUM_DLANES];
+
   logic                  stop_valid;
   job_id_t               stop_job;
 
@@ -287,6 +297,45 @@ module tmc_top
   always_ff @(posedge i_clk) begin
     if (rd_beat_valid[REQ_DLANE0+:NUM_DLANES] != '0) begin
       dlane_beat_r <= rd_beat;
+    end
+  end
+
+  // Lane reports are registered at the lane before the scheduler decodes
+  // them to job slots, so that the lanes' report flops drive one short net
+  // each and the decode starts from a flop in the scheduler's own region.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cdone_valid_r <= '0;
+      cerr_valid_r  <= '0;
+      ddone_valid_r <= '0;
+      derr_valid_r  <= '0;
+    end else begin
+      cdone_valid_r <= cdone_valid;
+      cerr_valid_r  <= cerr_valid;
+      ddone_valid_r <= ddone_valid;
+      derr_valid_r  <= derr_valid;
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_CLANES; lane++) begin : g_clane_report
+    always_ff @(posedge i_clk) begin
+      if (cdone_valid[lane]) begin
+        cdone_r[lane] <= cdone[lane];
+      end
+      if (cerr_valid[lane]) begin
+        cerr_r[lane] <= cerr[lane];
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NUM_DLANES; lane++) begin : g_dlane_report
+    always_ff @(posedge i_clk) begin
+      if (ddone_valid[lane]) begin
+        ddone_r[lane] <= ddone[lane];
+      end
+      if (derr_valid[lane]) begin
+        derr_r[lane] <= derr[lane];
+      end
     end
   end
 
@@ -406,20 +455,20 @@ module tmc_top
     .o_cjob                 (cjob),
     .i_cjob_ready           (cjob_ready),
     .i_clane_idle           (clane_idle),
-    .i_cdone_valid          (cdone_valid),
-    .i_cdone                (cdone),
-    .i_cerr_valid           (cerr_valid),
-    .i_cerr                 (cerr),
+    .i_cdone_valid          (cdone_valid_r),
+    .i_cdone                (cdone_r),
+    .i_cerr_valid           (cerr_valid_r),
+    .i_cerr                 (cerr_r),
     .i_cecc_corr            (cecc_corr),
     .i_cparity              (cparity),
     .o_djob_valid           (djob_valid),
     .o_djob                 (djob),
     .i_djob_ready           (djob_ready),
     .i_dlane_idle           (dlane_idle),
-    .i_ddone_valid          (ddone_valid),
-    .i_ddone                (ddone),
-    .i_derr_valid           (derr_valid),
-    .i_derr                 (derr),
+    .i_ddone_valid          (ddone_valid_r),
+    .i_ddone                (ddone_r),
+    .i_derr_valid           (derr_valid_r),
+    .i_derr                 (derr_r),
     .i_decc_corr            (decc_corr_r),
     .o_stop_valid           (stop_valid),
     .o_stop_job             (stop_job),
