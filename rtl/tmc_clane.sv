@@ -583,29 +583,27 @@ module tmc_clane
       err_out_r <= '0;
     end else begin
       done_valid_r <= done_fire;
-
-      // The report is loaded in every cycle and read only under its valid.
-      // Without a load enable its flops have no hold path on their outputs
-      // and drive the lane port alone, which the port's budget needs.
-      done_r.job <= job_r[done_pick].job;
-      done_r.detail <= '0;
-      done_r.out_size <= '0;
-      done_r.result <= '0;
-      if (err_r[done_pick]) begin
-        done_r.status <= err_status_r[done_pick];
-        done_r.detail <= err_detail_r[done_pick];
-      end else if (stop_r[done_pick]) begin
-        done_r.status <= ST_ABORTED;
-      end else if (pattern_r[done_pick]) begin
-        done_r.status <= ST_PATTERN;
-        done_r.result <= word_r[done_pick];
-      end else if (over_r[done_pick]) begin
-        done_r.status <= ST_INCOMPRESSIBLE;
-        done_r.result <= {32'h0, page_crc_r[done_pick]};
-      end else begin
-        done_r.status   <= ST_SUCCESS;
-        done_r.out_size <= out_size_r[done_pick];
-        done_r.result   <= {stream_crc_r[done_pick], page_crc_r[done_pick]};
+      if (done_fire) begin
+        done_r.job <= job_r[done_pick].job;
+        done_r.detail <= '0;
+        done_r.out_size <= '0;
+        done_r.result <= '0;
+        if (err_r[done_pick]) begin
+          done_r.status <= err_status_r[done_pick];
+          done_r.detail <= err_detail_r[done_pick];
+        end else if (stop_r[done_pick]) begin
+          done_r.status <= ST_ABORTED;
+        end else if (pattern_r[done_pick]) begin
+          done_r.status <= ST_PATTERN;
+          done_r.result <= word_r[done_pick];
+        end else if (over_r[done_pick]) begin
+          done_r.status <= ST_INCOMPRESSIBLE;
+          done_r.result <= {32'h0, page_crc_r[done_pick]};
+        end else begin
+          done_r.status   <= ST_SUCCESS;
+          done_r.out_size <= out_size_r[done_pick];
+          done_r.result   <= {stream_crc_r[done_pick], page_crc_r[done_pick]};
+        end
       end
       err_valid_r <= err_fire;
       if (err_fire) begin
