@@ -1,0 +1,645 @@
+module tmc_disp_fv
+  import tmc_pkg::*;
+  import tmc_sched_pkg::*;
+#(
+    parameter int unsigned QUEUES = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // configuration
+    input logic                 i_cfg_enable,
+    input logic [NUM_LANES-1:0] i_lane_oos,
+    input logic [          1:0] i_weight [QUEUES],
+    input logic [          3:0] i_wdog_limit,
+
+    // queue manager
+    input logic [    QUEUES-1:0] i_q_fetch_allowed,
+    input logic [    QUEUES-1:0] i_q_aborting,
+    input logic [    QUEUES-1:0] i_q_halting,
+    input logic [    QUEUES-1:0] i_q_restart,
+    input logic [RING_IDX_W-1:0] i_sq_tail        [QUEUES],
+    input logic [RING_IDX_W-1:0] i_sq_head        [QUEUES],
+    input logic [  RING_IDX_W:0] i_credits        [QUEUES],
+
+    // descriptor reads
+    input logic                   i_rd_req_ready,
+    input logic                   i_rd_beat_valid,
+    input axi_resp_e              i_rd_beat_resp,
+    input logic      [DATA_W-1:0] i_rd_beat_data,
+
+    // compression lanes: ready, and a done or error report for a held slot
+    input logic    [NUM_CLANES-1:0] i_cready,
+    input logic    [NUM_CLANES-1:0] i_cdone,
+    input logic    [NUM_CLANES-1:0] i_cdone_slot,
+    input logic    [NUM_CLANES-1:0] i_cerr,
+    input logic    [NUM_CLANES-1:0] i_cerr_slot,
+    input status_e                  i_cstatus    [NUM_CLANES],
+
+    // decompression lanes
+    input logic    [NUM_DLANES-1:0] i_dready,
+    input logic    [NUM_DLANES-1:0] i_ddone,
+    input logic    [NUM_DLANES-1:0] i_derr,
+    input status_e                  i_dstatus[NUM_DLANES],
+
+    // lane writes
+    input logic      [  NUM_JOBS-1:0] i_job_wr_busy,
+    input logic                       i_lane_b_valid,
+    input logic      [LANE_W-1:0]     i_lane_b_lane,
+    input job_id_t                    i_lane_b_job,
+    input axi_resp_e                  i_lane_b_resp,
+
+    // completion writer seam
+    input logic    i_cpl_ready,
+    input logic    i_release_valid,
+    input job_id_t i_release_job
+);
+
+  localparam int unsigned SLOTS = 2;
+
+  // queue manager outputs, the unused queues held empty
+  logic [NUM_QUEUES-1:0] q_fetch_allowed;
+  logic [NUM_QUEUES-1:0] q_aborting;
+  logic [NUM_QUEUES-1:0] q_halting;
+  logic [NUM_QUEUES-1:0] q_restart;
+  logic [   ADDR_W-13:0] sq_base         [NUM_QUEUES];
+  logic [           3:0] sq_log2         [NUM_QUEUES];
+  logic [RING_IDX_W-1:0] sq_tail         [NUM_QUEUES];
+  logic [RING_IDX_W-1:0] sq_head         [NUM_QUEUES];
+  logic [  RING_IDX_W:0] credits         [NUM_QUEUES];
+  logic [           7:0] weight          [NUM_QUEUES];
+
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_fetch_allowed[q] = 1'b0;
+      q_aborting[q] = 1'b0;
+      q_halting[q] = 1'b0;
+      q_restart[q] = 1'b0;
+      sq_base[q] = '0;
+      sq_log2[q] = 4'd3;
+      sq_tail[q] = '0;
+      sq_head[q] = '0;
+      credits[q] = '0;
+      weight[q] = 8'd1;
+    end
+    for (int q = 0; q < QUEUES; q++) begin
+      q_fetch_allowed[q] = i_q_fetch_allowed[q];
+      q_aborting[q] = i_q_aborting[q];
+      q_halting[q] = i_q_halting[q];
+      q_restart[q] = i_q_restart[q];
+      sq_tail[q] = i_sq_tail[q];
+      sq_head[q] = i_sq_head[q];
+      credits[q] = i_credits[q];
+      weight[q] = 8'(i_weight[q]);
+    end
+  end
+
+  // fetcher
+  logic                         reserve_valid;
+  queue_id_t                    reserve_queue;
+  logic        [           2:0] reserve_count;
+  logic                         accept_valid;
+  queue_id_t                    accept_queue;
+  logic                         discard_valid;
+  queue_id_t                    discard_queue;
+  logic                         rd_err_valid;
+  queue_id_t                    rd_err_queue;
+  logic        [NUM_QUEUES-1:0] fetch_busy;
+  logic        [NUM_QUEUES-1:0] pf_held;
+  logic        [NUM_QUEUES-1:0] pf_valid;
+  desc_class_e                  pf_class           [NUM_QUEUES];
+  logic                         pf_pop_valid;
+  queue_id_t                    pf_pop_queue;
+  desc_t                        pf_desc;
+  logic        [          11:0] pf_sq_index;
+  logic                         evt_desc_err_valid;
+  queue_id_t                    evt_desc_err_queue;
+  axi_resp_e                    evt_desc_err_resp;
+  logic                         rd_req_valid;
+  rd_req_t                      rd_req;
+  rd_beat_t                     rd_beat;
+
+  assign rd_beat.job  = '0;
+  assign rd_beat.data = i_rd_beat_data;
+  assign rd_beat.resp = i_rd_beat_resp;
+
+  tmc_desc_fetch u_desc_fetch (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cfg_enable        (i_cfg_enable),
+      .i_q_restart         (q_restart),
+      .i_q_fetch_allowed   (q_fetch_allowed),
+      .i_q_aborting        (q_aborting),
+      .i_q_halting         (q_halting),
+      .i_sq_base           (sq_base),
+      .i_sq_log2           (sq_log2),
+      .i_sq_tail           (sq_tail),
+      .i_sq_head           (sq_head),
+      .i_credits           (credits),
+      .o_reserve_valid     (reserve_valid),
+      .o_reserve_queue     (reserve_queue),
+      .o_reserve_count     (reserve_count),
+      .o_accept_valid      (accept_valid),
+      .o_accept_queue      (accept_queue),
+      .o_discard_valid     (discard_valid),
+      .o_discard_queue     (discard_queue),
+      .o_rd_err_valid      (rd_err_valid),
+      .o_rd_err_queue      (rd_err_queue),
+      .o_fetch_busy        (fetch_busy),
+      .o_pf_held           (pf_held),
+      .o_pf_valid          (pf_valid),
+      .o_pf_class          (pf_class),
+      .i_pf_pop_valid      (pf_pop_valid),
+      .i_pf_pop_queue      (pf_pop_queue),
+      .o_pf_desc           (pf_desc),
+      .o_pf_sq_index       (pf_sq_index),
+      .o_evt_desc_err_valid(evt_desc_err_valid),
+      .o_evt_desc_err_queue(evt_desc_err_queue),
+      .o_evt_desc_err_resp (evt_desc_err_resp),
+      .o_rd_req_valid      (rd_req_valid),
+      .o_rd_req            (rd_req),
+      .i_rd_req_ready      (i_rd_req_ready),
+      .i_rd_beat_valid     (i_rd_beat_valid),
+      .i_rd_beat           (rd_beat)
+  );
+
+  // scheduler
+  logic       [ NUM_LANES-1:0] lane_busy;
+  logic       [ NUM_LANES-1:0] lane_quiesced;
+  logic                        ras_err_pending;
+  logic       [          31:0] ras_cnt_ecc;
+  logic       [          31:0] ras_cnt_parity;
+  logic       [           4:0] ras_log_count;
+  logic                        ras_log_overflow;
+  logic       [          31:0] ras_log_data;
+  logic                        sched_idle;
+  logic                        irq_err;
+  logic       [NUM_QUEUES-1:0] q_jobs_busy;
+  logic                        cpl_valid;
+  cpl_req_t                    cpl;
+  logic       [NUM_CLANES-1:0] cjob_valid;
+  cjob_t                       cjob;
+  logic       [NUM_CLANES-1:0] cjob_ready;
+  logic       [NUM_CLANES-1:0] clane_idle;
+  logic       [NUM_CLANES-1:0] cdone_valid;
+  lane_done_t                  cdone             [NUM_CLANES];
+  logic       [NUM_CLANES-1:0] cerr_valid;
+  job_err_t                    cerr              [NUM_CLANES];
+  logic       [NUM_DLANES-1:0] djob_valid;
+  djob_t                       djob;
+  logic       [NUM_DLANES-1:0] djob_ready;
+  logic       [NUM_DLANES-1:0] dlane_idle;
+  logic       [NUM_DLANES-1:0] ddone_valid;
+  lane_done_t                  ddone             [NUM_DLANES];
+  logic       [NUM_DLANES-1:0] derr_valid;
+  job_err_t                    derr              [NUM_DLANES];
+  logic                        stop_valid;
+  job_id_t                     stop_job;
+  logic       [   NUM_REQ-1:0] wr_b_valid;
+
+  tmc_sched u_sched (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_cfg_enable          (i_cfg_enable),
+      .i_cfg_wdog_limit      (32'(i_wdog_limit)),
+      .i_cfg_lane_oos        (i_lane_oos),
+      .i_cfg_weight          (weight),
+      .i_ras_err_clear       (1'b0),
+      .i_ras_cnt_ecc_clear   (1'b0),
+      .i_ras_cnt_parity_clear(1'b0),
+      .i_ras_log_ovf_clear   (1'b0),
+      .i_ras_log_pop         (1'b0),
+      .o_lane_busy           (lane_busy),
+      .o_lane_quiesced       (lane_quiesced),
+      .o_ras_err_pending     (ras_err_pending),
+      .o_ras_cnt_ecc         (ras_cnt_ecc),
+      .o_ras_cnt_parity      (ras_cnt_parity),
+      .o_ras_log_count       (ras_log_count),
+      .o_ras_log_overflow    (ras_log_overflow),
+      .o_ras_log_data        (ras_log_data),
+      .o_sched_idle          (sched_idle),
+      .o_irq_err             (irq_err),
+      .i_pf_valid            (pf_valid),
+      .i_pf_class            (pf_class),
+      .o_pf_pop_valid        (pf_pop_valid),
+      .o_pf_pop_queue        (pf_pop_queue),
+      .i_pf_desc             (pf_desc),
+      .i_pf_sq_index         (pf_sq_index),
+      .i_q_aborting          (q_aborting),
+      .o_q_jobs_busy         (q_jobs_busy),
+      .o_cpl_valid           (cpl_valid),
+      .o_cpl                 (cpl),
+      .i_cpl_ready           (i_cpl_ready),
+      .i_cpl_release_valid   (i_release_valid),
+      .i_cpl_release_job     (i_release_job),
+      .i_evt_desc_err_valid  (evt_desc_err_valid),
+      .i_evt_desc_err_queue  (evt_desc_err_queue),
+      .i_evt_desc_err_resp   (evt_desc_err_resp),
+      .i_evt_cpl_err_valid   (1'b0),
+      .i_evt_cpl_err_queue   ('0),
+      .i_evt_cpl_err_job     ('0),
+      .i_evt_cpl_err_resp    (RESP_OKAY),
+      .o_cjob_valid          (cjob_valid),
+      .o_cjob                (cjob),
+      .i_cjob_ready          (cjob_ready),
+      .i_clane_idle          (clane_idle),
+      .i_cdone_valid         (cdone_valid),
+      .i_cdone               (cdone),
+      .i_cerr_valid          (cerr_valid),
+      .i_cerr                (cerr),
+      .i_cecc_corr           ('0),
+      .i_cparity             ('0),
+      .o_djob_valid          (djob_valid),
+      .o_djob                (djob),
+      .i_djob_ready          (djob_ready),
+      .i_dlane_idle          (dlane_idle),
+      .i_ddone_valid         (ddone_valid),
+      .i_ddone               (ddone),
+      .i_derr_valid          (derr_valid),
+      .i_derr                (derr),
+      .i_decc_corr           ('0),
+      .o_stop_valid          (stop_valid),
+      .o_stop_job            (stop_job),
+      .i_wr_b_valid          (wr_b_valid),
+      .i_wr_b_job            (i_lane_b_job),
+      .i_wr_b_resp           (i_lane_b_resp),
+      .i_job_wr_busy         (i_job_wr_busy)
+  );
+
+  // lane write responses, one a cycle
+  always_comb begin
+    wr_b_valid = '0;
+    if (i_lane_b_valid) begin
+      wr_b_valid[REQ_CLANE0+32'(i_lane_b_lane)] = 1'b1;
+    end
+  end
+
+  // The completion writer is replaced by its seam. It takes a record when
+  // it is ready and releases the job slot of a record it holds, once.
+  logic [NUM_JOBS-1:0] handed_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handed_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_JOBS; s++) begin
+        if (cpl_valid && i_cpl_ready && cpl.job == job_id_t'(s)) begin
+          handed_r[s] <= 1'b1;
+        end else if (i_release_valid && i_release_job == job_id_t'(s)) begin
+          handed_r[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Abstract compression lanes. A lane holds up to two jobs, one a slot,
+  // and takes a job into its lowest free slot whenever it is ready. It can
+  // finish or fail any job it holds in any cycle, and its idle flag and
+  // reports follow the slot registers as in the real lane, so a lane's
+  // idle flag falls only after it takes a job.
+  logic    [NUM_CLANES-1:0][SLOTS-1:0] cused_r;
+  job_id_t                             cjob_r       [NUM_CLANES][SLOTS];
+  logic    [NUM_CLANES-1:0]            cdone_r;
+  job_id_t                             cdone_job_r  [NUM_CLANES];
+  status_e                             cdone_st_r   [NUM_CLANES];
+  logic    [NUM_CLANES-1:0]            cerr_r;
+  job_id_t                             cerr_job_r   [NUM_CLANES];
+  status_e                             cerr_st_r    [NUM_CLANES];
+  logic    [NUM_CLANES-1:0]            cfire;
+  logic    [NUM_CLANES-1:0]            cfire_slot;
+  logic    [NUM_CLANES-1:0]            cfinish;
+
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      clane_idle[l] = (cused_r[l] == '0);
+      cjob_ready[l] = i_cready[l] && (cused_r[l] != '1);
+      cfire[l] = cjob_valid[l] && cjob_ready[l];
+      cfire_slot[l] = cused_r[l][0];
+      cfinish[l] = i_cdone[l] && cused_r[l][i_cdone_slot[l]];
+      cdone_valid[l] = cdone_r[l];
+      cdone[l] = '0;
+      cdone[l].job = cdone_job_r[l];
+      cdone[l].status = cdone_st_r[l];
+      cerr_valid[l] = cerr_r[l];
+      cerr[l] = '0;
+      cerr[l].job = cerr_job_r[l];
+      cerr[l].status = cerr_st_r[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cused_r <= '0;
+      cdone_r <= '0;
+      cerr_r  <= '0;
+      for (int l = 0; l < NUM_CLANES; l++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          cjob_r[l][s] <= '0;
+        end
+        cdone_job_r[l] <= '0;
+        cdone_st_r[l]  <= ST_SUCCESS;
+        cerr_job_r[l]  <= '0;
+        cerr_st_r[l]   <= ST_SUCCESS;
+      end
+    end else begin
+      for (int l = 0; l < NUM_CLANES; l++) begin
+        cdone_r[l] <= cfinish[l];
+        cdone_job_r[l] <= cjob_r[l][i_cdone_slot[l]];
+        cdone_st_r[l] <= i_cstatus[l];
+        cerr_r[l] <= i_cerr[l] && cused_r[l][i_cerr_slot[l]];
+        cerr_job_r[l] <= cjob_r[l][i_cerr_slot[l]];
+        cerr_st_r[l] <= i_cstatus[l];
+        if (cfinish[l]) begin
+          cused_r[l][i_cdone_slot[l]] <= 1'b0;
+        end
+        if (cfire[l]) begin
+          cused_r[l][cfire_slot[l]] <= 1'b1;
+          cjob_r[l][cfire_slot[l]]  <= cjob.job;
+        end
+      end
+    end
+  end
+
+  // Abstract decompression lanes, one job each, finished or failed in any
+  // cycle.
+  logic    [NUM_DLANES-1:0] dused_r;
+  job_id_t                  djob_r     [NUM_DLANES];
+  logic    [NUM_DLANES-1:0] ddone_r;
+  logic    [NUM_DLANES-1:0] derr_r;
+  job_id_t                  dreport_r  [NUM_DLANES];
+  status_e                  dstatus_r  [NUM_DLANES];
+
+  always_comb begin
+    for (int l = 0; l < NUM_DLANES; l++) begin
+      dlane_idle[l] = !dused_r[l];
+      djob_ready[l] = i_dready[l] && !dused_r[l];
+      ddone_valid[l] = ddone_r[l];
+      ddone[l] = '0;
+      ddone[l].job = dreport_r[l];
+      ddone[l].status = dstatus_r[l];
+      derr_valid[l] = derr_r[l];
+      derr[l] = '0;
+      derr[l].job = dreport_r[l];
+      derr[l].status = dstatus_r[l];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dused_r <= '0;
+      ddone_r <= '0;
+      derr_r  <= '0;
+      for (int l = 0; l < NUM_DLANES; l++) begin
+        djob_r[l]    <= '0;
+        dreport_r[l] <= '0;
+        dstatus_r[l] <= ST_SUCCESS;
+      end
+    end else begin
+      for (int l = 0; l < NUM_DLANES; l++) begin
+        ddone_r[l] <= i_ddone[l] && dused_r[l];
+        derr_r[l] <= i_derr[l] && !i_ddone[l] && dused_r[l];
+        dreport_r[l] <= djob_r[l];
+        dstatus_r[l] <= i_dstatus[l];
+        if (i_ddone[l] && dused_r[l]) begin
+          dused_r[l] <= 1'b0;
+        end
+        if (djob_valid[l] && djob_ready[l]) begin
+          dused_r[l] <= 1'b1;
+          djob_r[l]  <= djob.job;
+        end
+      end
+    end
+  end
+
+  // descriptor beats owed by the memory, returned in request order
+  localparam int unsigned BURSTS = 8;
+  localparam int unsigned BURST_W = $clog2(BURSTS);
+
+  logic [              5:0] beats_owed_r;
+  logic                     rd_fire;
+  logic [BURST_BEATS_W-1:0] burst_lens_r [BURSTS];
+  logic [      BURST_W-1:0] burst_head_r;
+  logic [      BURST_W-1:0] burst_tail_r;
+  logic [BURST_BEATS_W-1:0] burst_beat_r;
+
+  assign rd_fire = rd_req_valid && i_rd_req_ready;
+  assign rd_beat.last = (burst_beat_r == burst_lens_r[burst_head_r]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats_owed_r <= '0;
+      burst_head_r <= '0;
+      burst_tail_r <= '0;
+      burst_beat_r <= '0;
+    end else begin
+      beats_owed_r <= beats_owed_r + (rd_fire ? 6'(rd_req.beats_m1) + 6'd1 : 6'd0)
+                    - 6'(i_rd_beat_valid);
+      if (rd_fire) begin
+        burst_tail_r <= burst_tail_r + 1'b1;
+      end
+      if (i_rd_beat_valid) begin
+        if (rd_beat.last) begin
+          burst_head_r <= burst_head_r + 1'b1;
+          burst_beat_r <= '0;
+        end else begin
+          burst_beat_r <= burst_beat_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_fire) begin
+      burst_lens_r[burst_tail_r] <= rd_req.beats_m1;
+    end
+  end
+
+  // The rules hold in every cycle after the first, reset cycles included,
+  // because a lane can take a job in the first cycle of a reset.
+  logic                  started_r;
+  logic [NUM_CLANES-1:0] offer_16k;
+  logic [NUM_CLANES-1:0] offer_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      offer_16k[l]  = cjob_valid[l] && cjob.page_16k;
+      offer_held[l] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        offer_held[l] |= cjob_valid[l] && cused_r[l][s] && cjob_r[l][s] == cjob.job;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  logic init_r = 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    init_r <= 1'b0;
+  end
+
+  // seam rules of the queue manager, the memory and the completion writer
+  always_comb begin
+    if (init_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
+    m_restart_fetch :
+    assume property (@(posedge i_clk)
+      !i_q_restart[q] || (!fetch_busy[q] && !pf_held[q] && !i_q_fetch_allowed[q]
+                          && !(accept_valid && accept_queue == queue_id_t'(q))));
+
+    m_restart_jobs :
+    assume property (@(posedge i_clk) !i_q_restart[q] || !q_jobs_busy[q]);
+  end
+
+  m_beats_owed :
+  assume property (@(posedge i_clk) !i_rd_beat_valid || beats_owed_r != '0);
+
+  m_release_handed :
+  assume property (@(posedge i_clk) !i_release_valid || handed_r[i_release_job]);
+
+  // The fetcher accepts only into a free prefetch slot, which its own
+  // assertion a_slots_bounded checks in simulation.
+  logic [2:0] pf_count_accept;
+
+  always_comb begin
+    pf_count_accept = '0;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (accept_queue == queue_id_t'(q)) begin
+        pf_count_accept = 3'(u_desc_fetch.pf_count_r[q]);
+      end
+    end
+  end
+
+  m_accept_room :
+  assume property (@(posedge i_clk) !accept_valid || pf_count_accept < 3'd4);
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_lane
+    a_offer_16k_idle :
+    assert property (@(posedge i_clk) init_r || !offer_16k[l] || clane_idle[l]);
+
+    a_offer_id_free :
+    assert property (@(posedge i_clk) init_r || !offer_held[l]);
+  end
+
+  // induction lemmas
+  localparam int unsigned PF_SLOTS = NUM_QUEUES * PREFETCH_DEPTH;
+  localparam logic [63:0] PAGE_16K_MASK = 64'(desc_t'{page_16k: 1'b1, default: '0});
+  localparam int unsigned OWNERS = NUM_CLANES * SLOTS + 2 * NUM_CLANES + 3 * NUM_DLANES;
+
+  // the page size bit kept in the prefetch RAM agrees with the slot's class
+  logic ram_match;
+
+  always_comb begin
+    ram_match = 1'b1;
+    for (int a = 0; a < PF_SLOTS; a++) begin
+      desc_class_e slot_class;
+      logic        slot_16k;
+      slot_class = u_desc_fetch.pf_class_r[a/PREFETCH_DEPTH][a%PREFETCH_DEPTH];
+      slot_16k = (u_desc_fetch.u_pf_ram.g_macro.g_row[0].g_column[0].g_rf64x64.u_macro.mem_r[a]
+                  & PAGE_16K_MASK) != '0;
+      ram_match &= (slot_class != CLASS_COMP_16K || slot_16k) &&
+                   (slot_class != CLASS_COMP_4K || !slot_16k);
+    end
+  end
+
+  l_ram_class :
+  assert property (@(posedge i_clk) init_r || ram_match);
+
+  // Every job held by a lane, reported by a lane or registered by the job
+  // table and not yet merged is running in the table, and no two of them
+  // are the same job. The issue stage holds a slot in its issue state.
+  logic        owner_valid [OWNERS];
+  job_id_t     owner_job   [OWNERS];
+  logic        owner_dlane [OWNERS];
+  logic        owners_run;
+  logic        owners_differ;
+  slot_state_e stage_state;
+  logic        stage_match;
+
+  localparam int unsigned CLANE_OWNERS = SLOTS + 2;
+  localparam int unsigned DLANE_BASE = NUM_CLANES * CLANE_OWNERS;
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_cowner
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      assign owner_valid[l*CLANE_OWNERS+s] = cused_r[l][s];
+      assign owner_job[l*CLANE_OWNERS+s] = cjob_r[l][s];
+      assign owner_dlane[l*CLANE_OWNERS+s] = 1'b0;
+    end
+    assign owner_valid[l*CLANE_OWNERS+SLOTS] = cdone_r[l];
+    assign owner_job[l*CLANE_OWNERS+SLOTS] = cdone_job_r[l];
+    assign owner_dlane[l*CLANE_OWNERS+SLOTS] = 1'b0;
+    assign owner_valid[l*CLANE_OWNERS+SLOTS+1] = u_sched.u_job_table.cdone_hit_r[l] != '0;
+    assign owner_job[l*CLANE_OWNERS+SLOTS+1] = u_sched.u_job_table.cdone_r[l].job;
+    assign owner_dlane[l*CLANE_OWNERS+SLOTS+1] = 1'b0;
+  end
+
+  for (genvar l = 0; l < NUM_DLANES; l++) begin : g_downer
+    assign owner_valid[DLANE_BASE+3*l] = dused_r[l];
+    assign owner_job[DLANE_BASE+3*l] = djob_r[l];
+    assign owner_dlane[DLANE_BASE+3*l] = 1'b1;
+    assign owner_valid[DLANE_BASE+3*l+1] = ddone_r[l];
+    assign owner_job[DLANE_BASE+3*l+1] = dreport_r[l];
+    assign owner_dlane[DLANE_BASE+3*l+1] = 1'b1;
+    assign owner_valid[DLANE_BASE+3*l+2] = u_sched.u_job_table.ddone_hit_r[l] != '0;
+    assign owner_job[DLANE_BASE+3*l+2] = u_sched.u_job_table.ddone_r[l].job;
+    assign owner_dlane[DLANE_BASE+3*l+2] = 1'b1;
+  end
+
+  always_comb begin
+    owners_run = 1'b1;
+    owners_differ = 1'b1;
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      owners_run &= u_sched.u_job_table.cdone_hit_r[l] == '0 ||
+                    u_sched.u_job_table.cdone_hit_r[l] == NUM_JOBS'(1) << u_sched.u_job_table.cdone_r[l].job;
+    end
+    for (int l = 0; l < NUM_DLANES; l++) begin
+      owners_run &= u_sched.u_job_table.ddone_hit_r[l] == '0 ||
+                    u_sched.u_job_table.ddone_hit_r[l] == NUM_JOBS'(1) << u_sched.u_job_table.ddone_r[l].job;
+    end
+    for (int a = 0; a < OWNERS; a++) begin
+      slot_state_e state;
+      state = u_sched.u_job_table.ctl_r[owner_job[a]].state;
+      owners_run &= !owner_valid[a] || state == SLOT_RUN || (owner_dlane[a] && state == SLOT_VRUN);
+      for (int b = a + 1; b < OWNERS; b++) begin
+        owners_differ &= !owner_valid[a] || !owner_valid[b] || owner_job[a] != owner_job[b];
+      end
+    end
+  end
+
+  always_comb begin
+    stage_state = u_sched.u_job_table.ctl_r[u_sched.u_dispatch.iss_slot_r].state;
+    stage_match = !u_sched.u_dispatch.iss_valid_r ||
+        (u_sched.u_dispatch.iss_kind_r == ISSUE_VERIFY ?
+             stage_state == SLOT_VISSUE &&
+             u_sched.u_dispatch.iss_verify_r.job == u_sched.u_dispatch.iss_slot_r :
+             stage_state == SLOT_ISSUE);
+  end
+
+  l_owners_run :
+  assert property (@(posedge i_clk) init_r || owners_run);
+
+  l_owners_differ :
+  assert property (@(posedge i_clk) init_r || owners_differ);
+
+  l_stage :
+  assert property (@(posedge i_clk) init_r || stage_match);
+`else
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_lane
+    a_offer_16k_idle :
+    assert property (@(posedge i_clk) started_r && offer_16k[l] |-> clane_idle[l]);
+
+    a_offer_id_free :
+    assert property (@(posedge i_clk) started_r |-> !offer_held[l]);
+  end
+`endif
+
+endmodule
