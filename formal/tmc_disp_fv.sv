@@ -530,6 +530,26 @@ module tmc_disp_fv
     assert property (@(posedge i_clk) init_r || !offer_held[l]);
   end
 
+  // reach a 16 KB job on the reserved lane and a 4 KB job beside another
+  logic resv_16k_taken;
+  logic beside_taken;
+
+  always_comb begin
+    resv_16k_taken = 1'b0;
+    beside_taken = 1'b0;
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      resv_16k_taken |= cfire[l] && cjob.page_16k && u_sched.u_dispatch.resv_valid_r &&
+                        u_sched.u_dispatch.resv_lane_r == 2'(l);
+      beside_taken |= cfire[l] && cused_r[l] != '0;
+    end
+  end
+
+  c_resv_16k :
+  cover property (@(posedge i_clk) i_rst_n && !init_r && resv_16k_taken);
+
+  c_beside :
+  cover property (@(posedge i_clk) i_rst_n && !init_r && beside_taken);
+
   // induction lemmas
   localparam int unsigned PF_SLOTS = NUM_QUEUES * PREFETCH_DEPTH;
   localparam logic [63:0] PAGE_16K_MASK = 64'(desc_t'{page_16k: 1'b1, default: '0});
