@@ -12,6 +12,11 @@ FORMAL_TASKS_ddecode := input push queue op lines cover
 FORMAL_TASKS_ddecode_time := stall cycle
 FORMAL_TASKS_fill := prove cover
 
+# 16 KB jobs only to idle compression lanes, and job IDs the lane does not hold
+FORMAL_PROOFS += disp
+FORMAL_SIMS += tmc_fv_disp_tb
+FORMAL_TASKS_disp := idle ids cover
+
 .PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: formal-proofs formal-sim
