@@ -5,6 +5,7 @@ cover
 bmc
 
 [options]
+timeout 1800
 idle: mode prove
 idle: depth 2
 ids: mode prove
