@@ -417,7 +417,8 @@ Harness               Assumption
                       address and last beat.
 ``tmc_fill_fv``       A 16 KB job is offered only while ``o_idle`` is high, and a
                       job's ID differs from the IDs of the jobs the lane holds.
-                      The read engine returns the beats of the lane's accepted
+                      Both rules are proved on the dispatcher by
+                      ``formal-disp``. The read engine returns the beats of the lane's accepted
                       bursts in request order, every beat of each burst, with
                       the job of its request. Job offers, stops, request ready,
                       beat timing, responses and data, and write ready are free.
@@ -475,6 +476,167 @@ were stopped and ended with read errors. With seed 1 it drops 92 beats, stops
 The six testbenches also pass in Verilator 5.052 (``--binary --assert``).
 The fill testbench also passes in Verilator 5.052 with random reset values
 (``+verilator+rand+reset+2``, seed 1).
+
+Dispatch to Compression Lanes
+-----------------------------
+
+``tmc_disp_fv`` proves the two rules that the fill proof assumes, stated at
+the job port of each compression lane:
+
+- ``a_offer_16k_idle``: in every cycle in which the job offer to lane l is
+  valid and is a 16 KB job (``o_cjob_valid[l]`` and ``o_cjob.page_16k``),
+  that lane's ``o_idle`` is high.
+- ``a_offer_id_free``: in every cycle in which the job offer to lane l is
+  valid, its job ID differs from the ID of every job that lane holds. A lane
+  holds a job while the slot that took it is in use (``used_r`` of
+  ``tmc_clane``), from the cycle after it takes the job to the cycle before
+  its done report is presented.
+
+Both are checked in every cycle after the first, reset cycles included,
+because a lane can take a job in the first cycle of a reset. Neither depends
+on the lane's ready, so both are stronger than the assumptions of
+``tmc_fill_fv``, which apply only while the lane is ready.
+
+In ``tmc_top`` the lanes' ``o_idle`` and ``o_job_ready`` reach the
+dispatcher as wires, and the offer comes from the dispatcher's issue stage
+register. The lane of a 16 KB job is picked in the pop cycle from the idle
+flags of that cycle and offered from the next cycle on, for as many cycles
+as the lane keeps its ready low. The pick excludes the lane that the issue
+stage holds in the pop cycle, so no job can reach the picked lane between
+the pick and the offer. The descriptor offered is read from the prefetch RAM
+in the pop cycle, so the proof also covers the agreement between the class
+used for the pick and the page size bit seen by the lane.
+
+The harness contains ``tmc_desc_fetch`` and ``tmc_sched`` (dispatcher, job
+table and RAS controller) as shipped, with the package sizes: four
+compression and four decompression lanes, 32 job slots and four prefetch
+slots a queue. Two of the 16 queues are driven, with rings of eight
+descriptors, and the others are held empty. Queue enables, aborts, halts
+after descriptor read errors, restarts, queue weights from 0 to 3, lanes
+taken out of service and returned in any cycle, watchdog expiries and reset
+in any cycle after the first are free, so the 16 KB reservation is followed
+through all of them. Descriptor contents are free, as are write responses,
+write busy flags and completion ready.
+
+The lanes are abstract. Each is an over-approximation of the real lane at
+its port, so that every behaviour of ``tmc_clane`` and ``tmc_dlane`` there
+is one of the abstract lane's.
+
+====================  ============================================================
+Lane                  Behaviour
+====================  ============================================================
+Compression           Two slots, as in ``tmc_clane``. Ready is a free input,
+                      forced low while both slots are held. An offered job is
+                      taken when ready is high, into the lowest free slot.
+                      ``o_idle`` is high exactly while no slot is held, so it
+                      falls only in the cycle after a job is taken. In any
+                      cycle the lane can end any job it holds, and its slot is
+                      freed in the same cycle as its done report is presented.
+                      An error report for a held job can come in any cycle.
+                      Stops are ignored, since a job can end at any time.
+Decompression         One job. Ready is free while the lane is empty, and done
+                      or error reports for the held job come in any cycle.
+====================  ============================================================
+
+The real compression lane takes no job in the cycle after reset, none
+beside a 16 KB job and none beside two jobs, and it ends a job only after
+its reads, classification and output, so its ready is one value of the free
+ready and its idle flag rises no earlier than the abstract lane's can. The
+seam rules are those of ``tmc_once_fv``: a queue is restarted only when it
+has nothing fetched, held or running, descriptor beats come only while the
+memory owes beats, the completion writer releases only a slot whose record
+it holds, and the fetcher accepts a descriptor only into a queue with fewer
+than four prefetch slots in use. The last is the fetcher's own assertion
+``a_slots_bounded`` and is checked in simulation only. It also rules out a
+prefetch RAM read of the row written in the same cycle, which the macro
+model returns as X.
+
+``disp.sby`` has four tasks. ``formal-disp`` runs ``idle``, ``ids`` and
+``cover``, and ``bmc`` is run on faulty copies only.
+
+- ``idle`` proves ``a_offer_16k_idle`` by k-induction with one lemma,
+  ``l_ram_class``: the page size bit in every row of the prefetch RAM agrees
+  with the class kept beside it. The job table's free slot and the RAS
+  controller's verify request are replaced by free values (``cutpoint``),
+  and the two seam rules that refer to the job table are dropped, so any
+  slot allocation and any verify traffic is covered. The prefetch RAM is
+  kept with its macro model.
+- ``ids`` proves ``a_offer_id_free`` by k-induction. The prefetch RAM's read
+  data is free. Its lemmas state that every job held by a lane, reported by
+  a lane or registered by the job table and not yet merged is in
+  ``SLOT_RUN`` (or ``SLOT_VRUN`` on a decompression lane) and that no two of
+  them are the same job (``l_owners_run``, ``l_owners_differ``), and that the
+  issue stage holds a slot in ``SLOT_ISSUE``, or ``SLOT_VISSUE`` with the
+  verify job of the same slot (``l_stage``). Together these also keep the
+  offered ID apart from that of a job whose done report is presented or
+  waits in the job table's input register, so the rule holds until the
+  report is taken.
+- ``cover`` reaches a 16 KB job taken by the reserved lane and a 4 KB job
+  taken beside another.
+- ``bmc`` checks both rules without lemmas for a bounded number of cycles.
+
+========================================  =======  ===========================  ==========  ======
+Property                                  Task     Engine                       Depth       Result
+========================================  =======  ===========================  ==========  ======
+``a_offer_16k_idle``, four lanes          idle     k-induction, smtbmc yices    unbounded   pass
+``a_offer_id_free``, four lanes           ids      k-induction, smtbmc          unbounded   pass
+                                                   bitwuzla
+16 KB job taken by the reserved lane,     cover    smtbmc yices                 24 cycles   step 11
+4 KB job taken beside another                                                               step 12
+========================================  =======  ===========================  ==========  ======
+
+Both induction tasks run at depth 2. The harness's first cycle is forced
+into reset and its assertions are not checked there, so the first step of
+an induction carries no hypothesis and depth 2 amounts to induction over one
+step. Without the lemma, ``abc pdr`` had not converged on the ``idle`` task
+after 21 minutes. On the ``ids`` task Yices had not finished the induction
+step after ten minutes, which Bitwuzla finishes in under a minute.
+
+Three copies of the RTL with one line changed were run. A dispatcher that
+picks the lane of a 16 KB job from the flags of the cycle before
+(``always_ff @(posedge i_clk) c16_ok <= c_base & i_clane_idle;`` in place of
+``assign c16_ok = c_base & i_clane_idle;``) fails the induction of ``idle``
+on ``a_offer_16k_idle``, so ``formal-disp`` fails. The ``bmc`` task fails it
+at step 11: a 4 KB job popped for lane 0 is taken by the lane in the next
+cycle, a 16 KB job popped in that cycle is given lane 0 from the flags of
+the pop cycle, and it is then offered to lane 0 while the lane holds the
+4 KB job. A dispatcher that does not leave out the lane held by its issue
+stage (``assign c_base = i_cjob_ready & ~oos_c;``) fails the induction of
+``idle`` on ``a_offer_16k_idle``, and the ``bmc`` task fails it at step 11: lane 0 takes a 16 KB job from the issue
+stage and still shows idle in that cycle, so the next 16 KB job popped then
+is also given lane 0. The simulation testbench fails on this copy with seed
+1, through ``a_offer_16k_idle`` and the dispatcher's own
+``a_cjob_16k_idle``. A job table that ends a running job as soon as it is
+stopped, without waiting for the lane's report (``if (done_hit ||
+stop_cause) begin`` in place of ``if (done_hit) begin`` in ``SLOT_RUN``),
+fails the induction of ``ids`` on ``l_owners_run``, so ``formal-disp``
+fails. The ``bmc`` task, run on that copy with its depth raised to 24
+cycles, fails ``a_offer_id_free`` at step 17: a write error response ends
+job 0 while lane 0 still holds it, the job's record is taken and its slot
+released, and the slot is allocated again and offered to lane 0 as job 0.
+
+The simulation testbench ``tmc_fv_disp_tb`` drives the harness for 40,000
+cycles with two queues of mostly compression descriptors, a third of them
+16 KB, and some decompression and malformed ones. Lanes stall and finish
+jobs at random, queues are aborted, halted and restarted, lanes leave and
+rejoin service, and reset is pulsed. It fails unless at least 100 16 KB
+jobs and 100 jobs beside another were taken by the lanes and at least 20
+reservations were made. With seed 1 the lanes take 1,700 16 KB jobs and
+2,481 jobs beside another, the dispatcher makes 1,307 reservations, and
+reset is held for 12 cycles in all. It also passes in Verilator 5.052
+(``--binary --assert``, seed 1).
+
+``formal-disp`` was run one task at a time (``FORMAL_TASKS_disp`` set to
+the task) on the shared eight-core machine, with a load average between 17
+and 35. The ``idle`` task took 220 s, ``ids`` 286 s and ``cover`` 280 s.
+Reading, flattening and pruning the design took about 200 s of each. In the
+full target the three tasks run side by side, each with a limit of 1,800 s.
+
+The proof covers the dispatcher, the fetcher, the job table and the RAS
+controller, and not the lanes, which are abstract, nor ``tmc_top``. Two of
+the 16 queues are driven, so the rules are proved with two queues in
+use only. The rule that the fetcher accepts only into a free prefetch
+slot is assumed, as in the exactly-once proof.
 
 Mutant M01
 ----------
@@ -574,7 +736,11 @@ The rule that a 16 KB job is offered only to an idle lane is needed. On a copy
 of the harness without it, the ``bmc`` task fails
 ``a_fill_even_into_empty_stage`` at step 11: the 16 KB job is written over a
 4 KB job in slot 0 whose beats are still arriving, and those beats are then
-counted for the other slot. The dispatcher keeps this rule with its own
-assertions, which are checked in simulation only. Without the rule on job
-IDs, the ``bmc`` task found no failure within 20 cycles, which proves nothing
-beyond that depth.
+counted for the other slot. This rule and the rule on job IDs are proved by
+``formal-disp`` for the fetcher, the dispatcher, the job table and the RAS
+controller, with abstract lanes (see Dispatch to Compression Lanes), so
+neither is an open assumption of the fill proof any more. The read rule
+still is. Neither proof contains ``tmc_top``, whose lane wiring the
+dispatch harness copies. Without the rule on job IDs, the ``bmc`` task of
+``fill.sby`` found no failure within 20 cycles, which proves nothing beyond
+that depth.
