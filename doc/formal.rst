@@ -418,10 +418,11 @@ Harness               Assumption
 ``tmc_fill_fv``       A 16 KB job is offered only while ``o_idle`` is high, and a
                       job's ID differs from the IDs of the jobs the lane holds.
                       Both rules are proved on the dispatcher by
-                      ``formal-disp``. The read engine returns the beats of the lane's accepted
-                      bursts in request order, every beat of each burst, with
-                      the job of its request. Job offers, stops, request ready,
-                      beat timing, responses and data, and write ready are free.
+                      ``formal-disp``. The read engine returns the beats of the
+                      lane's accepted bursts in request order, every beat of
+                      each burst, with the job of its request. Job offers,
+                      stops, request ready, beat timing, responses and data,
+                      and write ready are free.
 ====================  ============================================================
 
 Simulation
@@ -581,8 +582,8 @@ Property                                  Task     Engine                       
 ``a_offer_16k_idle``, four lanes          idle     k-induction, smtbmc yices    unbounded   pass
 ``a_offer_id_free``, four lanes           ids      k-induction, smtbmc          unbounded   pass
                                                    bitwuzla
-16 KB job taken by the reserved lane,     cover    smtbmc yices                 24 cycles   step 11
-4 KB job taken beside another                                                               step 12
+16 KB job taken by the reserved lane      cover    smtbmc yices                 24 cycles   step 11
+4 KB job taken beside another             cover    smtbmc yices                 24 cycles   step 12
 ========================================  =======  ===========================  ==========  ======
 
 Both induction tasks run at depth 2. The harness's first cycle is forced
