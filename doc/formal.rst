@@ -632,6 +632,8 @@ the task) on the shared eight-core machine, with a load average between 17
 and 35. The ``idle`` task took 220 s, ``ids`` 286 s and ``cover`` 280 s.
 Reading, flattening and pruning the design took about 200 s of each. In the
 full target the three tasks run side by side, each with a limit of 1,800 s.
+A later run of ``idle`` and ``ids`` side by side took 192 s, and ``cover``
+alone 260 s. The simulation testbench also passes with seeds 2 and 3.
 
 The proof covers the dispatcher, the fetcher, the job table and the RAS
 controller, and not the lanes, which are abstract, nor ``tmc_top``. Two of
