@@ -17,6 +17,11 @@ FORMAL_PROOFS += rd_burst
 FORMAL_SIMS += tmc_fv_rd_burst_tb
 FORMAL_TASKS_rd_burst := prove cover
 
+# 16 KB jobs only to idle compression lanes, and job IDs the lane does not hold
+FORMAL_PROOFS += disp
+FORMAL_SIMS += tmc_fv_disp_tb
+FORMAL_TASKS_disp := idle ids cover
+
 .PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal: formal-proofs formal-sim
