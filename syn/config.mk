@@ -33,6 +33,11 @@ ifneq ($(filter $(DESIGN_NAME),tmc_clane tmc_dlane),)
 export CORE_UTILIZATION = 30
 endif
 
+# the RAM trial tops hold little but their macros
+ifneq ($(filter tmc_ram_trial%,$(DESIGN_NAME)),)
+export CORE_UTILIZATION = 10
+endif
+
 # The register-file macros have some 210 pins on one 34 um side, and the
 # placer shares a halo between neighbours. A 20 um halo to the sides leaves a
 # channel for the wires out of these pins. With 2 um and 10 um the router

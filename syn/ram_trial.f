@@ -1,0 +1,5 @@
+-f rtl/macros/macros.f
+rtl/common/tmc_ram_pkg.sv
+rtl/common/tmc_ram_1r1w.sv
+syn/tmc_ram_trial_one.sv
+syn/tmc_ram_trial_bank.sv
