@@ -68,19 +68,7 @@ module tmc_ram_1r1w
       assign rd_en = i_rd_en && rd_row == ROW_W'(row);
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        if (MACRO == RAM_FAKEREGFILE_128X64) begin : g_rf128x64
-          fakeregfile_128x64 u_macro (
-              .rclk     (i_clk),
-              .wclk     (i_clk),
-              .ren_in   (rd_en),
-              .wen_in   (wr_en),
-              .raddr_in (rd_macro_addr),
-              .waddr_in (wr_macro_addr),
-              .wdata_in (wr_data[MACRO_W*column+:MACRO_W]),
-              .wmask_in ('1),
-              .rdata_out(row_rd_data[row][MACRO_W*column+:MACRO_W])
-          );
-        end else if (MACRO == RAM_FAKEREGFILE_64X64) begin : g_rf64x64
+        if (MACRO == RAM_FAKEREGFILE_64X64) begin : g_rf64x64
           fakeregfile_64x64 u_macro (
               .rclk     (i_clk),
               .wclk     (i_clk),

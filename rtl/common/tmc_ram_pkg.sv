@@ -7,7 +7,6 @@ package tmc_ram_pkg;
   typedef enum logic [2:0] {
     RAM_FLOPS,
     RAM_FAKERAM7_128X64,
-    RAM_FAKEREGFILE_128X64,
     RAM_FAKEREGFILE_64X64,
     RAM_FAKEREGFILE_32X46
   } ram_macro_e;
@@ -21,20 +20,19 @@ package tmc_ram_pkg;
 
   function automatic int unsigned ram_macro_depth(input ram_macro_e macro);
     case (macro)
-      RAM_FAKEREGFILE_64X64: return 64;
+      RAM_FAKERAM7_128X64: return 128;
       RAM_FAKEREGFILE_32X46: return 32;
-      default:               return 128;
+      default:               return 64;
     endcase
   endfunction
 
   // area of one macro in 0.001 um2, from the Liberty files
   function automatic int unsigned ram_macro_area(input ram_macro_e macro);
     case (macro)
-      RAM_FAKERAM7_128X64:    return 343_985;
-      RAM_FAKEREGFILE_128X64: return 275_188;
-      RAM_FAKEREGFILE_64X64:  return 229_324;
-      RAM_FAKEREGFILE_32X46:  return 82_413;
-      default:                return 0;
+      RAM_FAKERAM7_128X64:   return 343_985;
+      RAM_FAKEREGFILE_64X64: return 229_324;
+      RAM_FAKEREGFILE_32X46: return 82_413;
+      default:               return 0;
     endcase
   endfunction
 
@@ -54,26 +52,20 @@ package tmc_ram_pkg;
     return RAM_FAKERAM7_128X64;
   endfunction
 
-  // the 1R1W macro of least total area
+  // The 1R1W macro of least total area. fakeregfile_128x64 is left out because
+  // its supply straps on metal 4 end 24 nm from its pins, and even a macro
+  // laid out alone kept hundreds of router spacing faults along its pin side.
   function automatic ram_macro_e ram_1r1w_macro(input int unsigned width, input int unsigned depth);
-    ram_macro_e best;
-    longint unsigned best_area;
-    longint unsigned area;
+    longint unsigned regfile_64x64_area;
+    longint unsigned regfile_32x46_area;
     if (width * depth <= RAM_FLOP_MAX_BITS) begin
       return RAM_FLOPS;
     end
-    best = RAM_FAKEREGFILE_128X64;
-    best_area = longint'(ram_tiles(best, width, depth)) * ram_macro_area(best);
-    for (int index = 0; index < 2; index++) begin
-      ram_macro_e candidate;
-      candidate = (index == 0) ? RAM_FAKEREGFILE_64X64 : RAM_FAKEREGFILE_32X46;
-      area = longint'(ram_tiles(candidate, width, depth)) * ram_macro_area(candidate);
-      if (area < best_area) begin
-        best = candidate;
-        best_area = area;
-      end
-    end
-    return best;
+    regfile_64x64_area = longint'(ram_tiles(RAM_FAKEREGFILE_64X64, width, depth)) *
+        ram_macro_area(RAM_FAKEREGFILE_64X64);
+    regfile_32x46_area = longint'(ram_tiles(RAM_FAKEREGFILE_32X46, width, depth)) *
+        ram_macro_area(RAM_FAKEREGFILE_32X46);
+    return (regfile_32x46_area < regfile_64x64_area) ? RAM_FAKEREGFILE_32X46 : RAM_FAKEREGFILE_64X64;
   endfunction
 
 endpackage

@@ -1,4 +1,3 @@
 rtl/macros/fakeram7_128x64.sv
-rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv

@@ -480,7 +480,7 @@ module tmc_cmf_tb;
   // Bits are flipped in the page buffer's and hash table's macros, one
   // flipper each, because a task cannot pick a generate block by a variable.
   localparam int unsigned MACRO_W = 64;
-  localparam int unsigned MACRO_D = 128;
+  localparam int unsigned MACRO_D = 64;
   localparam int unsigned PBUF_COLUMNS = (tmc_cmf_pkg::LINE_CODE_W + MACRO_W - 1) / MACRO_W;
   localparam int unsigned HASH_ROWS = (1 << HASH_IDX_W) / MACRO_D;
 
@@ -506,7 +506,7 @@ module tmc_cmf_tb;
     for (genvar row = 0; row < HASH_ROWS; row++) begin : g_hash_flip_row
       always @(hash_flip_now) begin
         if (hash_flip_bank == bank && hash_flip_index / MACRO_D == row) begin
-          u_dut.u_hash.g_bank[bank].u_ram.g_macro.g_row[row].g_column[0].g_rf128x64.u_macro.mem_r[hash_flip_index%MACRO_D][46] ^= 1'b1;
+          u_dut.u_hash.g_bank[bank].u_ram.g_macro.g_row[row].g_column[0].g_rf64x64.u_macro.mem_r[hash_flip_index%MACRO_D][46] ^= 1'b1;
         end
       end
     end

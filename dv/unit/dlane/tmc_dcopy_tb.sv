@@ -272,7 +272,9 @@ module tmc_dcopy_tb;
   // Bits are flipped in the output buffer's macros, one flipper each, because
   // a task cannot pick a generate block by a variable.
   localparam int unsigned MACRO_W = 64;
+  localparam int unsigned MACRO_D = 64;
   localparam int unsigned MACRO_COLUMNS = (BANK_W + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned MACRO_ROWS = (BANK_DEPTH + MACRO_D - 1) / MACRO_D;
 
   int unsigned flip_bank;
   int unsigned flip_row;
@@ -281,10 +283,12 @@ module tmc_dcopy_tb;
 
   for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_flip_copy
     for (genvar bank = 0; bank < 2; bank++) begin : g_flip_bank
-      for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
-        always @(flip_now) begin
-          if (flip_bank == bank && flip_bit / MACRO_W == column) begin
-            u_obuf.g_copy[copy].g_bank[bank].u_ram.g_macro.g_row[0].g_column[column].g_rf128x64.u_macro.mem_r[flip_row][flip_bit%MACRO_W] ^= 1'b1;
+      for (genvar row = 0; row < MACRO_ROWS; row++) begin : g_flip_row
+        for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
+          always @(flip_now) begin
+            if (flip_bank == bank && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
+              u_obuf.g_copy[copy].g_bank[bank].u_ram.g_macro.g_row[row].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
+            end
           end
         end
       end
