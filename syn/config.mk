@@ -38,11 +38,10 @@ ifneq ($(filter tmc_ram_trial%,$(DESIGN_NAME)),)
 export CORE_UTILIZATION = 10
 endif
 
-# The register-file macros have some 210 pins on one 34 um side, and the
-# placer shares a halo between neighbours. A 20 um halo to the sides leaves a
-# channel for the wires out of these pins. With 2 um and 10 um the router
-# left thousands of spacing faults on metal 4 beside them. Above and below
-# there are no pins, so the macros may stack.
+# Every macro has its pins on one side, some 210 of them on the 28 um side
+# of a register file. A 20 um halo to the sides leaves a channel for the
+# wires out of these pins, and the placer may still put two macros back to
+# back. Above and below there are no pins, so the macros may stack.
 export MACRO_PLACE_HALO = 20 2
 
 # Pins of the write engine take every track, because its 3,600 pins at every
