@@ -12,7 +12,7 @@ PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) --no-print-directory 
   -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) DESIGN_NAME=$(1) \
   WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(PNR_EXE)
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr pnr-report pnr-trials $(addprefix pnr-,$(PNR_UNITS))
 .SECONDARY: $(foreach unit,$(PNR_UNITS),$(PNR_DIR)/$(unit)/synth/netlist.v $(PNR_DIR)/$(unit)/route.done)
 
 # synthesis of one unit, with its stages for the proof
@@ -52,3 +52,12 @@ pnr:
 
 pnr-report:
 	python3 $(PNR_REPORT) --build $(PNR_DIR) $(PNR_UNITS)
+
+# one tmc_ram_1r1w laid out alone, as one array and as a hash bank
+PNR_TRIALS := tmc_ram_trial_one tmc_ram_trial_bank
+
+pnr-trials:
+	@status=0; for unit in $(PNR_TRIALS); do \
+	  $(MAKE) --no-print-directory RTL_F=syn/ram_trial.f $(PNR_DIR)/$$unit/route.done || status=1; done; \
+	python3 $(PNR_REPORT) --build $(PNR_DIR) $(PNR_TRIALS) || status=1; \
+	exit $$status
