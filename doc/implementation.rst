@@ -228,30 +228,39 @@ width. The low address bits go to every macro of a row, the high bits select
 the row, and a register holds the row of the last read to select its data
 after the clock edge. Unused high bits of the last column are tied off. The
 one-port arrays use ``fakeram7_128x64``, the only one-port macro in use. The
-1R1W arrays use the fakeregfile macro that gives the least total area, with
-the write mask tied to all ones. The choice and the areas it compares are in
-``tmc_ram_pkg``.
+1R1W arrays use ``fakeregfile_64x64`` or ``fakeregfile_32x46``, whichever
+gives the least total area, with the write mask tied to all ones. The choice
+and the areas it compares are in ``tmc_ram_pkg``.
 
-===================  ============  ======================  =====  =====  ======
-Array                Words x bits  Macro                   Tiles  Count  Macros
-===================  ============  ======================  =====  =====  ======
-``tmc_cmf_pbuf``     128 x 576     ``fakeram7_128x64``     1 x 9  8      72
-``tmc_cmf_hash``     1,024 x 47    ``fakeregfile_128x64``  8 x 1  16     128
-``tmc_dobuf``        128 x 576     ``fakeregfile_128x64``  1 x 9  16     144
-``tmc_dibuf``        64 x 256      ``fakeregfile_64x64``   1 x 4  4      16
-``tmc_desc_fetch``   64 x 256      ``fakeregfile_64x64``   1 x 4  1      4
-``tmc_clane_fillq``  24 x 266      ``fakeregfile_32x46``   1 x 6  4      24
-===================  ============  ======================  =====  =====  ======
+===================  ============  =====================  ======  =====  ======
+Array                Words x bits  Macro                  Tiles   Count  Macros
+===================  ============  =====================  ======  =====  ======
+``tmc_cmf_pbuf``     128 x 576     ``fakeram7_128x64``    1 x 9   8      72
+``tmc_cmf_hash``     1,024 x 47    ``fakeregfile_64x64``  16 x 1  16     256
+``tmc_dobuf``        128 x 576     ``fakeregfile_64x64``  2 x 9   16     288
+``tmc_dibuf``        64 x 256      ``fakeregfile_64x64``  1 x 4   4      16
+``tmc_desc_fetch``   64 x 256      ``fakeregfile_64x64``  1 x 4   1      4
+``tmc_clane_fillq``  24 x 266      ``fakeregfile_32x46``  1 x 6   4      24
+===================  ============  =====================  ======  =====  ======
 
 Tiles are rows by columns, and the count is of arrays in one ``tmc_top``,
-which holds 388 macros of 106,182 µm² in all. The macros' Liberty files
+which holds 660 macros of 156,084 µm² in all. The macros' Liberty files
 give one operating point only, so their timing is the same at the slow and
 the fast corner. The macros are listed in
 ``syn/macros.mk``, which adds their LEF and Liberty files to
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS`` from the layout flow's asap7
 platform folder. Synthesis takes the same list.
 
-The project's own simulation models of the four macros are in
+The platform's larger register file, ``fakeregfile_128x64``, is not used,
+because the router cannot reach its pins without spacing faults (see Layout
+below). It would hold the hash banks and the output buffers in half as many
+macros. Without it these two arrays take 544 macros of 124,752 µm² in one
+``tmc_top`` instead of 272 of 74,851 µm², which adds 272 macros and
+49,901 µm² (about 17% of the top). The hash bank has 16 rows instead of 8,
+so its read data passes one more level of row select, and the output buffer
+has two rows instead of one.
+
+The project's own simulation models of the three macros are in
 ``rtl/macros`` (``rtl/macros/macros.f``, read by every file list that holds
 a wrapper). They are written from the pins and timing of the LEF and
 Liberty files, which give a clock-to-output time of 218 ps and setup and
