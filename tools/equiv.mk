@@ -2,6 +2,9 @@
 
 # The checker refuses inputs in its working folder and paths through links,
 # so each unit runs in a real folder of its own with the inputs in in/.
+# The synthesis stages name the macros without defining them, and eqcheck
+# leaves out a stage it cannot read, so each unit gets a copy of the stages
+# with the macro boxes appended.
 
 EQUIV_DIR     := $(BUILD)/equiv
 EQUIV_THREADS ?= $(PNR_CORES)
@@ -26,6 +29,8 @@ $(EQUIV_DIR)/%/equiv.done:
 	@gatesyn ref --top $* $(addprefix --blackbox ,$(EQUIV_BOXES)) -o $(@D)/in/ref.v \
 	  --findings $(@D)/in/findings.txt -f $(RTL_F) > $(@D)/ref.log 2>&1 || (cat $(@D)/ref.log; exit 1)
 	@cp $(call PNR_RESULTS,$*)/6_final.v $(@D)/in/net.v
+	@cp -r $(PNR_DIR)/$*/synth/stages $(@D)/stages
+	@for stage in $(@D)/stages/*.v; do cat $(@D)/in/ref.v.boxes >> $$stage; done
 	@printf '%s\n' \
 	  "input_paths:" \
 	  "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -37,7 +42,7 @@ $(EQUIV_DIR)/%/equiv.done:
 	  "golden_x: free" \
 	  "coarse_cells: true" \
 	  "clock: ['i_clk']" \
-	  "hints: ['$(CURDIR)/$(PNR_DIR)/$*/synth/stages']" \
+	  "hints: ['stages']" \
 	  "budget_wall_s: $(EQUIV_WALL)" \
 	  "threads: $(EQUIV_THREADS)" \
 	  "report_json: 'report.json'" \
