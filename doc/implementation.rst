@@ -318,9 +318,10 @@ Setting                    Value                                     Reason
 ``CORNERS``                ``WC BC``                                 setup at the slow corner, hold at the fast one
 ``WC_LIB_FILES``           NLDM cells of WC and the macros           the macros have one Liberty view
 ``BC_LIB_FILES``           NLDM cells of BC and the macros           the macros have one Liberty view
-``CORE_UTILIZATION``       40%, and 30% in the lanes                 room for repair, and for the lanes' macro halos
+``CORE_UTILIZATION``       40%, 30% in the lanes, 10% in the RAM     room for repair, and for the macro halos
+                           trial tops
 ``PLACE_DENSITY``          0.55
-``MACRO_PLACE_HALO``       20 µm to the sides, 2 µm above and below  room for the wires into the macro pins
+``MACRO_PLACE_HALO``       20 µm to the sides, 2 µm above and below  a channel on the pin side of every macro
 ``PLACE_PINS_ARGS``        every track, in ``tmc_axi_wr`` alone      about 3,600 pins
 ``GDS_ALLOW_EMPTY``        ``fake.*``                                the fake macros have no layout view
 ``HOLD_SLACK_MARGIN``      20 ps
@@ -344,71 +345,100 @@ a line it cannot read fails it, and so does a unit that misses a limit.
 Sign-off limits for each unit are every net routed, no router DRC violation,
 no negative setup slack at WC and no negative hold slack at BC, at 2,353 ps.
 
-The four units that route were laid out from the RTL of commit 0414892 with
-``make pnr-UNIT PNR_CORES=3``, one after another, and their rows were printed
-by ``make pnr-report``. The lanes were not laid out again. Their rows give
-the router's count from the attempts below, which were made on the RTL of
-commit 093f483, and ``make pnr-report`` fails on them for want of a report.
+Results
+~~~~~~~
 
-==============  ======  ==========  ===========  =============  ============  =====  ========  ======
-Unit             Cells  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
-==============  ======  ==========  ===========  =============  ============  =====  ========  ======
-``tmc_axi_rd``   6,551         776          51%            931            30      0         0  met
-``tmc_axi_wr``  11,309       1,311          53%            878            28      0         0  met
-``tmc_sched``   73,944       9,264          48%            302            30      0         0  met
-``tmc_ctl``     49,150       6,884          46%            138            30      0         0  met
-``tmc_clane``       --          --           --             --            --  4,493        --  missed
-``tmc_dlane``       --          --           --             --            --  3,194        --  missed
-==============  ======  ==========  ===========  =============  ============  =====  ========  ======
+Every unit was laid out with ``make pnr-UNIT PNR_CORES=3`` and its row was
+printed by ``make pnr-report``. ``tmc_clane`` was laid out from the RTL of
+commit 2ca6ca8. The other units were laid out before it, from commit 01ebed0
+(``tmc_dlane`` from commit 1d1d9c6), and their sources are the same at
+commit 2ca6ca8, which changes only ``tmc_clane`` and ``tmc_top``.
+
+==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
+Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
+==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
+``tmc_axi_rd``     6,551       0         776          51%            931            30      0         0  met
+``tmc_axi_wr``    11,309       0       1,311          53%            878            28      0         0  met
+``tmc_sched``     73,944       0       9,264          48%            302            30      0         0  met
+``tmc_ctl``       49,150       4       6,884          46%            138            30      0         0  met
+``tmc_clane``    206,657      88      47,709          32%            365            14      0         0  met
+``tmc_dlane``    217,334      76      42,093          33%            271            25      0         0  met
+==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 
 Cells are placed instances without fill, counting tap cells, buffers and
 macros. Area is that of these cells and utilization that of the core. Every
-row of the four routed units comes from the settings of ``syn/config.mk`` as
-committed, and every port but the clock has a minimum and a maximum delay
-in the final constraints of each.
+row comes from the settings of ``syn/config.mk`` as committed, and every
+port but the clock has a minimum and a maximum delay in the final
+constraints of each unit.
 
-The worst setup path of each routed unit starts at an input port. In
-``tmc_axi_rd`` it runs from ``i_req_valid`` to ``o_req_ready``, in
-``tmc_axi_wr`` from ``i_aw_valid`` to ``busy_count_r``, in ``tmc_sched``
-from ``i_cfg_wdog_limit`` to ``u_ras`` ``deadline_r`` and in ``tmc_ctl``
-from ``i_paddr`` to ``u_queue_mgr`` ``chk_err_r``.
+The worst setup path of ``tmc_axi_rd`` runs from ``i_req_valid`` to
+``o_req_ready``, in ``tmc_axi_wr`` from ``i_aw_valid`` to
+``busy_count_r``, in ``tmc_sched`` from
+``i_cfg_wdog_limit`` to ``u_ras`` ``deadline_r``, in ``tmc_ctl`` from
+``i_paddr`` to ``u_queue_mgr`` ``chk_err_r``, in ``tmc_clane`` from
+``i_rst_n`` to ``beat_data_r`` and in ``tmc_dlane`` from ``u_dibuf``
+``next_addr_r`` to ``outstanding_r``. The worst hold slack of ``tmc_clane``
+is at ``u_cmf/u_measure`` ``s2_pdata_r``, and that of ``tmc_dlane`` at a data
+pin of an output buffer macro.
 
-``tmc_clane`` and ``tmc_dlane`` missed, as described below.
+Register-file macros
+~~~~~~~~~~~~~~~~~~~~
 
-The lanes hold more than 30 register-file macros each (``fakeregfile_128x64`` in
-the hash tables of ``tmc_clane`` and the output buffers of ``tmc_dlane``),
-each with about 210 pins on metal 4 along one 34 µm side. Timing was not
-their problem. Wires into these pins were.
+The lanes were first laid out with their hash banks and output buffers
+tiled from ``fakeregfile_128x64`` (RTL of commit 093f483). Neither routed.
+After two attempts each, with macro halos of 2 to 20 µm and utilizations of
+30% and 40%, the router left 4,493 violations in ``tmc_clane`` and 3,194 to
+4,322 in ``tmc_dlane``. About nine in ten were on metal 4 within 3 µm of the
+pin side of a ``fakeregfile_128x64``, and a channel of 20 µm on every pin
+side did not remove them. No timing path failed in these attempts.
 
-=============  =======  ==================  ===========  ==================  ================================  ==========================================================
-Unit           Attempt  Macro halo          Utilization  Unit pins           WC setup after global route (ps)  Router result
-=============  =======  ==================  ===========  ==================  ================================  ==========================================================
-``tmc_clane``        1  2 µm                40%          every track                                      566  about 2,650 violations after 9 of 64 rounds, stopped
-``tmc_clane``        2  10 µm               40%          every track                                      559  4,493 violations and unrouted nets, given up by the router
-``tmc_dlane``        1  10 µm               40%          every second track                                77  3,194 violations after 5 rounds, stopped
-``tmc_dlane``        2  20 µm to the sides  30%          every second track                                13  4,322 violations after 3 rounds, stopped
-=============  =======  ==================  ===========  ==================  ================================  ==========================================================
+To tell the macro from the floorplan, one ``tmc_ram_1r1w`` was laid out
+alone under the same ``syn/config.mk`` and constraint file, at 10%
+utilization. ``tmc_ram_trial_one`` (128 x 64) holds one macro and
+``tmc_ram_trial_bank`` (1,024 x 47, a hash bank) holds eight, both in
+``syn/`` with their file list ``syn/ram_trial.f``. ``make pnr-trials`` lays
+out both with the mapping of the RTL at hand.
 
-In every attempt about nine in ten violations were on metal 4, within 3 µm
-of the pin side of a ``fakeregfile_128x64`` macro. Most are spacing faults
-to fixed shapes, between the wire ends on the pins and the macro's metal 4
-blockage, which starts 0.1 µm inside its edge. They run along the whole pin
-side of nearly every such macro. In the first attempt at ``tmc_dlane``
-these macros stood 10 µm apart, and the macros whose pins faced the die edge
-had no faults. The second attempt gave every pin side a channel of at least
-20 µm, and the faults stayed. The ``fakeregfile_64x64`` macros of
-``tmc_dlane`` and ``tmc_ctl``, whose pins lie at a closer pitch, had none
-or one each. The 64 write-mask pins of every register-file macro are tied
-to one constant net. The DRC report of the second attempt at ``tmc_clane``
-was lost to a later run, and its log shows the same layer and names the
-pins as the cause.
+======================  ============  ========================  =====  ========  ===========  ======
+Trial top               Words x bits  Macros                      DRC  Pin side  Supply net   Result
+======================  ============  ========================  =====  ========  ===========  ======
+``tmc_ram_trial_one``   128 x 64      1 ``fakeregfile_128x64``    377       377          181  missed
+``tmc_ram_trial_bank``  1,024 x 47    8 ``fakeregfile_128x64``  2,502     2,494        1,418  missed
+``tmc_ram_trial_one``   128 x 64      2 ``fakeregfile_64x64``       0        --           --  met
+``tmc_ram_trial_bank``  1,024 x 47    16 ``fakeregfile_64x64``      0        --           --  met
+======================  ============  ========================  =====  ========  ===========  ======
 
-No timing path failed in any attempt, so no path is listed. The lanes'
-global-route slacks are estimates, and no figure of these layouts counts as
-a result.
+The rows of ``fakeregfile_128x64`` were laid out from the mapping of commit
+d67ff66, the last to use it, with ``make RTL_F=syn/ram_trial.f
+build/pnr/TOP/route.done PNR_CORES=3`` for each top. The rows of
+``fakeregfile_64x64`` come from ``make pnr-trials PNR_CORES=3`` at commit
+2ca6ca8. DRC is the router's count after its last round. The next two
+columns count the faults within 3 µm of the pin side of a macro and those
+that name the VDD or VSS net. A layout left with router faults stops at
+extraction, so the first two rows have no timing. The two that met have
+1,310 and 981 ps of setup slack at WC and 24 ps of hold slack at BC.
 
-The run times of the routed units are listed under Run record below. The
-second attempt at ``tmc_clane`` took 24 minutes on four threads.
+All 377 faults of the lone macro lie along its pin side, 307 of them on
+metal 4 and the rest on metal 5, metal 6 and the vias between them. The
+die of that layout is 55 µm square and holds nothing but the macro, its
+ports and their buffers. A lone ``fakeregfile_128x64`` gives the same faults
+as the lanes, so they come from the macro and not from the floorplan.
+
+Every signal pin of the macro is a 24 nm square of metal 4 at its edge, on
+a pitch of 144 nm. Its supply straps run on metal 4 across the macro from
+48 nm inside the edge, 24 nm from the pins, and 78 of its 210 signal pins
+lie level with a strap or within 24 nm of one. The metal-4 pad of a via on
+such a pin reaches closer to the strap than the 24 nm spacing of metal 4. The
+straps of ``fakeregfile_64x64`` and ``fakeregfile_32x46`` start 96 nm inside
+the edge. The straps of ``fakeram7_128x64`` lie where those of
+``fakeregfile_128x64`` do, but its metal-4 blockage covers the whole macro,
+and its 18 macros in ``tmc_clane`` route without a fault. Why the blockage
+makes that difference was not examined.
+
+The hash banks and the output buffers were therefore moved to
+``fakeregfile_64x64`` tiles (see RAM macros above, which gives the cost).
+The floorplan settings were left as they were, and with the new tiles both
+lanes routed at the first attempt.
 
 Equivalence
 -----------
@@ -420,32 +450,30 @@ boxes, so the macros are compared at their pins. The proof is one-way
 (the netlist may take the place of the RTL), with registers free to be
 merged or moved and the RTL's reset state taken as it serves. Only a proof
 passes. A difference, a time-out or an undecided check fails the target.
+The stages of the unit's synthesis guide the search, and nothing in them is
+taken as proved. They name the macros without defining them, so each unit
+gets a copy of them with the macro boxes added. Without it the checker
+leaves the stages out.
 
-==============  ======  ==========  ====
+``make equiv PNR_CORES=3`` proved all six routed units equal to the RTL of
+commit 2ca6ca8, each on the layout of the table under Layout, one after
+another on three threads. Times include writing the reference and copying
+the stages.
+
+==============  ======  ==========  =====
 Unit            Macros  Result      Time
-==============  ======  ==========  ====
-``tmc_axi_rd``       0  equivalent  7 s
-``tmc_axi_wr``       0  equivalent  11 s
-``tmc_sched``        0  equivalent  92 s
-``tmc_ctl``          4  equivalent  63 s
-``tmc_clane``       --  not run     --
-``tmc_dlane``       --  not run     --
-==============  ======  ==========  ====
+==============  ======  ==========  =====
+``tmc_axi_rd``       0  equivalent  6 s
+``tmc_axi_wr``       0  equivalent  8 s
+``tmc_sched``        0  equivalent  103 s
+``tmc_ctl``          4  equivalent  45 s
+``tmc_clane``       88  equivalent  177 s
+``tmc_dlane``       76  equivalent  177 s
+==============  ======  ==========  =====
 
-Each proof ran with ``make equiv PNR_CORES=3`` on the routed netlist of the
-layout in the table above, from the RTL of commit 0414892, on three threads.
-Times include writing the reference. ``make equiv`` fails as a whole,
-because ``tmc_clane`` and ``tmc_dlane`` have no routed netlist. A copy of the
-routed netlist of ``tmc_axi_rd`` from the same run, with one AND gate changed
-to an OR gate, was found not equivalent. That check was run by hand, outside
-the make targets.
-
-After these runs the queue manager's register read was moved from a
-continuous assignment into ``always_comb`` (commit e3c7ce5), because a
-continuous assignment re-evaluates only when the function's arguments change
-and could leave a stale value in simulation. ``make equiv-tmc_ctl`` proved the
-routed ``tmc_ctl`` of commit 0414892 equal to the changed RTL. No
-other figure of this document was measured again.
+A copy of the routed ``tmc_ctl`` of the same run, with the two lowest read
+address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
+in 200 s. That check was run by hand, outside the make targets.
 
 Gate level
 ----------
@@ -488,44 +516,66 @@ the simulator, and ``make gate-top-verify`` reused the build of
 Run record
 ----------
 
-Every run below was made on the RTL of commit 0414892, on a shared machine
-of eight cores, at a lowered priority. The load is the one-minute load
-average at the start and at the end of the run, or the nearest readings
-where one was not logged. Run times are wall times of the make target. The
-last two gate-level runs used the testbench of commit aa8745b, whose RTL is
-that of commit 0414892.
+Every run below was made on a shared machine of eight cores, at a lowered
+priority. The load is the one-minute load average at the start and at the
+end of the run, or the nearest readings where one was not logged. Run times
+are wall times of the make target. The RTL column names the commit of the
+RTL that each run used.
 
-===========================================================  =======  ========  ========  ====================================
-Target                                                       Threads  Run time  Load      Result
-===========================================================  =======  ========  ========  ====================================
-``make synth``                                               3        70 s      0.5 to 5  met by 2 ps (estimate)
-``make -j3 synth-units SYNTH_GOAL=speed``                    3 x 1    12.0 min  7 to 20   least period of every unit
-``make -j3 synth-units``                                     3 x 1    6.1 min   19 to 28  every unit met
-``make pnr-tmc_axi_rd PNR_CORES=3``                          3        69 s      1 to 5    met
-``make pnr-tmc_axi_wr PNR_CORES=3``                          3        2.0 min   5 to 12   met
-``make pnr-tmc_sched PNR_CORES=3``                           3        11.5 min  12 to 19  met
-``make pnr-tmc_ctl PNR_CORES=3``                             3        7.3 min   19 to 27  met
-``make pnr-report``                                          1        1 s       27        failed, no reports of the two lanes
-``make equiv PNR_CORES=3``                                   3        2.9 min   27 to 24  four proved, failed on the two lanes
-``make gate-reset``                                          1        21 s      7 to 11   passed
-``make gate-smoke``                                          1        6 s       11        failed, the testbench did not build
-``make gate-top-verify GATE_SEED=10``                        1        6 s       11        failed, the testbench did not build
-``make gate-smoke``, testbench of aa8745b                    1        75 s      12 to 15  passed
-``make gate-top-verify GATE_SEED=10``, testbench of aa8745b  1        4.0 min   15 to 20  passed
-===========================================================  =======  ========  ========  ====================================
+=========================================================  =======  =======  ========  ========  =========================================
+Target                                                     RTL      Threads  Run time  Load      Result
+=========================================================  =======  =======  ========  ========  =========================================
+``make -j3 synth-units SYNTH_GOAL=speed``                  0414892  3 x 1    12.0 min  7 to 20   least period of every unit
+``make -j3 synth-units``                                   0414892  3 x 1    6.1 min   19 to 28  every unit met
+``make gate-reset``                                        4dc2279  1        20 s      27 to 33  passed
+``make gate-smoke``                                        4dc2279  1        59 s      27 to 33  passed
+``make gate-top-verify GATE_SEED=10``                      4dc2279  1        77 s      27 to 33  passed
+``make build/pnr/tmc_ram_trial_one/route.done``            d67ff66  3        106 s     16 to 11  377 router faults
+``make build/pnr/tmc_ram_trial_bank/route.done``           d67ff66  3        119 s     16 to 11  2,502 router faults
+``make pnr-tmc_clane PNR_CORES=3``                         1d1d9c6  3        31.4 min  25 to 60  met, laid out again below
+``make pnr-tmc_dlane PNR_CORES=3``                         1d1d9c6  3        42.1 min  25 to 55  met
+``make pnr-tmc_axi_rd PNR_CORES=3``                        01ebed0  3        4.2 min   46 to 56  met
+``make pnr-tmc_axi_wr PNR_CORES=3``                        01ebed0  3        4.5 min   56 to 31  met
+``make pnr-tmc_ctl PNR_CORES=3``                           01ebed0  3        7.6 min   31 to 45  met
+``make pnr-tmc_sched PNR_CORES=3``                         01ebed0  3        13.5 min  45 to 33  met
+``make equiv-tmc_clane PNR_CORES=3``                       1d1d9c6  3        12.7 min  28 to 31  stopped by hand, without the stages
+``make equiv-tmc_dlane PNR_CORES=3``                       1d1d9c6  3        7.1 min   31 to 33  equivalent
+``make pnr-tmc_clane PNR_CORES=3``                         2ca6ca8  3        16.4 min  30 to 14  met
+``make synth``                                             2ca6ca8  3        155 s     25 to 14  missed by 83 ps (estimate)
+``make test ONLY=...``, ten tests                          2ca6ca8  3        123 s     24 to 8   passed
+``make pnr-trials PNR_CORES=3``                            2ca6ca8  3        249 s     8 to 16   met
+``make equiv PNR_CORES=3``                                 2ca6ca8  3        8.6 min   11 to 15  six equivalent
+``make pnr-report``                                        2ca6ca8  1        1 s       11        six met
+=========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. ``make pnr`` itself was
-not run, because it lays out the lanes again. Its steps were run one by one
-instead, in the same order, with the lanes left out.
+not run, because it lays out every unit again. Its steps were run one by
+one instead, with both lanes beside the small units on three threads each.
+The first proof of ``tmc_clane`` was stopped after 12.7 minutes because the
+checker had left out the synthesis stages, and it was run again after the
+change to the equivalence include that gives it them (commit 70f937d).
+``make test`` ran ``ram_sp``, ``ram_1r1w``, ``cmf_unit``, ``clane_unit``,
+``clane_cmf_unit``, ``dlane_parse_unit``, ``dlane_copy_unit``,
+``dlane_unit``, ``top_throughput`` and ``top_latency``. The throughput test
+measured 13.44 input bytes a cycle in byte mode and 29.17 in word mode, and
+the latency test a worst page of 666 cycles.
+
+The whole top of commit 2ca6ca8 misses the clock by 83 ps by the synthesis
+estimate, on a path from the parser (``u_dparse`` ``run_r``) into the
+segment queue (``u_dsegq`` ``held_r``) of a decompression lane. The same RTL
+with the 1R1W arrays tiled from ``fakeregfile_128x64`` again (the mapping of
+commit d67ff66, in a copy of the sources outside the repository) misses by
+33 ps, on a path in the job table of ``tmc_sched``. The remapped RAMs on
+the RTL of commit 5138747, before those changes to ``tmc_top`` and
+``tmc_clane``, met by 2 ps. Each lane laid out alone meets the clock with more than 250 ps
+to spare.
 
 Not run
 -------
 
 The following steps were not run, and no figure above depends on them:
 
-- a layout of ``tmc_clane`` and ``tmc_dlane`` on this RTL (their last
-  attempts were on the RTL of commit 093f483), and so their equivalence
-  checks;
+- ``make pnr`` as one target (its steps were run one by one, see above);
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
