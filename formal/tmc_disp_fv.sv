@@ -197,6 +197,16 @@ module tmc_disp_fv
   job_id_t                     stop_job;
   logic       [   NUM_REQ-1:0] wr_b_valid;
 
+  // lane reports, one cycle late
+  logic       [NUM_CLANES-1:0] cdone_valid_r;
+  lane_done_t                  cdone_r           [NUM_CLANES];
+  logic       [NUM_CLANES-1:0] cerr_valid_r;
+  job_err_t                    cerr_r            [NUM_CLANES];
+  logic       [NUM_DLANES-1:0] ddone_valid_r;
+  lane_done_t                  ddone_r           [NUM_DLANES];
+  logic       [NUM_DLANES-1:0] derr_valid_r;
+  job_err_t                    derr_r            [NUM_DLANES];
+
   tmc_sched u_sched (
       .i_clk                 (i_clk),
       .i_rst_n               (i_rst_n),
@@ -243,20 +253,20 @@ module tmc_disp_fv
       .o_cjob                (cjob),
       .i_cjob_ready          (cjob_ready),
       .i_clane_idle          (clane_idle),
-      .i_cdone_valid         (cdone_valid),
-      .i_cdone               (cdone),
-      .i_cerr_valid          (cerr_valid),
-      .i_cerr                (cerr),
+      .i_cdone_valid         (cdone_valid_r),
+      .i_cdone               (cdone_r),
+      .i_cerr_valid          (cerr_valid_r),
+      .i_cerr                (cerr_r),
       .i_cecc_corr           ('0),
       .i_cparity             ('0),
       .o_djob_valid          (djob_valid),
       .o_djob                (djob),
       .i_djob_ready          (djob_ready),
       .i_dlane_idle          (dlane_idle),
-      .i_ddone_valid         (ddone_valid),
-      .i_ddone               (ddone),
-      .i_derr_valid          (derr_valid),
-      .i_derr                (derr),
+      .i_ddone_valid         (ddone_valid_r),
+      .i_ddone               (ddone_r),
+      .i_derr_valid          (derr_valid_r),
+      .i_derr                (derr_r),
       .i_decc_corr           ('0),
       .o_stop_valid          (stop_valid),
       .o_stop_job            (stop_job),
@@ -299,10 +309,10 @@ module tmc_disp_fv
   // idle flag falls only after it takes a job.
   logic    [NUM_CLANES-1:0][SLOTS-1:0] cused_r;
   job_id_t                             cjob_r       [NUM_CLANES][SLOTS];
-  logic    [NUM_CLANES-1:0]            cdone_r;
+  logic    [NUM_CLANES-1:0]            cdone_lane_r;
   job_id_t                             cdone_job_r  [NUM_CLANES];
   status_e                             cdone_st_r   [NUM_CLANES];
-  logic    [NUM_CLANES-1:0]            cerr_r;
+  logic    [NUM_CLANES-1:0]            cerr_lane_r;
   job_id_t                             cerr_job_r   [NUM_CLANES];
   status_e                             cerr_st_r    [NUM_CLANES];
   logic    [NUM_CLANES-1:0]            cfire;
@@ -316,11 +326,11 @@ module tmc_disp_fv
       cfire[l] = cjob_valid[l] && cjob_ready[l];
       cfire_slot[l] = cused_r[l][0];
       cfinish[l] = i_cdone[l] && cused_r[l][i_cdone_slot[l]];
-      cdone_valid[l] = cdone_r[l];
+      cdone_valid[l] = cdone_lane_r[l];
       cdone[l] = '0;
       cdone[l].job = cdone_job_r[l];
       cdone[l].status = cdone_st_r[l];
-      cerr_valid[l] = cerr_r[l];
+      cerr_valid[l] = cerr_lane_r[l];
       cerr[l] = '0;
       cerr[l].job = cerr_job_r[l];
       cerr[l].status = cerr_st_r[l];
@@ -329,9 +339,9 @@ module tmc_disp_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cused_r <= '0;
-      cdone_r <= '0;
-      cerr_r  <= '0;
+      cused_r      <= '0;
+      cdone_lane_r <= '0;
+      cerr_lane_r  <= '0;
       for (int l = 0; l < NUM_CLANES; l++) begin
         for (int s = 0; s < SLOTS; s++) begin
           cjob_r[l][s] <= '0;
@@ -343,10 +353,10 @@ module tmc_disp_fv
       end
     end else begin
       for (int l = 0; l < NUM_CLANES; l++) begin
-        cdone_r[l] <= cfinish[l];
+        cdone_lane_r[l] <= cfinish[l];
         cdone_job_r[l] <= cjob_r[l][i_cdone_slot[l]];
         cdone_st_r[l] <= i_cstatus[l];
-        cerr_r[l] <= i_cerr[l] && cused_r[l][i_cerr_slot[l]];
+        cerr_lane_r[l] <= i_cerr[l] && cused_r[l][i_cerr_slot[l]];
         cerr_job_r[l] <= cjob_r[l][i_cerr_slot[l]];
         cerr_st_r[l] <= i_cstatus[l];
         if (cfinish[l]) begin
@@ -364,8 +374,8 @@ module tmc_disp_fv
   // cycle.
   logic    [NUM_DLANES-1:0] dused_r;
   job_id_t                  djob_r     [NUM_DLANES];
-  logic    [NUM_DLANES-1:0] ddone_r;
-  logic    [NUM_DLANES-1:0] derr_r;
+  logic    [NUM_DLANES-1:0] ddone_lane_r;
+  logic    [NUM_DLANES-1:0] derr_lane_r;
   job_id_t                  dreport_r  [NUM_DLANES];
   status_e                  dstatus_r  [NUM_DLANES];
 
@@ -373,11 +383,11 @@ module tmc_disp_fv
     for (int l = 0; l < NUM_DLANES; l++) begin
       dlane_idle[l] = !dused_r[l];
       djob_ready[l] = i_dready[l] && !dused_r[l];
-      ddone_valid[l] = ddone_r[l];
+      ddone_valid[l] = ddone_lane_r[l];
       ddone[l] = '0;
       ddone[l].job = dreport_r[l];
       ddone[l].status = dstatus_r[l];
-      derr_valid[l] = derr_r[l];
+      derr_valid[l] = derr_lane_r[l];
       derr[l] = '0;
       derr[l].job = dreport_r[l];
       derr[l].status = dstatus_r[l];
@@ -386,9 +396,9 @@ module tmc_disp_fv
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dused_r <= '0;
-      ddone_r <= '0;
-      derr_r  <= '0;
+      dused_r      <= '0;
+      ddone_lane_r <= '0;
+      derr_lane_r  <= '0;
       for (int l = 0; l < NUM_DLANES; l++) begin
         djob_r[l]    <= '0;
         dreport_r[l] <= '0;
@@ -396,8 +406,8 @@ module tmc_disp_fv
       end
     end else begin
       for (int l = 0; l < NUM_DLANES; l++) begin
-        ddone_r[l] <= i_ddone[l] && dused_r[l];
-        derr_r[l] <= i_derr[l] && !i_ddone[l] && dused_r[l];
+        ddone_lane_r[l] <= i_ddone[l] && dused_r[l];
+        derr_lane_r[l] <= i_derr[l] && !i_ddone[l] && dused_r[l];
         dreport_r[l] <= djob_r[l];
         dstatus_r[l] <= i_dstatus[l];
         if (i_ddone[l] && dused_r[l]) begin
@@ -407,6 +417,45 @@ module tmc_disp_fv
           dused_r[l] <= 1'b1;
           djob_r[l]  <= djob.job;
         end
+      end
+    end
+  end
+
+  // Report registers as in tmc_top. The lane frees its slot and raises its
+  // idle flag a cycle before the scheduler sees the report of the job that
+  // left, and the payload is held while its valid is low.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cdone_valid_r <= '0;
+      cerr_valid_r  <= '0;
+      ddone_valid_r <= '0;
+      derr_valid_r  <= '0;
+    end else begin
+      cdone_valid_r <= cdone_valid;
+      cerr_valid_r  <= cerr_valid;
+      ddone_valid_r <= ddone_valid;
+      derr_valid_r  <= derr_valid;
+    end
+  end
+
+  for (genvar l = 0; l < NUM_CLANES; l++) begin : g_clane_report
+    always_ff @(posedge i_clk) begin
+      if (cdone_valid[l]) begin
+        cdone_r[l] <= cdone[l];
+      end
+      if (cerr_valid[l]) begin
+        cerr_r[l] <= cerr[l];
+      end
+    end
+  end
+
+  for (genvar l = 0; l < NUM_DLANES; l++) begin : g_dlane_report
+    always_ff @(posedge i_clk) begin
+      if (ddone_valid[l]) begin
+        ddone_r[l] <= ddone[l];
+      end
+      if (derr_valid[l]) begin
+        derr_r[l] <= derr[l];
       end
     end
   end
@@ -530,17 +579,22 @@ module tmc_disp_fv
     assert property (@(posedge i_clk) init_r || !offer_held[l]);
   end
 
-  // reach a 16 KB job on the reserved lane and a 4 KB job beside another
+  // Reach a 16 KB job on the reserved lane, a 4 KB job beside another, and a
+  // 16 KB job taken while the report of the lane's last job is still
+  // registered and not yet seen by the scheduler.
   logic resv_16k_taken;
   logic beside_taken;
+  logic early_16k_taken;
 
   always_comb begin
     resv_16k_taken = 1'b0;
     beside_taken = 1'b0;
+    early_16k_taken = 1'b0;
     for (int l = 0; l < NUM_CLANES; l++) begin
       resv_16k_taken |= cfire[l] && cjob.page_16k && u_sched.u_dispatch.resv_valid_r &&
                         u_sched.u_dispatch.resv_lane_r == 2'(l);
       beside_taken |= cfire[l] && cused_r[l] != '0;
+      early_16k_taken |= cfire[l] && cjob.page_16k && cdone_valid_r[l];
     end
   end
 
@@ -550,10 +604,16 @@ module tmc_disp_fv
   c_beside :
   cover property (@(posedge i_clk) i_rst_n && !init_r && beside_taken);
 
+  c_early_16k :
+  cover property (@(posedge i_clk) i_rst_n && !init_r && early_16k_taken);
+
   // induction lemmas
   localparam int unsigned PF_SLOTS = NUM_QUEUES * PREFETCH_DEPTH;
   localparam logic [63:0] PAGE_16K_MASK = 64'(desc_t'{page_16k: 1'b1, default: '0});
-  localparam int unsigned OWNERS = NUM_CLANES * SLOTS + 2 * NUM_CLANES + 3 * NUM_DLANES;
+  localparam int unsigned CLANE_OWNERS = SLOTS + 3;
+  localparam int unsigned DLANE_OWNERS = 4;
+  localparam int unsigned DLANE_BASE = NUM_CLANES * CLANE_OWNERS;
+  localparam int unsigned OWNERS = DLANE_BASE + NUM_DLANES * DLANE_OWNERS;
 
   // the page size bit kept in the prefetch RAM agrees with the slot's class
   logic ram_match;
@@ -574,9 +634,10 @@ module tmc_disp_fv
   l_ram_class :
   assert property (@(posedge i_clk) init_r || ram_match);
 
-  // Every job held by a lane, reported by a lane or registered by the job
-  // table and not yet merged is running in the table, and no two of them
-  // are the same job. The issue stage holds a slot in its issue state.
+  // Every job held by a lane, reported by a lane, waiting in the report
+  // register or registered by the job table and not yet merged is running in
+  // the table, and no two of them are the same job. The issue stage holds a
+  // slot in its issue state.
   logic        owner_valid [OWNERS];
   job_id_t     owner_job   [OWNERS];
   logic        owner_dlane [OWNERS];
@@ -585,33 +646,40 @@ module tmc_disp_fv
   slot_state_e stage_state;
   logic        stage_match;
 
-  localparam int unsigned CLANE_OWNERS = SLOTS + 2;
-  localparam int unsigned DLANE_BASE = NUM_CLANES * CLANE_OWNERS;
-
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_cowner
+    localparam int unsigned BASE = l * CLANE_OWNERS;
+
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      assign owner_valid[l*CLANE_OWNERS+s] = cused_r[l][s];
-      assign owner_job[l*CLANE_OWNERS+s] = cjob_r[l][s];
-      assign owner_dlane[l*CLANE_OWNERS+s] = 1'b0;
+      assign owner_valid[BASE+s] = cused_r[l][s];
+      assign owner_job[BASE+s] = cjob_r[l][s];
+      assign owner_dlane[BASE+s] = 1'b0;
     end
-    assign owner_valid[l*CLANE_OWNERS+SLOTS] = cdone_r[l];
-    assign owner_job[l*CLANE_OWNERS+SLOTS] = cdone_job_r[l];
-    assign owner_dlane[l*CLANE_OWNERS+SLOTS] = 1'b0;
-    assign owner_valid[l*CLANE_OWNERS+SLOTS+1] = u_sched.u_job_table.cdone_hit_r[l] != '0;
-    assign owner_job[l*CLANE_OWNERS+SLOTS+1] = u_sched.u_job_table.cdone_r[l].job;
-    assign owner_dlane[l*CLANE_OWNERS+SLOTS+1] = 1'b0;
+    assign owner_valid[BASE+SLOTS] = cdone_lane_r[l];
+    assign owner_job[BASE+SLOTS] = cdone_job_r[l];
+    assign owner_dlane[BASE+SLOTS] = 1'b0;
+    assign owner_valid[BASE+SLOTS+1] = cdone_valid_r[l];
+    assign owner_job[BASE+SLOTS+1] = cdone_r[l].job;
+    assign owner_dlane[BASE+SLOTS+1] = 1'b0;
+    assign owner_valid[BASE+SLOTS+2] = u_sched.u_job_table.cdone_hit_r[l] != '0;
+    assign owner_job[BASE+SLOTS+2] = u_sched.u_job_table.cdone_r[l].job;
+    assign owner_dlane[BASE+SLOTS+2] = 1'b0;
   end
 
   for (genvar l = 0; l < NUM_DLANES; l++) begin : g_downer
-    assign owner_valid[DLANE_BASE+3*l] = dused_r[l];
-    assign owner_job[DLANE_BASE+3*l] = djob_r[l];
-    assign owner_dlane[DLANE_BASE+3*l] = 1'b1;
-    assign owner_valid[DLANE_BASE+3*l+1] = ddone_r[l];
-    assign owner_job[DLANE_BASE+3*l+1] = dreport_r[l];
-    assign owner_dlane[DLANE_BASE+3*l+1] = 1'b1;
-    assign owner_valid[DLANE_BASE+3*l+2] = u_sched.u_job_table.ddone_hit_r[l] != '0;
-    assign owner_job[DLANE_BASE+3*l+2] = u_sched.u_job_table.ddone_r[l].job;
-    assign owner_dlane[DLANE_BASE+3*l+2] = 1'b1;
+    localparam int unsigned BASE = DLANE_BASE + l * DLANE_OWNERS;
+
+    assign owner_valid[BASE] = dused_r[l];
+    assign owner_job[BASE] = djob_r[l];
+    assign owner_dlane[BASE] = 1'b1;
+    assign owner_valid[BASE+1] = ddone_lane_r[l];
+    assign owner_job[BASE+1] = dreport_r[l];
+    assign owner_dlane[BASE+1] = 1'b1;
+    assign owner_valid[BASE+2] = ddone_valid_r[l];
+    assign owner_job[BASE+2] = ddone_r[l].job;
+    assign owner_dlane[BASE+2] = 1'b1;
+    assign owner_valid[BASE+3] = u_sched.u_job_table.ddone_hit_r[l] != '0;
+    assign owner_job[BASE+3] = u_sched.u_job_table.ddone_r[l].job;
+    assign owner_dlane[BASE+3] = 1'b1;
   end
 
   always_comb begin
