@@ -238,6 +238,7 @@ module tmc_fv_disp_tb;
   // jobs taken by the lanes, so that a run that never reaches the rules fails
   int unsigned taken_16k;
   int unsigned taken_beside;
+  int unsigned taken_early;
   int unsigned reservations;
   int unsigned resets;
 
@@ -249,6 +250,9 @@ module tmc_fv_disp_tb;
         end
         if (u_fv.cfire[l] && u_fv.cused_r[l] != '0) begin
           taken_beside++;
+        end
+        if (u_fv.cfire[l] && u_fv.cjob.page_16k && u_fv.cdone_valid_r[l]) begin
+          taken_early++;
         end
       end
       if (u_fv.u_sched.u_dispatch.resv_valid_nxt && !u_fv.u_sched.u_dispatch.resv_valid_r) begin
@@ -266,6 +270,7 @@ module tmc_fv_disp_tb;
     void'($urandom(seed));
     taken_16k = 0;
     taken_beside = 0;
+    taken_early = 0;
     reservations = 0;
     resets = 0;
     rst_n = 1'b0;
@@ -275,12 +280,13 @@ module tmc_fv_disp_tb;
       @(posedge clk);
     end
     #1;
-    if (taken_16k < 100 || taken_beside < 100 || reservations < 20) begin
-      $fatal(1, "TEST FAILED tmc_fv_disp_tb, %0d 16 KB jobs, %0d jobs beside another, %0d reservations",
-             taken_16k, taken_beside, reservations);
+    if (taken_16k < 100 || taken_beside < 100 || taken_early < 20 || reservations < 20) begin
+      $fatal(1, "TEST FAILED tmc_fv_disp_tb, %0d 16 KB jobs, %0d jobs beside another, %0d 16 KB jobs before the report, %0d reservations",
+             taken_16k, taken_beside, taken_early, reservations);
     end
     $display("TEST PASSED tmc_fv_disp_tb, %0d 16 KB jobs and %0d jobs beside another taken by the lanes",
              taken_16k, taken_beside);
+    $display("%0d 16 KB jobs taken while the lane's last report was registered", taken_early);
     $display("%0d reservations, %0d reset cycles", reservations, resets);
     $finish;
   end
