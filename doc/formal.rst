@@ -566,22 +566,23 @@ FIFO, and place the followed request's length and job in each of them.
 ``l_walk`` states that, starting from the port's burst number and beat count
 and stepping over the beats still in the pipeline, one arrives at the
 memory's burst number and beat index. The table gives the results of ``make
-formal-rd_burst`` for the RTL of commit 613a4ee.
+formal-rd_burst`` for the RTL of commit 3255d6f, whose ``tmc_top``
+registers the lanes' reports.
 
 ==========  ======================  ===========  ==================  ======
 Task        Engine                  Depth        Result              Time
 ==========  ======================  ===========  ==================  ======
-``prove``   k-induction, ``smtbmc   unbounded    pass                19 s
+``prove``   k-induction, ``smtbmc   unbounded    pass                36 s
             bitwuzla``              (depth 4)
-``cover``   ``smtbmc bitwuzla``     24 cycles    all three covers    67 s
+``cover``   ``smtbmc bitwuzla``     24 cycles    all three covers    124 s
                                                  reached, the last
                                                  at step 15
 ==========  ======================  ===========  ==================  ======
 
-``make formal-rd_burst`` runs both tasks side by side and took 69 s, with
-the machine's load average near 28 (80 s in an earlier run). With ``smtbmc
-yices`` the two tasks took 197 s and 286 s under a similar load, so both use
-Bitwuzla.
+``make formal-rd_burst`` runs both tasks side by side and took 125 s, with
+the machine's load average near 38. In an earlier run, on the RTL of commit
+613a4ee and with the load near 28, it took 69 s. With ``smtbmc yices`` the
+two tasks took 197 s and 286 s under that load, so both use Bitwuzla.
 
 The cover task reaches the end of an eight-beat burst that follows another
 burst of its requester (``c_long_burst``), a burst of a decompression lane
