@@ -649,6 +649,17 @@ the pick and the offer. The descriptor offered is read from the prefetch RAM
 in the pop cycle, so the proof also covers the agreement between the class
 used for the pick and the page size bit seen by the lane.
 
+The lanes' done and error reports reach the scheduler through one register
+stage in ``tmc_top`` (``cdone_valid_r``, ``cdone_r``, ``cerr_valid_r`` and
+``cerr_r``, and ``ddone_valid_r``, ``ddone_r``, ``derr_valid_r`` and
+``derr_r`` for the decompression lanes). Each valid bit is reset, and each
+payload is loaded only while its valid is high. A lane frees its slot and
+raises ``o_idle`` in the cycle in which it presents the done report, so the
+dispatcher can pick the lane and offer it a job one cycle before the
+scheduler sees the report of the job that left. The harness has the same
+register stage between the abstract lanes and the scheduler, and the lanes'
+idle flags and ready reach the dispatcher as wires, as in ``tmc_top``.
+
 The harness contains ``tmc_desc_fetch`` and ``tmc_sched`` (dispatcher, job
 table and RAS controller) as shipped, with the package sizes: four
 compression and four decompression lanes, 32 job slots and four prefetch
@@ -673,8 +684,9 @@ Compression           Two slots, as in ``tmc_clane``. Ready is a free input,
                       ``o_idle`` is high exactly while no slot is held, so it
                       falls only in the cycle after a job is taken. In any
                       cycle the lane can end any job it holds, and its slot is
-                      freed in the same cycle as its done report is presented.
-                      An error report for a held job can come in any cycle.
+                      freed in the same cycle as its done report is presented
+                      at its port. An error report for a held job can come in
+                      any cycle.
                       Stops are ignored, since a job can end at any time.
 Decompression         One job. Ready is free while the lane is empty, and done
                       or error reports for the held job come in any cycle.
@@ -709,12 +721,16 @@ model returns as X.
   ``SLOT_RUN`` (or ``SLOT_VRUN`` on a decompression lane) and that no two of
   them are the same job (``l_owners_run``, ``l_owners_differ``), and that the
   issue stage holds a slot in ``SLOT_ISSUE``, or ``SLOT_VISSUE`` with the
-  verify job of the same slot (``l_stage``). Together these also keep the
-  offered ID apart from that of a job whose done report is presented or
-  waits in the job table's input register, so the rule holds until the
-  report is taken.
-- ``cover`` reaches a 16 KB job taken by the reserved lane and a 4 KB job
-  taken beside another.
+  verify job of the same slot (``l_stage``). A job waiting in the report
+  register is one of these, so it is no longer held by its lane and still
+  running in the job table. Together these also keep the offered ID apart
+  from that of a job whose done report is presented, waits in the report
+  register or waits in the job table's input register, so the rule holds
+  until the report is taken.
+- ``cover`` reaches a 16 KB job taken by the reserved lane, a 4 KB job
+  taken beside another, and a 16 KB job taken by a lane while the done
+  report of its last job still waits in the report register
+  (``c_early_16k``).
 - ``bmc`` checks both rules without lemmas for a bounded number of cycles.
 
 ========================================  =======  ===========================  ==========  ======
@@ -725,16 +741,20 @@ Property                                  Task     Engine                       
                                                    bitwuzla
 16 KB job taken by the reserved lane      cover    smtbmc yices                 24 cycles   step 11
 4 KB job taken beside another             cover    smtbmc yices                 24 cycles   step 12
+16 KB job taken, last report registered   cover    smtbmc yices                 24 cycles   step 13
 ========================================  =======  ===========================  ==========  ======
 
 Both induction tasks run at depth 2. The harness's first cycle is forced
 into reset and its assertions are not checked there, so the first step of
 an induction carries no hypothesis and depth 2 amounts to induction over one
 step. Without the lemma, ``abc pdr`` had not converged on the ``idle`` task
-after 21 minutes. On the ``ids`` task Yices had not finished the induction
-step after ten minutes, which Bitwuzla finishes in under a minute.
+after 21 minutes. On the ``ids`` task, before the report register was
+added, Yices had not finished the induction step after ten minutes, which
+Bitwuzla finished in under a minute. With the report register Bitwuzla
+takes 135 s for it.
 
-Three copies of the RTL with one line changed were run. A dispatcher that
+Three copies of the RTL with one line changed were run against the harness
+as it was before it had the report register. A dispatcher that
 picks the lane of a 16 KB job from the flags of the cycle before
 (``always_ff @(posedge i_clk) c16_ok <= c_base & i_clane_idle;`` in place of
 ``assign c16_ok = c_base & i_clane_idle;``) fails the induction of ``idle``
@@ -744,9 +764,9 @@ cycle, a 16 KB job popped in that cycle is given lane 0 from the flags of
 the pop cycle, and it is then offered to lane 0 while the lane holds the
 4 KB job. A dispatcher that does not leave out the lane held by its issue
 stage (``assign c_base = i_cjob_ready & ~oos_c;``) fails the induction of
-``idle`` on ``a_offer_16k_idle``, and the ``bmc`` task fails it at step 11: lane 0 takes a 16 KB job from the issue
-stage and still shows idle in that cycle, so the next 16 KB job popped then
-is also given lane 0. The simulation testbench fails on this copy with seed
+``idle`` on ``a_offer_16k_idle``, and the ``bmc`` task fails it at step 11:
+lane 0 takes a 16 KB job from the issue stage and still shows idle in that
+cycle, so the next 16 KB job popped then is also given lane 0. The simulation testbench fails on this copy with seed
 1, through ``a_offer_16k_idle`` and the dispatcher's own
 ``a_cjob_16k_idle``. A job table that ends a running job as soon as it is
 stopped, without waiting for the lane's report (``if (done_hit ||
@@ -756,28 +776,36 @@ fails. The ``bmc`` task, run on that copy with its depth raised to 24
 cycles, fails ``a_offer_id_free`` at step 17: a write error response ends
 job 0 while lane 0 still holds it, the job's record is taken and its slot
 released, and the slot is allocated again and offered to lane 0 as job 0.
+With the report register in the harness, the first copy (the pick from the
+flags of the cycle before) was run again on the RTL of commit 3255d6f. The
+``idle`` task ends undecided, with the induction failing on
+``a_offer_16k_idle``, so ``formal-disp`` fails, and the ``bmc`` task fails
+``a_offer_16k_idle`` at step 11.
 
 The simulation testbench ``tmc_fv_disp_tb`` drives the harness for 40,000
 cycles with two queues of mostly compression descriptors, a third of them
 16 KB, and some decompression and malformed ones. Lanes stall and finish
 jobs at random, queues are aborted, halted and restarted, lanes leave and
-rejoin service, and reset is pulsed. It fails unless at least 100 16 KB
-jobs and 100 jobs beside another were taken by the lanes and at least 20
-reservations were made. With seed 1 the lanes take 1,700 16 KB jobs and
-2,481 jobs beside another, the dispatcher makes 1,307 reservations, and
-reset is held for 12 cycles in all. It also passes in Verilator 5.052
-(``--binary --assert``, seed 1).
+rejoin service, and reset is pulsed. It fails unless the lanes took at
+least 100 16 KB jobs, 100 jobs beside another and 20 16 KB jobs while the
+done report of the lane's last job was in the report register, and the
+dispatcher made at least 20 reservations. With seed 1 the lanes take 1,410
+16 KB jobs, 685 of them before the last report is seen, and 2,185 jobs
+beside another, the dispatcher makes 1,091 reservations, and reset is held
+for 12 cycles in all.
 
-``formal-disp`` was run one task at a time (``FORMAL_TASKS_disp`` set to
-the task) on the shared eight-core machine, with a load average between 17
-and 35. The ``idle`` task took 220 s, ``ids`` 286 s and ``cover`` 280 s.
-Reading, flattening and pruning the design took about 200 s of each. In the
-full target the three tasks run side by side, each with a limit of 1,800 s.
-A later run of ``idle`` and ``ids`` side by side took 192 s, and ``cover``
-alone 260 s. The simulation testbench also passes with seeds 2 and 3.
+The results in the table are those of ``make formal-disp`` on the RTL of
+commit 3255d6f, with the report register in the harness. The three tasks
+ran side by side, each with a limit of 1,800 s, on the shared eight-core
+machine with a load average between 11 and 44, and the target took 630 s.
+The ``idle`` task took 161 s, ``ids`` 529 s and ``cover`` 629 s. Reading,
+flattening and pruning the design took about 160 s, 390 s and 460 s of
+these, and the solvers the rest. The simulation testbench passes in ``make
+formal-sim`` on the same commit.
 
 The proof covers the dispatcher, the fetcher, the job table and the RAS
-controller, and not the lanes, which are abstract, nor ``tmc_top``. Two of
+controller, and not the lanes, which are abstract, nor ``tmc_top``, whose
+report registers and lane wiring the harness copies. Two of
 the 16 queues are driven, so the rules are proved with two queues in
 use only. The rule that the fetcher accepts only into a free prefetch
 slot is assumed, as in the exactly-once proof.
