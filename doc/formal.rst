@@ -801,7 +801,8 @@ machine with a load average between 11 and 44, and the target took 630 s.
 The ``idle`` task took 161 s, ``ids`` 529 s and ``cover`` 629 s. Reading,
 flattening and pruning the design took about 160 s, 390 s and 460 s of
 these, and the solvers the rest. The simulation testbench passes in ``make
-formal-sim`` on the same commit.
+formal-sim`` on the same commit, and also with seeds 2 and 3 and in
+Verilator 5.052 (``--binary --assert``, seed 1).
 
 The proof covers the dispatcher, the fetcher, the job table and the RAS
 controller, and not the lanes, which are abstract, nor ``tmc_top``, whose
