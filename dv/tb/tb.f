@@ -9,4 +9,5 @@ dv/tb/tb_pkg.sv
 dv/tests/tmc_tests_pkg.sv
 dv/tb/tb_ctl_if.sv
 dv/tb/tb_axi_if.sv
+dv/tb/tb_axi_burst_check.sv
 dv/tb/tb_top.sv

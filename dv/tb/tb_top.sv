@@ -13,6 +13,9 @@ module tb;
   assign axi0.rst_n = ctl0.rst_n;
   assign axi1.rst_n = ctl1.rst_n;
 
+  tb_axi_burst_check u_axi0_check (.axi(axi0));
+  tb_axi_burst_check u_axi1_check (.axi(axi1));
+
   initial begin
     clk = 1'b0;
     forever begin
