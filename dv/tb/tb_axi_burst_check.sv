@@ -15,6 +15,7 @@ module tb_axi_burst_check (
   localparam int RING_W = $clog2(RING);
   localparam int COUNT_W = SLOT_W + 1;
   localparam int TOTAL_W = SLOT_W + 2;
+  localparam logic signed [SEQ_W-1:0] MOST_AHEAD = SEQ_W'(-RING);
 
   logic clk;
   logic rst_n;
@@ -80,8 +81,9 @@ module tb_axi_burst_check (
       end
 
       for (int id = 0; id < ID_COUNT; id++) begin
-        rd_open[id] <= rd_open[id] + COUNT_W'(ar_fire && axi.arid == id)
-                       - COUNT_W'(r_fire && axi.rlast && axi.rid == id && rd_open[id] != 0);
+        rd_open[id] <= rd_open[id] + COUNT_W'(ar_fire && axi.arid == AXI_ID_W'(id))
+                       - COUNT_W'(r_fire && axi.rlast && axi.rid == AXI_ID_W'(id)
+                                  && rd_open[id] != 0);
       end
       rd_total <= rd_total + TOTAL_W'(ar_fire)
                   - TOTAL_W'(r_fire && axi.rlast && rd_open[axi.rid] != 0);
@@ -123,8 +125,8 @@ module tb_axi_burst_check (
       end
 
       for (int id = 0; id < ID_COUNT; id++) begin
-        wr_open[id] <= wr_open[id] + COUNT_W'(aw_fire && axi.awid == id)
-                       - COUNT_W'(b_fire && axi.bid == id && wr_open[id] != 0);
+        wr_open[id] <= wr_open[id] + COUNT_W'(aw_fire && axi.awid == AXI_ID_W'(id))
+                       - COUNT_W'(b_fire && axi.bid == AXI_ID_W'(id) && wr_open[id] != 0);
       end
       wr_total <= wr_total + TOTAL_W'(aw_fire)
                   - TOTAL_W'(b_fire && wr_open[axi.bid] != 0);
@@ -181,21 +183,21 @@ module tb_axi_burst_check (
 
   // engine side
   property ar_id_assigned;
-    @(posedge clk) disable iff (!rst_n) axi.arvalid |-> axi.arid <= LAST_ID;
+    @(posedge clk) disable iff (!rst_n) axi.arvalid |-> axi.arid <= AXI_ID_W'(LAST_ID);
   endproperty
 
   property aw_id_assigned;
-    @(posedge clk) disable iff (!rst_n) axi.awvalid |-> axi.awid <= LAST_ID;
+    @(posedge clk) disable iff (!rst_n) axi.awvalid |-> axi.awid <= AXI_ID_W'(LAST_ID);
   endproperty
 
   property reads_in_limit;
     @(posedge clk) disable iff (!rst_n)
-      ar_fire |-> rd_total < MAX_OUTSTANDING && rd_open[axi.arid] < MAX_PER_ID;
+      ar_fire |-> rd_total < TOTAL_W'(MAX_OUTSTANDING) && rd_open[axi.arid] < COUNT_W'(MAX_PER_ID);
   endproperty
 
   property writes_in_limit;
     @(posedge clk) disable iff (!rst_n)
-      aw_fire |-> wr_total < MAX_OUTSTANDING && wr_open[axi.awid] < MAX_PER_ID;
+      aw_fire |-> wr_total < TOTAL_W'(MAX_OUTSTANDING) && wr_open[axi.awid] < COUNT_W'(MAX_PER_ID);
   endproperty
 
   property w_last_on_aw_length;
@@ -205,11 +207,12 @@ module tb_axi_burst_check (
   // W may lead its AW, but never past the longest burst the engine issues
   property w_ahead_in_length;
     @(posedge clk) disable iff (!rst_n)
-      w_fire && !w_has_aw |-> w_beat < MAX_LEN || w_beat == MAX_LEN && axi.wlast;
+      w_fire && !w_has_aw |-> w_beat < 8'(MAX_LEN) || w_beat == 8'(MAX_LEN) && axi.wlast;
   endproperty
 
   property aw_matches_w_ahead;
-    @(posedge clk) disable iff (!rst_n) aw_fire && aw_w_done |-> axi.awlen == w_len_ring[aw_seq[RING_W-1:0]];
+    @(posedge clk) disable iff (!rst_n)
+      aw_fire && aw_w_done |-> axi.awlen == w_len_ring[aw_seq[RING_W-1:0]];
   endproperty
 
   property aw_covers_w_started;
@@ -218,7 +221,7 @@ module tb_axi_burst_check (
 
   // a limit of this checker, not of AXI: W bursts ahead of their AW are kept in the ring
   property w_ahead_tracked;
-    @(posedge clk) disable iff (!rst_n) aw_ahead > -RING;
+    @(posedge clk) disable iff (!rst_n) aw_ahead > MOST_AHEAD;
   endproperty
 
   a_r_on_open_burst: assert property (r_on_open_burst);
