@@ -10,7 +10,7 @@ module tb_axi_burst_check (
   localparam int MAX_PER_ID = 8;
   localparam int SLOTS = 32;
   localparam int SLOT_W = $clog2(SLOTS);
-  localparam int SEQ_W = 8;
+  localparam int SEQ_W = 32;
   localparam int RING = 64;
   localparam int RING_W = $clog2(RING);
   localparam int COUNT_W = SLOT_W + 1;
