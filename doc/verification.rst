@@ -21,6 +21,8 @@ Component           Source                    Role
 Top level           ``dv/tb/tb_top.sv``       clock, two instances, run watchdog, test choice
 Interfaces          ``tb_ctl_if.sv``,         APB, reset and interrupt signals with the APB4
                     ``tb_axi_if.sv``          rules; AXI signals with the AXI rules
+Burst checker       ``tb_axi_burst_check``    AXI burst framing, response order and
+                                              outstanding limits on each port
 Memory              ``tb_memory.svh``         sparse 48-bit memory, allowed regions, error
                                               injection rules
 AXI port            ``tb_axi_port.svh``       one subordinate port per instance
@@ -145,6 +147,107 @@ injected errors     status and detail as the injection sets, with size and CRC
                     fields 0, except ``VERIFY_ERR``, which carries the
                     model's ``SUCCESS`` fields
 ==================  ===========================================================
+
+AXI burst checker
+~~~~~~~~~~~~~~~~~
+
+``dv/tb/tb_axi_burst_check.sv`` is placed beside each of the two AXI
+interfaces in ``tb_top``. It numbers the bursts that its port accepts and
+keeps, for every ID, the lengths of the open reads and the numbers of the open
+writes. A read is open from its AR to its last beat, and a write from its AW
+to its B response. A request accepted in the cycle in which another burst
+completes still counts that burst, as the memory model's own count does. The
+assertions below check the memory side and the engine side of the port.
+
+==================================  ================================================
+Assertion                           Rule
+==================================  ================================================
+``a_r_on_open_burst``               an R beat names an ID with an open read
+``a_r_last_on_last_beat``           ``RLAST`` is set on beat ``ARLEN`` of the
+                                    oldest open read of its ID, and on no other
+                                    beat
+``a_b_on_open_burst``               a B response names an ID with an open write
+``a_b_after_last_w``                the oldest open write of that ID had its last
+                                    W beat accepted in an earlier cycle
+``a_responses_quiet_in_reset``      ``RVALID`` and ``BVALID`` are low from the
+                                    second edge of reset
+``a_ar_id_assigned``,               every ID is 0 to 8
+``a_aw_id_assigned``
+``a_reads_in_limit``,               at most 32 reads and 32 writes open, and 8 on
+``a_writes_in_limit``               one ID
+``a_w_last_on_aw_length``           ``WLAST`` is set on beat ``AWLEN`` of the burst
+                                    whose AW is next in AW order, and on no other
+                                    beat
+``a_w_ahead_in_length``             a W burst taken before its AW ends by its
+                                    eighth beat
+``a_aw_matches_w_ahead``,           an AW that arrives after some or all of its W
+``a_aw_covers_w_started``           beats has the length of that W burst, or room
+                                    for the beats already taken
+``a_w_ahead_tracked``               fewer than 64 W bursts are ahead of their AWs
+==================================  ================================================
+
+The counts are cleared in reset, so a response to a request made before a
+reset finds no open burst and is reported. The specification does not keep W
+behind AW, so W beats that arrive first are held to the longest burst and
+compared with their AW when it comes. The last assertion is a limit of the
+checker, not an AXI rule. R carries no address, so bursts of one ID answered
+out of AR order are seen only where their lengths differ. A beat or response
+that never comes is not reported by the checker. The engine then waits for it
+and the run watchdog fails the test.
+
+Each memory-side assertion was made to fail by a copy of ``tb_axi_port.svh``
+with one rule broken, built outside the repository with the checker of commit
+55fdd4a and the run watchdog at 200,000 cycles, and run in the simulator. The
+two ``reset`` runs were stopped after 420 s. The table gives the first report
+of the checker in each run.
+
+==============================================  ===========  ===============================
+Fault in the memory model                       Test, seed   First report
+==============================================  ===========  ===============================
+``RLAST`` one beat early                        smoke, 1     ``a_r_last_on_last_beat``
+third beat of every longer burst skipped        smoke, 1     ``a_r_last_on_last_beat``
+a ninth beat on every 8-beat burst, with        smoke, 1     ``a_r_last_on_last_beat``
+``RLAST`` moved to it
+third beat of every longer burst on ID 15       smoke, 1     ``a_r_on_open_burst``
+newest due burst of each ID answered first      smoke, 1     ``a_r_last_on_last_beat``
+B responses of ID 0 sent on ID 15               smoke, 1     ``a_b_on_open_burst``
+an extra B at the AW of every burst of two or   smoke, 1     ``a_b_after_last_w``
+more beats
+open reads and writes kept through reset        reset, 13    ``a_r_on_open_burst``,
+                                                             ``a_b_on_open_burst``
+R and B driven through reset                    reset, 13    ``a_responses_quiet_in_reset``
+==============================================  ===========  ===============================
+
+In the run with the ninth beat, the engine's own ``a_beat_expected`` in the
+compression lanes and then ``a_fill_count_in_page`` in the match finder fired
+as well, about 400 cycles after the checker.
+
+The engine-side assertions cannot be reached through the memory model, so a
+small testbench outside the repository drove one interface and its checker
+directly. Its legal sequence raised nothing: read bursts interleaved across
+IDs, W bursts before, with and after their AW, 32 reads and 32 writes open, 30
+W bursts ahead of their AWs, and one write held while 200 later writes were
+answered. Each of twelve broken sequences raised its own assertion and no
+other: an AR on ID 9, an AW on ID 12, a 33rd read, a 33rd write, a ninth read
+and a ninth write on one ID, ``WLAST`` on beat 1 of a 4-beat burst, no
+``WLAST`` on beat 1 of a 2-beat burst, nine W beats with no AW, a 3-beat W
+burst followed by an AW of 2 beats, three W beats without ``WLAST`` followed
+by an AW of 2 beats, and 65 W bursts with no AW.
+
+With the checker in place, ``make test ONLY='top_' JOBS=2`` at commit bc3c4d5
+gave 34 passed and 5 failed. ``random`` 1 to 4 and ``cpl_rate`` failed on
+``a_b_after_last_w`` while every record and byte was correct. The fault was
+the checker's. It numbered write bursts with 8 bits, so a record write whose
+B response was held while more than 127 later writes were answered looked
+younger than the W bursts behind it. The numbers now have 32 bits, and the
+held write of the legal sequence above fails with 8. ``make test
+ONLY='top_(random|cpl_rate)' JOBS=2`` at commit 55fdd4a then passed all five
+rows. The other 34 rows were not run again after that change. ``make coverage
+ONLY=top_smoke JOBS=2`` at the same commit built the testbench with the
+checker in Verilator 5.052 and passed ``top_smoke``. The target itself
+reported a failure, because one row reaches 86.6% of lines and 84.7% of
+branches and leaves 100 bins empty. The planted faults were not run in
+Verilator.
 
 Test plan
 ---------
