@@ -242,7 +242,8 @@ B response was held while more than 127 later writes were answered looked
 younger than the W bursts behind it. The numbers now have 32 bits, and the
 held write of the legal sequence above fails with 8. ``make test
 ONLY='top_(random|cpl_rate)' JOBS=2`` at commit 55fdd4a then passed all five
-rows. The other 34 rows were not run again after that change. ``make coverage
+rows, and the other 34 passed at that commit with the same command run in
+three further groups chosen by ``ONLY``. ``make coverage
 ONLY=top_smoke JOBS=2`` at the same commit built the testbench with the
 checker in Verilator 5.052 and passed ``top_smoke``. The target itself
 reported a failure, because one row reaches 86.6% of lines and 84.7% of
