@@ -34,6 +34,14 @@ class tb_b_listener;
   virtual function void burst_answered(int instance_id, tb_burst_t burst,
                                        longint unsigned cycle);
   endfunction
+
+  // read bursts as they are accepted, and each read beat as it is taken
+  virtual function void read_issued(int instance_id, tb_burst_t burst, longint unsigned cycle);
+  endfunction
+
+  virtual function void read_beat(int instance_id, int id, longint unsigned addr, int resp,
+                                  bit last, longint unsigned cycle);
+  endfunction
 endclass
 
 class tb_axi_port;
@@ -51,6 +59,7 @@ class tb_axi_port;
   int r_valid_pct = 100;
   int b_valid_pct = 100;
   bit interleave = 1;
+  bit interleave_max;
   bit [15:0] b_hold;
 
   longint unsigned cycle;
@@ -162,9 +171,11 @@ class tb_axi_port;
   endtask
 
   // the oldest burst of each id may answer once it is due
-  function int pick(ref tb_burst_t list[$], input bit [15:0] held = '0);
+  // avoid_id: take another id when one is due, so bursts interleave beat by beat
+  function int pick(ref tb_burst_t list[$], input bit [15:0] held = '0, input int avoid_id = -1);
     int seen[16];
     int eligible[$];
+    int others[$];
     foreach (list[i]) begin
       if (seen[list[i].id] == 0) begin
         seen[list[i].id] = 1;
@@ -178,6 +189,14 @@ class tb_axi_port;
     end
     if (!interleave) begin
       return eligible[0];
+    end
+    foreach (eligible[i]) begin
+      if (list[eligible[i]].id != avoid_id) begin
+        others.push_back(eligible[i]);
+      end
+    end
+    if (avoid_id >= 0 && others.size() > 0) begin
+      return others[$urandom_range(others.size() - 1, 0)];
     end
     return eligible[$urandom_range(eligible.size() - 1, 0)];
   endfunction
@@ -202,7 +221,7 @@ class tb_axi_port;
     if (!r_offered) begin
       index = -1;
       if (interleave || last_rlast) begin
-        index = pick(reads);
+        index = pick(reads, '0, interleave_max ? last_rid : -1);
       end else begin
         index = find(reads, r_serial);
       end
@@ -261,6 +280,9 @@ class tb_axi_port;
       end
     end
     reads.push_back(burst);
+    foreach (listeners[i]) begin
+      listeners[i].read_issued(instance_id, burst, cycle);
+    end
     rd_out_total++;
     tb_coverage::get().burst_cg.sample(0, burst.len, burst.id, rd_out_total);
     rd_out_id[burst.id]++;
@@ -382,6 +404,11 @@ class tb_axi_port;
       end
       last_rid = int'(vif.rid);
       last_rlast = vif.rlast;
+      foreach (listeners[i]) begin
+        listeners[i].read_beat(instance_id, reads[index].id,
+                               reads[index].addr + 64'(BEAT_BYTES * reads[index].beat),
+                               int'(vif.rresp), vif.rlast, cycle);
+      end
       reads[index].beat++;
       if (reads[index].beat > reads[index].len) begin
         rd_out_total--;
