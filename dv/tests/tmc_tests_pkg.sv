@@ -50,6 +50,8 @@ package tmc_tests_pkg;
   `include "test_random.svh"
   `include "test_cpl_rate.svh"
   `include "test_cpl_err.svh"
+  `include "test_fill_base.svh"
+  `include "test_fill_mix.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -179,6 +181,10 @@ package tmc_tests_pkg;
       end
       "cpl_err": begin
         test_cpl_err test = new(env);
+        return test;
+      end
+      "fill_mix": begin
+        test_fill_mix test = new(env);
         return test;
       end
       default: return null;
