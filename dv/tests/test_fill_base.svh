@@ -324,10 +324,12 @@ class test_fill_base extends tb_test;
     head = int'(data[11:0]);
   endtask
 
-  // the job's descriptor was accepted and its page is not read yet; 0 when
-  // the reads started first
+  // The job's descriptor was accepted, its page is not read yet and every
+  // compression lane holds a job, so a 16 KB page has to wait for a lane.
+  // reached is 0 when the reads started first.
   task wait_accepted_idle(tb_job job, int limit_cycles, output bit reached);
     fill_track track;
+    bit [31:0] lanes;
     int head;
     longint unsigned start;
     track = watch.of_job(job);
@@ -339,7 +341,8 @@ class test_fill_base extends tb_test;
         return;
       end
       if (head > job.sq_index) begin
-        reached = 1;
+        env.host[0].read_reg(REG_LANE_STATUS, lanes);
+        reached = track.bursts == 0 && lanes[3:0] == 4'hF;
         return;
       end
       if (env.host[0].cycle() - start > 64'(limit_cycles)) begin

@@ -52,6 +52,8 @@ package tmc_tests_pkg;
   `include "test_cpl_err.svh"
   `include "test_fill_base.svh"
   `include "test_fill_mix.svh"
+  `include "test_fill_stop.svh"
+  `include "test_fill_reset.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -185,6 +187,14 @@ package tmc_tests_pkg;
       end
       "fill_mix": begin
         test_fill_mix test = new(env);
+        return test;
+      end
+      "fill_stop": begin
+        test_fill_stop test = new(env);
+        return test;
+      end
+      "fill_reset": begin
+        test_fill_reset test = new(env);
         return test;
       end
       default: return null;
