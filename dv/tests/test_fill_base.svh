@@ -444,8 +444,8 @@ class test_fill_base extends tb_test;
 
   function void finish();
     watch.check();
-    figure($sformatf("%0d jobs, %0d 16 KB pages started, %0d of them with the three other compression lanes reading, %0d error beats, %0d read id switches inside a burst",
-                     all_jobs.size(), watch.started_16k, watch.started_16k_crowded,
-                     watch.errors_seen, env.port[0].id_switches));
+    figure($sformatf("%0d jobs in %0d cycles, %0d 16 KB pages started, %0d of them with the three other compression lanes reading, %0d error beats, %0d read id switches inside a burst",
+                     all_jobs.size(), env.host[0].cycle(), watch.started_16k,
+                     watch.started_16k_crowded, watch.errors_seen, env.port[0].id_switches));
   endfunction
 endclass

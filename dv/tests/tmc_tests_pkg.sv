@@ -54,6 +54,7 @@ package tmc_tests_pkg;
   `include "test_fill_mix.svh"
   `include "test_fill_stop.svh"
   `include "test_fill_reset.svh"
+  `include "test_fill_read.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -195,6 +196,10 @@ package tmc_tests_pkg;
       end
       "fill_reset": begin
         test_fill_reset test = new(env);
+        return test;
+      end
+      "fill_read": begin
+        test_fill_read test = new(env);
         return test;
       end
       default: return null;
