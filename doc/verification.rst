@@ -48,8 +48,12 @@ Each port answers with a latency drawn per burst between two limits (fixed at
 80 cycles for the target measurements). It drops ``AWREADY``, ``WREADY`` and
 ``ARREADY`` at random and inserts gaps into R and B at the percentages a test
 sets. Read data of different IDs is interleaved beat by beat, and bursts of
-one ID answer in order. Write data becomes visible when its B response is
-given, and a burst answered with an error writes nothing.
+one ID answer in order. Each beat comes from a burst chosen at random among
+those due, or, with the port's ``interleave_max`` set, from a burst of another
+ID than the last beat whenever one is due. Write data becomes visible when its
+B response is given, and a burst answered with an error writes nothing.
+Listeners on the port see every read burst as it is accepted and every read
+beat as it is taken, besides the write bursts and their responses.
 
 A test can hold the B responses of chosen write IDs, so that completion
 records queue up behind their held responses. An error rule names an
@@ -186,6 +190,11 @@ backlog
 record write errors with later records in flight  ``cpl_err``
 every job kind, limit and AXI error mixed on      ``random``
 both instances and all queues
+16 KB compressions among 4 KB streams on every    ``fill_mix``, ``fill_stop``,
+compression lane, with abort, drain, descriptor   ``fill_reset``
+read halts, lanes out of service and reset
+read errors on source bursts beside the other     ``fill_read``, ``axi_err``
+job of a lane, under full read interleaving
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
