@@ -138,6 +138,21 @@ class fill_watch extends tb_b_listener;
     end
   endfunction
 
+  // the job that read on the same ID just before this one
+  function tb_job previous_on_lane(tb_job job);
+    fill_track track;
+    track = of_job(job);
+    if (track == null || track.id < 0) begin
+      return null;
+    end
+    for (int k = 1; k < read_owner[track.instance_id][track.id].size(); k++) begin
+      if (read_owner[track.instance_id][track.id][k] == track) begin
+        return read_owner[track.instance_id][track.id][k-1].job;
+      end
+    end
+    return null;
+  endfunction
+
   // a reset forgets the instance's jobs and their reads
   function void forget(int instance_id);
     fill_track kept[$];

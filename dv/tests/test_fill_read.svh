@@ -61,14 +61,15 @@ class test_fill_read extends test_fill_base;
     env.mem.clear_errors();
   endtask
 
-  // one lane: a 4 KB page before the failing 16 KB page and two after it
-  task big_case(int burst, int beat, int resp, bit word_mode);
+  // one lane: a 4 KB page before a 16 KB page and two after it; victim 1
+  // fails the 16 KB page, victim 0 the page it waits for
+  task big_case(int victim, int burst, int beat, int resp, bit word_mode);
     tb_job jobs[$];
     jobs.push_back(page_job(0, 0, word_mode, "4 KB before"));
     jobs.push_back(page_job(0, 1, word_mode, "16 KB"));
     jobs.push_back(page_job(0, 0, !word_mode, "4 KB after"));
     jobs.push_back(page_job(0, 0, word_mode, "4 KB after"));
-    inject(jobs[1], burst, beat, resp);
+    inject(jobs[victim], burst, beat, resp);
     foreach (jobs[i]) begin
       env.host[0].post(BIG_QUEUE, jobs[i]);
     end
@@ -126,10 +127,19 @@ class test_fill_read extends test_fill_base;
     pair_case(1, 15, 7, 2, 1);
     pair_case(1, 0, 0, 3, 0);
     pair_case(0, 8, 3, 2, 1);
-    big_case(0, 0, 2, 0);
-    big_case(31, 4, 3, 1);
-    big_case(63, 7, 2, 0);
-    big_case(0, 7, 3, 1);
+    big_case(1, 0, 0, 2, 0);
+    big_case(1, 31, 4, 3, 1);
+    big_case(1, 63, 7, 2, 0);
+    big_case(1, 0, 7, 3, 1);
+    big_case(0, 6, 4, 3, 0);
+
+    // beats back to back from a memory that answers in 1 to 4 cycles
+    env.set_latency(1, 4);
+    env.set_backpressure(100, 100);
+    pair_case(0, 5, 4, 2, 1);
+    big_case(1, 40, 0, 3, 0);
+    env.set_latency(30, 180);
+    env.set_backpressure(85, 60);
 
     // every compression lane
     env.host[0].write_reg(REG_LANE_CTRL, 0);

@@ -13,6 +13,7 @@ class test_fill_stop extends test_fill_base;
   } action_e;
 
   localparam bit [3:0] EVENT_DESC_ERROR = 4'd4;
+  localparam int SIDE_QUEUE = 5;
 
   function new(tb_env env);
     super.new(env, "fill_stop");
@@ -64,6 +65,18 @@ class test_fill_stop extends test_fill_base;
     endcase
   endtask
 
+  // aborted jobs log their errors too, so the log is emptied before a halt
+  task clear_log();
+    bit [31:0] status;
+    env.host[0].read_reg(REG_LOG_STATUS, status);
+    for (int i = 0; i < int'(status[4:0]); i++) begin
+      env.host[0].write_reg(REG_LOG_POP, 0);
+    end
+    env.host[0].write_reg(REG_LOG_STATUS, 32'h100);
+    env.host[0].write_reg(REG_ERR_STATUS, 1);
+    env.host[0].check_reg(REG_LOG_STATUS, 0, 32'h11F);
+  endtask
+
   // the queue halted with cause 1 and logged one descriptor read error
   task check_halt(int resp);
     bit [31:0] status;
@@ -108,6 +121,7 @@ class test_fill_stop extends test_fill_base;
     post_case(action, word_mode, jobs);
     resp = 2 + int'(word_mode);
     if (action == HALT_BEHIND || action == HALT_ON_PAGE) begin
+      clear_log();
       slot = env.host[0].sq_base[BIG_QUEUE] + 64'(32 * (jobs[0].sq_index + int'(action == HALT_BEHIND)));
       void'(env.mem.add_error(0, 0, slot, slot + 32, resp, 0, 1));
     end
@@ -116,7 +130,9 @@ class test_fill_stop extends test_fill_base;
     case (action)
       DO_ABORT, DO_DRAIN: begin
         reach(point, jobs[0], reached);
-        watch.mark_stop(0, BIG_QUEUE);
+        if (action == DO_ABORT) begin
+          watch.mark_stop(0, BIG_QUEUE);
+        end
         env.host[0].write_reg(queue_reg(BIG_QUEUE, Q_CTRL), action == DO_ABORT ? 32'h5 : 32'h3);
         if (action == DO_ABORT) begin
           env.host[0].wait_queue_bits(BIG_QUEUE, QS_ABORT_DONE | QS_ENABLED | QS_BUSY,
@@ -125,19 +141,14 @@ class test_fill_stop extends test_fill_base;
           env.host[0].wait_queue_bits(BIG_QUEUE, QS_DRAINED | QS_ENABLED | QS_BUSY, QS_DRAINED,
                                       200_000, status);
         end
-        if (action == DO_DRAIN) begin
-          foreach (watch.tracks[i]) begin
-            watch.tracks[i].beats_at_stop = -1;
-          end
-        end
       end
       default: begin
         check_halt(resp);
         reached = 1;
         read_sq_head(BIG_QUEUE, head);
-        if (head != int'(action == HALT_BEHIND)) begin
+        if (head != jobs[0].sq_index + int'(action == HALT_BEHIND)) begin
           tb_report::error($sformatf("SQ_HEAD %0d after the halt, expected %0d", head,
-                                     int'(action == HALT_BEHIND)));
+                                     jobs[0].sq_index + int'(action == HALT_BEHIND)));
         end
       end
     endcase
@@ -152,6 +163,50 @@ class test_fill_stop extends test_fill_base;
                      accepted, jobs[0].done ? $sformatf("status %0d", jobs[0].record.status)
                                             : "never accepted"));
     restart_queue(BIG_QUEUE);
+  endtask
+
+  // The queue whose 4 KB pages fill every lane is aborted while a 16 KB head
+  // of another queue waits, so the page starts on a lane that its stopped
+  // jobs have just left.
+  task abort_beside();
+    tb_job side_jobs[$];
+    tb_job big;
+    tb_job waited[$];
+    tb_job previous;
+    bit [31:0] status;
+    bit reached;
+    int accepted;
+    int stopped;
+    env.host[0].setup_queue(SIDE_QUEUE, 4, 4);
+    for (int i = 0; i < 8; i++) begin
+      side_jobs.push_back(page_job(0, 0, i % 2, "4 KB beside"));
+      side_jobs[i].allow_aborted = 1;
+      env.host[0].post(SIDE_QUEUE, side_jobs[i]);
+    end
+    env.host[0].ring(SIDE_QUEUE);
+    wait_all_lanes();
+    big = page_job(0, 1, 1, "16 KB beside an aborted queue");
+    env.host[0].submit(BIG_QUEUE, big);
+    wait_accepted_idle(big, 50_000, reached);
+    watch.mark_stop(0, SIDE_QUEUE);
+    env.host[0].write_reg(queue_reg(SIDE_QUEUE, Q_CTRL), 32'h5);
+    env.host[0].wait_queue_bits(SIDE_QUEUE, QS_ABORT_DONE | QS_ENABLED | QS_BUSY, QS_ABORT_DONE,
+                                200_000, status);
+    settle(SIDE_QUEUE, side_jobs, accepted);
+    if (!reached) begin
+      tb_report::error("abort beside: the 16 KB page started before the abort");
+    end
+    waited.push_back(big);
+    wait_jobs(waited, 200_000);
+    foreach (side_jobs[i]) begin
+      stopped += int'(side_jobs[i].done && side_jobs[i].record.status == ST_ABORTED);
+    end
+    previous = watch.previous_on_lane(big);
+    if (previous == null || !previous.done || previous.record.status != ST_ABORTED) begin
+      tb_report::error("abort beside: the 16 KB page did not follow an aborted job on its lane");
+    end
+    figure($sformatf("abort of the queue beside a waiting 16 KB head: %0d of 8 accepted, %0d ended ABORTED, 16 KB page status %0d",
+                     accepted, stopped, big.record.status));
   endtask
 
   // lanes leave and return to service while 16 KB heads wait on two queues
@@ -173,6 +228,7 @@ class test_fill_stop extends test_fill_base;
     env.set_backpressure(90, 85);
     env.port[0].interleave_max = 1;
     set_up_queues();
+    abort_beside();
     start_background();
     wait_all_lanes();
 
