@@ -726,3 +726,36 @@ raise check of ``irq`` while it had only the held records, which showed that
 the acceptance window cannot tell the two rules apart. With the spaced
 records added, the same sink fails ``irq`` on an interrupt of queue 6 that it
 did not predict.
+
+Fill path tests
+~~~~~~~~~~~~~~~
+
+The ``fill_`` tests attack from the top level the two rules that the fill
+proof (``formal-fill``) assumes at the compression lane's ports: a 16 KB
+compression is given only to an idle lane, and the read path returns to a
+lane exactly the beats of every burst it asked for, in order. A break of
+either would show as a wrong page, a wrong status, a missing or second
+record, a hang, a failed check of the read watch or an RTL assertion. The
+sweeps below ran with ``make seeds TEST=name FIRST=1 COUNT=10 JOBS=1`` at a
+load of 25 to 45 on 8 cores, on the RTL of commit 613a4ee. The sweep of
+``fill_read`` was stopped after seed 6 to move to newer RTL.
+
+==============  ========  ======  =====================
+Test            Seeds     Failed  Time per seed (s)
+==============  ========  ======  =====================
+``fill_mix``    1 to 10   none    52 to 103
+``fill_stop``   1 to 10   none    94 to 170
+``fill_reset``  1 to 10   none    49 to 88
+``fill_read``   1 to 6    none    117 to 180
+==============  ========  ======  =====================
+
+On the RTL of commit 193735d, with its registered lane reports, the four
+rows pass on their own seeds (``make test-top ONLY=fill``).
+In every run all the 16 KB pages started, and in the ten ``fill_mix`` runs 6
+to 8 of the 8 pages started while the three other compression lanes had
+reads outstanding. In ``fill_stop`` every abort, drain and halt and in
+``fill_reset`` every reset came at the point it names, and the ``fill_read``
+row answered each of its 19 injected error beats once. Applied to 4 KB pages
+as well, where they do not hold, the two 16 KB checks of the read watch
+fired 61 times in one ``fill_reset`` run, so both can fail. No failure was
+found, and the page-buffer fill assertion did not fire.
