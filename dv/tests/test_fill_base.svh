@@ -262,6 +262,13 @@ class test_fill_base extends tb_test;
     corpus_next = 1000;
   endtask
 
+  static function string size_text(bit big);
+    if (big) begin
+      return "16 KB";
+    end
+    return "4 KB";
+  endfunction
+
   // a corpus page that is not a pattern, compressed at the page size limit
   function tb_job page_job(int inst, bit big, bit word_mode, string label);
     byte unsigned page[];

@@ -16,10 +16,10 @@ class test_fill_mix extends test_fill_base;
 
     // 16 KB pages on two queues behind and between 4 KB pages of their own
     for (int i = 0; i < 6; i++) begin
-      job = page_job(0, i % 3 != 2, i % 2, i % 3 != 2 ? "16 KB" : "4 KB");
+      job = page_job(0, i % 3 != 2, i % 2, size_text(i % 3 != 2));
       big.push_back(job);
       env.host[0].post(BIG_QUEUE, job);
-      job = page_job(0, i % 3 != 0, (i + 1) % 2, i % 3 != 0 ? "16 KB" : "4 KB");
+      job = page_job(0, i % 3 != 0, (i + 1) % 2, size_text(i % 3 != 0));
       big.push_back(job);
       env.host[0].post(OTHER_BIG_QUEUE, job);
     end

@@ -41,7 +41,7 @@ class test_fill_read extends test_fill_base;
     job.forced_status = ST_RD_ERR;
     job.forced_detail = resp;
     job.label = $sformatf("%s, %s on beat %0d of burst %0d", job.label,
-                          resp == 2 ? "SLVERR" : "DECERR", beat, burst);
+                          resp == 2 ? string'("SLVERR") : string'("DECERR"), beat, burst);
     errors_injected++;
   endfunction
 
@@ -86,7 +86,7 @@ class test_fill_read extends test_fill_base;
     int beats[3] = '{0, 4, 7};
     int q;
     for (int i = 0; i < count; i++) begin
-      job = page_job(0, i % 4 == 1, $urandom_range(1, 0), i % 4 == 1 ? "16 KB" : "4 KB");
+      job = page_job(0, i % 4 == 1, $urandom_range(1, 0), size_text(i % 4 == 1));
       if (i % 3 == 0) begin
         inject(job, $urandom_range(job.page_size() / BURST_BYTES - 1, 0), beats[(i / 3) % 3],
                $urandom_range(3, 2));

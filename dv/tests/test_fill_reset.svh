@@ -91,7 +91,7 @@ class test_fill_reset extends test_fill_stop;
     env.host[0].check_reg(queue_reg(BIG_QUEUE, Q_CQ_TAIL), 32'h1_0000);
     env.mem.clear_regions(0);
     figure($sformatf("reset at %s, %s in the first cycle after it", point_text(point),
-                     read_first ? "ID read" : "WDOG_LIMIT write"));
+                     read_first ? string'("ID read") : string'("WDOG_LIMIT write")));
 
     // the same traffic runs to the end
     bring_queues_up();
