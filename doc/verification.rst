@@ -750,7 +750,8 @@ Test            Seeds     Failed  Time per seed (s)
 ==============  ========  ======  =====================
 
 On the RTL of commit 193735d, with its registered lane reports, the four
-rows pass on their own seeds (``make test-top ONLY=fill``).
+rows pass on their own seeds in the simulator (``make test-top ONLY=fill``)
+and in Verilator 5.052 (``make test-top-verilator ONLY=fill``).
 In every run all the 16 KB pages started, and in the ten ``fill_mix`` runs 6
 to 8 of the 8 pages started while the three other compression lanes had
 reads outstanding. In ``fill_stop`` every abort, drain and halt and in
