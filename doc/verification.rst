@@ -753,7 +753,7 @@ On the RTL of commit 193735d, with its registered lane reports, the four
 rows pass on their own seeds in the simulator (``make test-top ONLY=fill``)
 and in Verilator 5.052 (``make test-top-verilator ONLY=fill``). On the RTL of
 commit 3255d6f, which keeps those reports and takes back that commit's change
-to the compression lane, the rows pass in the simulator, and seeds 11 to 15
+to the compression lane, the rows pass in the simulator and in Verilator, and seeds 11 to 15
 of each test pass with ``make seeds TEST=name FIRST=11 COUNT=5 JOBS=1`` (35 to
 101 s a seed).
 In every run all the 16 KB pages started, and in the ten ``fill_mix`` runs 6
