@@ -753,10 +753,9 @@ On the RTL of commit 193735d, with its registered lane reports, the four
 rows pass on their own seeds in the simulator (``make test-top ONLY=fill``)
 and in Verilator 5.052 (``make test-top-verilator ONLY=fill``). On the RTL of
 commit 3255d6f, which keeps those reports and takes back that commit's change
-to the compression lane, the rows pass in the simulator and in Verilator, and seeds 11 to 15
-of each test pass with ``make seeds TEST=name FIRST=11 COUNT=5 JOBS=1`` (35 to
-101 s a seed).
-In every run all the 16 KB pages started, and in the ten ``fill_mix`` runs 6
+to the compression lane, the rows pass in the simulator and in Verilator,
+and seeds 11 to 15 of each test pass with ``make seeds TEST=name FIRST=11
+COUNT=5 JOBS=1`` (35 to 101 s a seed). In every run all the 16 KB pages started, and in the ten ``fill_mix`` runs 6
 to 8 of the 8 pages started while the three other compression lanes had
 reads outstanding. In ``fill_stop`` every abort, drain and halt and in
 ``fill_reset`` every reset came at the point it names, and the ``fill_read``
