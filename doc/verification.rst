@@ -50,8 +50,12 @@ Each port answers with a latency drawn per burst between two limits (fixed at
 80 cycles for the target measurements). It drops ``AWREADY``, ``WREADY`` and
 ``ARREADY`` at random and inserts gaps into R and B at the percentages a test
 sets. Read data of different IDs is interleaved beat by beat, and bursts of
-one ID answer in order. Write data becomes visible when its B response is
-given, and a burst answered with an error writes nothing.
+one ID answer in order. Each beat comes from a burst chosen at random among
+those due, or, with the port's ``interleave_max`` set, from a burst of another
+ID than the last beat whenever one is due. Write data becomes visible when its
+B response is given, and a burst answered with an error writes nothing.
+Listeners on the port see every read burst as it is accepted and every read
+beat as it is taken, besides the write bursts and their responses.
 
 A test can hold the B responses of chosen write IDs, so that completion
 records queue up behind their held responses. An error rule names an
@@ -290,6 +294,11 @@ backlog
 record write errors with later records in flight  ``cpl_err``
 every job kind, limit and AXI error mixed on      ``random``
 both instances and all queues
+16 KB compressions among 4 KB streams on every    ``fill_mix``, ``fill_stop``,
+compression lane, with abort, drain, descriptor   ``fill_reset``
+read halts, lanes out of service and reset
+read errors on source bursts beside the other     ``fill_read``, ``axi_err``
+job of a lane, under full read interleaving
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
@@ -821,3 +830,40 @@ raise check of ``irq`` while it had only the held records, which showed that
 the acceptance window cannot tell the two rules apart. With the spaced
 records added, the same sink fails ``irq`` on an interrupt of queue 6 that it
 did not predict.
+
+Fill path tests
+~~~~~~~~~~~~~~~
+
+The ``fill_`` tests attack from the top level the two rules that the fill
+proof (``formal-fill``) assumes at the compression lane's ports: a 16 KB
+compression is given only to an idle lane, and the read path returns to a
+lane exactly the beats of every burst it asked for, in order. A break of
+either would show as a wrong page, a wrong status, a missing or second
+record, a hang, a failed check of the read watch or an RTL assertion. The
+sweeps below ran with ``make seeds TEST=name FIRST=1 COUNT=10 JOBS=1`` at a
+load of 25 to 45 on 8 cores, on the RTL of commit 613a4ee. The sweep of
+``fill_read`` was stopped after seed 6 to move to newer RTL.
+
+==============  ========  ======  =====================
+Test            Seeds     Failed  Time per seed (s)
+==============  ========  ======  =====================
+``fill_mix``    1 to 10   none    52 to 103
+``fill_stop``   1 to 10   none    94 to 170
+``fill_reset``  1 to 10   none    49 to 88
+``fill_read``   1 to 6    none    117 to 180
+==============  ========  ======  =====================
+
+On the RTL of commit 193735d, with its registered lane reports, the four
+rows pass on their own seeds in the simulator (``make test-top ONLY=fill``)
+and in Verilator 5.052 (``make test-top-verilator ONLY=fill``). On the RTL of
+commit 3255d6f, which keeps those reports and takes back that commit's change
+to the compression lane, the rows pass in the simulator and in Verilator,
+and seeds 11 to 15 of each test pass with ``make seeds TEST=name FIRST=11
+COUNT=5 JOBS=1`` (35 to 101 s a seed). In every run all the 16 KB pages started, and in the ten ``fill_mix`` runs 6
+to 8 of the 8 pages started while the three other compression lanes had
+reads outstanding. In ``fill_stop`` every abort, drain and halt and in
+``fill_reset`` every reset came at the point it names, and the ``fill_read``
+row answered each of its 19 injected error beats once. Applied to 4 KB pages
+as well, where they do not hold, the two 16 KB checks of the read watch
+fired 61 times in one ``fill_reset`` run, so both can fail. No failure was
+found, and the page-buffer fill assertion did not fire.

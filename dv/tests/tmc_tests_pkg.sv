@@ -50,6 +50,11 @@ package tmc_tests_pkg;
   `include "test_random.svh"
   `include "test_cpl_rate.svh"
   `include "test_cpl_err.svh"
+  `include "test_fill_base.svh"
+  `include "test_fill_mix.svh"
+  `include "test_fill_stop.svh"
+  `include "test_fill_reset.svh"
+  `include "test_fill_read.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -179,6 +184,22 @@ package tmc_tests_pkg;
       end
       "cpl_err": begin
         test_cpl_err test = new(env);
+        return test;
+      end
+      "fill_mix": begin
+        test_fill_mix test = new(env);
+        return test;
+      end
+      "fill_stop": begin
+        test_fill_stop test = new(env);
+        return test;
+      end
+      "fill_reset": begin
+        test_fill_reset test = new(env);
+        return test;
+      end
+      "fill_read": begin
+        test_fill_read test = new(env);
         return test;
       end
       default: return null;
