@@ -360,6 +360,9 @@ which adds them up, lists every miss and applies the 99.9% target.
 over seeds ``n`` to ``n + m - 1`` in the simulator, ``JOBS`` at a time, and
 ends with the pass and fail counts and the failing seeds. It is not part of
 CI. A seed that fails there is added to ``top_tests.txt`` as a row of its own.
+With ``LIST=dv/tests.txt`` it runs a unit row instead. The unit testbenches
+take their seed from ``+seed``, which replaces the row's own or is added to a
+row that has none.
 
 The target tests are the long ones, and they are slower in Verilator than in
 the simulator. At a load average of about 20 on 8 cores, 1,000 pages of

@@ -3,6 +3,8 @@
 
 The row is chosen by its name, or by the test name that follows "top_". Its seed
 column, its +SEED plusarg and its random-init seed all take each new seed in turn.
+A unit testbench reads +seed instead, and a unit row that has none gets one, since
+its testbench would otherwise start every run from its own default seed.
 A run passes as it does in dv/regress.py.
 """
 import argparse
@@ -28,9 +30,11 @@ def choose(tests, wanted):
 def reseed(test, seed):
     extra = []
     for word in test['extra']:
-        word = re.sub(r'^\+SEED=\d+$', f'+SEED={seed}', word)
+        word = re.sub(r'^\+(SEED|seed)=\d+$', rf'+\g<1>={seed}', word)
         word = re.sub(r'^random-init:\d+$', f'random-init:{seed}', word)
         extra.append(word)
+    if not any(re.match(r'^\+(SEED|seed)=', word) for word in extra):
+        extra.append(f'+seed={seed}')
     return dict(test, name=f'{test["name"]}_seed{seed}', seed=str(seed), extra=extra)
 
 

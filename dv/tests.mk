@@ -17,14 +17,16 @@ test-top: refmodel
 	python3 dv/regress.py --sim $(SIM_RUN) --manifest $(TB_TESTS) --build $(TB_BUILD)/sim \
 		--jobs $(JOBS) --only '$(ONLY)'
 
-# One top-level test over a range of seeds, outside CI:
+# One test over a range of seeds, outside CI:
 # make seeds TEST=abort FIRST=1 COUNT=20 JOBS=3
+# make seeds LIST=dv/tests.txt TEST=dlane_unit FIRST=2 COUNT=10
 FIRST ?= 1
 COUNT ?= 20
+LIST  ?= $(TB_TESTS)
 
-seeds: refmodel
+seeds: test-inputs
 	@test -n '$(TEST)' || (echo 'seeds: name a test, for example TEST=abort'; exit 2)
-	python3 dv/seeds.py --sim $(SIM_RUN) --manifest $(TB_TESTS) --build $(TB_BUILD)/seeds \
+	python3 dv/seeds.py --sim $(SIM_RUN) --manifest $(LIST) --build $(TB_BUILD)/seeds \
 		--test '$(TEST)' --first $(FIRST) --count $(COUNT) --jobs $(JOBS)
 
 TB_SOURCES := $(wildcard rtl/*.sv rtl/common/*.sv rtl/*.f dv/tb/* dv/tests/*.sv dv/tests/*.svh \
