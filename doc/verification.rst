@@ -87,6 +87,12 @@ hands each to the scoreboard, and writes ``CQ_HEAD`` no further than the
 ``CQ_TAIL`` that it reads back. Setting up or enabling a queue clears its CQ
 memory first.
 
+The APB driver serializes accesses from every thread of the testbench. The
+access in the first cycle after a reset reserves the bus before the reset is
+asserted and takes it while the reset is low, because accesses that the reset
+cuts short can otherwise keep the bus past the first cycle after it. If the bus
+is still not free when the reset ends, that access reports an error.
+
 The interrupt sink gives every record of a record burst a publication cycle,
 one a cycle from the B response. Records retire one a cycle whatever their
 queue, so a burst answered while an earlier one is still retiring follows it.

@@ -1,6 +1,7 @@
 class tb_apb_driver;
   virtual tb_ctl_if vif;
   bit busy;
+  bit reserved;
   int max_wait = 16;
   longint unsigned accesses;
 
@@ -18,8 +19,8 @@ class tb_apb_driver;
     vif.pprot = '0;
   endfunction
 
-  task claim();
-    while (busy) begin
+  task claim(bit reservation = 0);
+    while (busy || (reserved && !reservation)) begin
       @(negedge vif.clk);
     end
     busy = 1;
@@ -99,11 +100,23 @@ class tb_apb_driver;
   task access_after_reset(bit write, bit [11:0] addr, bit [31:0] wdata,
                           output bit [31:0] rdata, output bit error);
     bit aborted;
-    claim();
-    @(negedge vif.clk);
+
+    // Reserve the bus before reset and take it during reset. Other accesses,
+    // each cut short by the reset, could otherwise hold it until reset ends.
+    reserved = 1;
     while (vif.rst_n !== 1'b0) begin
       @(negedge vif.clk);
     end
+    claim(1);
+    reserved = 0;
+    if (vif.rst_n === 1'b1) begin
+      tb_report::error($sformatf("apb access to 0x%03h: bus not free before reset ended", addr));
+      rdata = '0;
+      error = 1;
+      busy = 0;
+      return;
+    end
+
     while (vif.rst_n !== 1'b1) begin
       @(negedge vif.clk);
     end
