@@ -726,3 +726,58 @@ raise check of ``irq`` while it had only the held records, which showed that
 the acceptance window cannot tell the two rules apart. With the spaced
 records added, the same sink fails ``irq`` on an interrupt of queue 6 that it
 did not predict.
+
+Seed sweeps after the lane port change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These sweeps ran with ``make seeds`` outside CI, at a load of 25 to 60 on 8
+cores. The first two ran on the RTL of commit 613a4ee. The others ran on
+commit 4dc2279, in which the lanes' done and error ports and the
+decompression lanes' read beat valid are driven straight from flops. Every
+sweep ran one seed at a time unless the time says otherwise, and the time is
+the wall time of the whole sweep. The rows down to the first ``reset`` row
+ran on the testbench before the APB driver's reservation, and the rows after
+it on the testbench with it. No run fired the page-buffer fill assertion of the match
+finder, and no run failed a check of the design.
+
+====================  ==========  =========  =======  =================  ==============
+Test                  Seeds       Simulator  RTL      Failed             Time (s)
+====================  ==========  =========  =======  =================  ==============
+``drain``             141 to 180  simulator  613a4ee  none               274 (2 jobs)
+``random``            61 to 80    simulator  613a4ee  none               2,013 (2 jobs)
+``drain``             181 to 200  simulator  4dc2279  none               744
+``abort``             41 to 50    simulator  4dc2279  none               270
+``axi_err``           41 to 50    simulator  4dc2279  none               352
+``reset``             41 to 48    simulator  4dc2279  42, 47, 48 (hang)  2,805
+``reset``             41 to 50    simulator  4dc2279  none               756
+``lanes``             41 to 50    simulator  4dc2279  none               611
+``cmf_unit``          201 to 223  simulator  4dc2279  none               185
+``clane_unit``        201 to 223  simulator  4dc2279  none               44
+``clane_cmf_unit``    201 to 223  simulator  4dc2279  none               115
+``dlane_unit``        201 to 223  simulator  4dc2279  none               69
+``dlane_parse_unit``  201 to 223  simulator  4dc2279  none               67
+``dlane_copy_unit``   201 to 223  simulator  4dc2279  none               43
+====================  ==========  =========  =======  =================  ==============
+
+Seeds 42, 47 and 48 of ``reset`` never finished. Seed 42 ran into the test's
+own watchdog at 8,000,000 cycles, on 613a4ee as well as on 4dc2279, with no
+check failing before it. Seeds 47 and 48 were stopped after 15 and 13
+minutes, against under 90 seconds for a passing seed. A trace of seed 42
+showed the cause in the testbench. In the test's third reset, accesses that
+the reset cut short kept the APB bus until the last cycle of the 3-cycle
+reset. The access meant for the first cycle after the reset then got the bus
+too late, waited for a reset that had already passed, and never started.
+With the reservation described under the host driver, seeds 42, 47 and 48
+pass and so does the sweep of seeds 41 to 50. Seeds 42 and 47 now run in CI
+as ``top_reset_42`` and ``top_reset_47``.
+
+Every unit testbench takes its seed from ``+seed``. The logs of all but
+``dlane_parse_unit``, which prints only the figures of a fixed page, differ
+from seed to seed. Each unit row ran as two sweeps (seeds 201 to 203 and 204
+to 223), two rows at a time, and the time is the sum of both.
+
+Not run, for lack of time at that load: ``random`` seeds 81 to 100, ``dual``
+seeds 41 to 50, and the Verilator run of ``top_drain``, ``top_random_1`` to
+``top_random_4`` and ``top_rand_init`` on 4dc2279, whose build was stopped
+before it finished. Whether the fill assertion depends on two-state or random
+initial values was therefore not checked by these sweeps.
