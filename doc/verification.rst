@@ -731,9 +731,11 @@ Seed sweeps after the lane port change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These sweeps ran with ``make seeds`` outside CI, at a load of 25 to 60 on 8
-cores. The first two ran on the RTL of commit 613a4ee. The others ran on
+cores, and lower for the last rows. The first two ran on the RTL of commit 613a4ee. The others ran on
 commit 4dc2279, in which the lanes' done and error ports and the
-decompression lanes' read beat valid are driven straight from flops. Every
+decompression lanes' read beat valid are driven straight from flops, and the
+last rows on commit 3255d6f, which changes only ``rtl/tmc_top.sv`` from
+4dc2279. Every
 sweep ran one seed at a time unless the time says otherwise, and the time is
 the wall time of the whole sweep. The rows down to the first ``reset`` row
 ran on the testbench before the APB driver's reservation, and the rows after
@@ -751,12 +753,16 @@ Test                  Seeds       Simulator  RTL      Failed             Time (s
 ``reset``             41 to 48    simulator  4dc2279  42, 47, 48 (hang)  2,805
 ``reset``             41 to 50    simulator  4dc2279  none               756
 ``lanes``             41 to 50    simulator  4dc2279  none               611
+``dual``              41 to 50    simulator  4dc2279  none               355 (2 jobs)
 ``cmf_unit``          201 to 223  simulator  4dc2279  none               185
 ``clane_unit``        201 to 223  simulator  4dc2279  none               44
 ``clane_cmf_unit``    201 to 223  simulator  4dc2279  none               115
 ``dlane_unit``        201 to 223  simulator  4dc2279  none               69
 ``dlane_parse_unit``  201 to 223  simulator  4dc2279  none               67
 ``dlane_copy_unit``   201 to 223  simulator  4dc2279  none               43
+``drain``             201 to 220  simulator  3255d6f  none               137
+``abort``             51 to 60    simulator  3255d6f  none               77
+``reset``             51 to 60    simulator  3255d6f  none               150 (2 jobs)
 ====================  ==========  =========  =======  =================  ==============
 
 Seeds 42, 47 and 48 of ``reset`` never finished. Seed 42 ran into the test's
@@ -776,8 +782,8 @@ Every unit testbench takes its seed from ``+seed``. The logs of all but
 from seed to seed. Each unit row ran as two sweeps (seeds 201 to 203 and 204
 to 223), two rows at a time, and the time is the sum of both.
 
-Not run, for lack of time at that load: ``random`` seeds 81 to 100, ``dual``
-seeds 41 to 50, and the Verilator run of ``top_drain``, ``top_random_1`` to
+Not run, for lack of time at that load: ``random`` seeds 81 to 100 and the
+Verilator run of ``top_drain``, ``top_random_1`` to
 ``top_random_4`` and ``top_rand_init`` on 4dc2279, whose build was stopped
 before it finished. Whether the fill assertion depends on two-state or random
 initial values was therefore not checked by these sweeps.
