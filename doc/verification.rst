@@ -731,16 +731,16 @@ Seed sweeps after the lane port change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 These sweeps ran with ``make seeds`` outside CI, at a load of 25 to 60 on 8
-cores, and lower for the last rows. The first two ran on the RTL of commit 613a4ee. The others ran on
-commit 4dc2279, in which the lanes' done and error ports and the
-decompression lanes' read beat valid are driven straight from flops, and the
-last rows on commit 3255d6f, which changes only ``rtl/tmc_top.sv`` from
-4dc2279. Every
-sweep ran one seed at a time unless the time says otherwise, and the time is
-the wall time of the whole sweep. The rows down to the first ``reset`` row
-ran on the testbench before the APB driver's reservation, and the rows after
-it on the testbench with it. No run fired the page-buffer fill assertion of the match
-finder, and no run failed a check of the design.
+cores, and lower for the last rows. The first two ran on the RTL of commit
+613a4ee. The others ran on commit 4dc2279, in which the lanes' done and error
+ports and the decompression lanes' read beat valid are driven straight from
+flops, and the last rows on commit 3255d6f, which changes only
+``rtl/tmc_top.sv`` from 4dc2279. Every sweep ran one seed at a time unless the
+time says otherwise, and the time is the wall time of the whole sweep. The
+rows down to the first ``reset`` row ran on the testbench before the APB
+driver's reservation, and the rows after it on the testbench with it. No run
+fired the page-buffer fill assertion of the match finder, and no run failed a
+check of the design.
 
 ====================  ==========  =========  =======  =================  ==============
 Test                  Seeds       Simulator  RTL      Failed             Time (s)
