@@ -350,9 +350,9 @@ Results
 
 Every unit was laid out with ``make pnr-UNIT PNR_CORES=3`` and its row was
 printed by ``make pnr-report``. ``tmc_clane`` was laid out from the RTL of
-commit 2ca6ca8. The other units were laid out before it, from commit 01ebed0
+commit 1ebbc60. The other units were laid out before it, from commit 01ebed0
 (``tmc_dlane`` from commit 1d1d9c6), and their sources are the same at
-commit 2ca6ca8, which changes only ``tmc_clane`` and ``tmc_top``.
+commit 1ebbc60, which changes only ``tmc_top``.
 
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
@@ -361,7 +361,7 @@ Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC h
 ``tmc_axi_wr``    11,309       0       1,311          53%            878            28      0         0  met
 ``tmc_sched``     73,944       0       9,264          48%            302            30      0         0  met
 ``tmc_ctl``       49,150       4       6,884          46%            138            30      0         0  met
-``tmc_clane``    206,657      88      47,709          32%            365            14      0         0  met
+``tmc_clane``    205,642      88      47,617          32%            482            12      0         0  met
 ``tmc_dlane``    217,334      76      42,093          33%            271            25      0         0  met
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 
@@ -376,10 +376,10 @@ The worst setup path of ``tmc_axi_rd`` runs from ``i_req_valid`` to
 ``busy_count_r``, in ``tmc_sched`` from
 ``i_cfg_wdog_limit`` to ``u_ras`` ``deadline_r``, in ``tmc_ctl`` from
 ``i_paddr`` to ``u_queue_mgr`` ``chk_err_r``, in ``tmc_clane`` from
-``i_rst_n`` to ``beat_data_r`` and in ``tmc_dlane`` from ``u_dibuf``
-``next_addr_r`` to ``outstanding_r``. The worst hold slack of ``tmc_clane``
-is at ``u_cmf/u_measure`` ``s2_pdata_r``, and that of ``tmc_dlane`` at a data
-pin of an output buffer macro.
+``i_rst_n`` to ``beat_resp_r`` and in ``tmc_dlane`` from ``u_dibuf``
+``next_addr_r`` to ``outstanding_r``. The worst hold slack of both lanes is
+at a data pin of a macro (``wdata_in`` of a ``fakeregfile_32x46`` in
+``tmc_clane`` and of a ``fakeregfile_64x64`` in ``tmc_dlane``).
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -455,25 +455,26 @@ taken as proved. They name the macros without defining them, so each unit
 gets a copy of them with the macro boxes added. Without it the checker
 leaves the stages out.
 
-``make equiv PNR_CORES=3`` proved all six routed units equal to the RTL of
-commit 2ca6ca8, each on the layout of the table under Layout, one after
-another on three threads. Times include writing the reference and copying
+``make equiv PNR_CORES=6`` proved all six routed units equal to the RTL of
+commit 1ebbc60, each on the layout of the table under Layout, one after
+another on six threads. Times include writing the reference and copying
 the stages.
 
 ==============  ======  ==========  =====
 Unit            Macros  Result      Time
 ==============  ======  ==========  =====
-``tmc_axi_rd``       0  equivalent  6 s
-``tmc_axi_wr``       0  equivalent  8 s
-``tmc_sched``        0  equivalent  103 s
-``tmc_ctl``          4  equivalent  45 s
-``tmc_clane``       88  equivalent  177 s
-``tmc_dlane``       76  equivalent  177 s
+``tmc_axi_rd``       0  equivalent  8 s
+``tmc_axi_wr``       0  equivalent  9 s
+``tmc_sched``        0  equivalent  91 s
+``tmc_ctl``          4  equivalent  53 s
+``tmc_clane``       88  equivalent  192 s
+``tmc_dlane``       76  equivalent  127 s
 ==============  ======  ==========  =====
 
-A copy of the routed ``tmc_ctl`` of the same run, with the two lowest read
+A copy of the routed ``tmc_ctl`` of the table, with the two lowest read
 address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
-in 200 s. That check was run by hand, outside the make targets.
+in 200 s on three threads. That check was run by hand, outside the make
+targets.
 
 Gate level
 ----------
@@ -532,43 +533,52 @@ Target                                                     RTL      Threads  Run
 ``make gate-top-verify GATE_SEED=10``                      4dc2279  1        77 s      27 to 33  passed
 ``make build/pnr/tmc_ram_trial_one/route.done``            d67ff66  3        106 s     16 to 11  377 router faults
 ``make build/pnr/tmc_ram_trial_bank/route.done``           d67ff66  3        119 s     16 to 11  2,502 router faults
-``make pnr-tmc_clane PNR_CORES=3``                         1d1d9c6  3        31.4 min  25 to 60  met, laid out again below
+``make pnr-tmc_clane PNR_CORES=3``                         1d1d9c6  3        31.4 min  25 to 60  met
 ``make pnr-tmc_dlane PNR_CORES=3``                         1d1d9c6  3        42.1 min  25 to 55  met
 ``make pnr-tmc_axi_rd PNR_CORES=3``                        01ebed0  3        4.2 min   46 to 56  met
 ``make pnr-tmc_axi_wr PNR_CORES=3``                        01ebed0  3        4.5 min   56 to 31  met
 ``make pnr-tmc_ctl PNR_CORES=3``                           01ebed0  3        7.6 min   31 to 45  met
 ``make pnr-tmc_sched PNR_CORES=3``                         01ebed0  3        13.5 min  45 to 33  met
-``make equiv-tmc_clane PNR_CORES=3``                       1d1d9c6  3        12.7 min  28 to 31  stopped by hand, without the stages
-``make equiv-tmc_dlane PNR_CORES=3``                       1d1d9c6  3        7.1 min   31 to 33  equivalent
-``make pnr-tmc_clane PNR_CORES=3``                         2ca6ca8  3        16.4 min  30 to 14  met
+``make equiv-tmc_clane PNR_CORES=3``                       01ebed0  3        12.7 min  28 to 31  stopped by hand, without the stages
+``make equiv-tmc_dlane PNR_CORES=3``                       01ebed0  3        7.1 min   31 to 33  equivalent
+``make pnr-tmc_clane PNR_CORES=3``                         2ca6ca8  3        16.4 min  30 to 14  met, RTL change taken back
 ``make synth``                                             2ca6ca8  3        155 s     25 to 14  missed by 83 ps (estimate)
 ``make test ONLY=...``, ten tests                          2ca6ca8  3        123 s     24 to 8   passed
 ``make pnr-trials PNR_CORES=3``                            2ca6ca8  3        249 s     8 to 16   met
 ``make equiv PNR_CORES=3``                                 2ca6ca8  3        8.6 min   11 to 15  six equivalent
 ``make pnr-report``                                        2ca6ca8  1        1 s       11        six met
+``make synth``                                             1ebbc60  3        326 s     36 to 36  missed by 16 ps (estimate)
+``make test ONLY=...``, ten tests                          1ebbc60  3        135 s     25 to 25  passed
+``make pnr-tmc_clane PNR_CORES=3``                         1ebbc60  3        18.5 min  36 to 15  met, the same figures as at 1d1d9c6
+``make equiv PNR_CORES=6``                                 1ebbc60  6        8.0 min   19 to 12  six equivalent
+``make pnr-report``                                        1ebbc60  1        1 s       15        six met
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. ``make pnr`` itself was
 not run, because it lays out every unit again. Its steps were run one by
-one instead, with both lanes beside the small units on three threads each.
+one instead, at most two runs of three threads at a time.
 The first proof of ``tmc_clane`` was stopped after 12.7 minutes because the
 checker had left out the synthesis stages, and it was run again after the
 change to the equivalence include that gives it them (commit 70f937d).
 ``make test`` ran ``ram_sp``, ``ram_1r1w``, ``cmf_unit``, ``clane_unit``,
 ``clane_cmf_unit``, ``dlane_parse_unit``, ``dlane_copy_unit``,
-``dlane_unit``, ``top_throughput`` and ``top_latency``. The throughput test
-measured 13.44 input bytes a cycle in byte mode and 29.17 in word mode, and
-the latency test a worst page of 666 cycles.
+``dlane_unit``, ``top_throughput`` and ``top_latency``. At both commits the
+throughput test measured 13.44 input bytes a cycle in byte mode and 29.17 in
+word mode, and the latency test a worst page of 666 cycles.
 
-The whole top of commit 2ca6ca8 misses the clock by 83 ps by the synthesis
-estimate, on a path from the parser (``u_dparse`` ``run_r``) into the
-segment queue (``u_dsegq`` ``held_r``) of a decompression lane. The same RTL
-with the 1R1W arrays tiled from ``fakeregfile_128x64`` again (the mapping of
-commit d67ff66, in a copy of the sources outside the repository) misses by
-33 ps, on a path in the job table of ``tmc_sched``. The remapped RAMs on
-the RTL of commit 5138747, before those changes to ``tmc_top`` and
-``tmc_clane``, met by 2 ps. Each lane laid out alone meets the clock with more than 250 ps
-to spare.
+The whole top of commit 1ebbc60 misses the clock by 16 ps by the synthesis
+estimate, on a path from ``u_dparse`` ``run_r`` to ``win_r`` in a
+decompression lane. The same RTL with the 1R1W arrays tiled from
+``fakeregfile_128x64`` again (the mapping of commit d67ff66, in a copy of the
+sources outside the repository, synthesized the same way) meets it with
+8 ps to spare, so the new tiling costs the whole top 24 ps on that path. The
+tiling adds about 6,600 µm² of macros to each decompression lane, and the
+estimate takes longer wires for the parser in the larger lane. On the RTL of
+commit 5138747, before the changes to ``tmc_top`` and ``tmc_clane`` that were
+merged later, the new tiling met the clock by 2 ps. At commit 2ca6ca8, with a
+change to ``tmc_clane`` that was later taken back, the whole top missed by
+83 ps, and by 33 ps with the earlier tiling. Each lane laid out alone meets
+the clock with more than 250 ps to spare.
 
 Not run
 -------
