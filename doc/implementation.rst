@@ -108,6 +108,8 @@ Lanes to the write engine              one-entry AW and W registers per lane in
 Lanes to the read engine               one-entry request register per lane in ``tmc_top``
 Read beats to the decompression lanes  a pipeline register in ``tmc_top``
 Decompression lane to the job table    the error report, in ``tmc_dlane``
+Lane reports to the scheduler          done and error reports of every lane, in
+                                       ``tmc_top``
 Job table inputs                       lane reports and B errors decoded to job slots
 Dispatcher                             blocked 16 KB heads, picks and pops behind the
                                        lane reservation
@@ -127,66 +129,82 @@ inverted, the valid reaches the lane inputs straight from the flip-flops.
 Synthesis results
 -----------------
 
-Every figure of this section was measured on the RTL of commit 4dc2279. The
-whole top was synthesized with ``make synth`` on three threads, and it meets
-the clock by the estimate with 4 ps to spare.
+Every figure of this section was measured on the RTL of commit 1ebbc60, which
+is also the RTL of the release. The whole top was synthesized with ``make
+synth`` on three threads, and it misses the clock by the estimate by 16 ps.
 
 ===========  =========  ==========  ==========  ==================
 Design           Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
 ===========  =========  ==========  ==========  ==================
-``tmc_top``  1,321,546     290,086           4                -595
+``tmc_top``  1,329,934     341,568         -16              -1,036
 ===========  =========  ==========  ==========  ==================
 
-The cells include the 388 RAM macros (106,182 µm² of the area), and 219,001
+The cells include the 660 RAM macros (156,084 µm² of the area), and 219,841
 of them are registers. The slack is the estimate of the whole design, which
-times every path across the unit borders, and its latest path runs inside the
-match finder of a compression lane. The worst paths of the estimate of each
-module follow.
+times every path across the unit borders. Its latest path runs inside the
+parser of a decompression lane, from ``u_dparse`` ``run_r`` to ``win_r``:
+the literal run length sets the shift of the parser's input window. The same
+RTL with the hash banks and output buffers tiled from
+``fakeregfile_128x64``, as before the macros were changed (see RAM macros),
+met the clock with 8 ps to spare, and the new tiling on the RTL before the
+held-inverted beat valid and the lane report registers (commit 5138747) met
+it with 2 ps to spare. The
+larger tiling adds about 50,000 µm² of macros, and the estimate gives the
+longer wires of the larger design to the same path. A second build for speed (``make synth SYNTH_GOAL=speed``, not
+committed as a setting) missed by 22 ps on the same path. The worst paths of
+the estimate of each module follow.
 
-===================================================================================================  ==========  ================================================
-Path                                                                                                 Slack (ps)  Note
-===================================================================================================  ==========  ================================================
-``g_clane[*]`` ``err_valid_r``, ``done_r``, ``err_out_r`` to ``o_err_valid``, ``o_done``, ``o_err``          -8  register to port, against the lane's port budget
-``g_dlane[*]`` ``done_r``, ``err_r`` to ``o_done``, ``o_err``                                                -1  register to port, against the lane's port budget
-``g_clane[*]`` ``u_cmf`` ``end_max_r`` to ``u_cmf/u_scan`` ``line_r``                                         4  the latest path of the whole design
-``dlane_beat_r`` to ``g_dlane[*]`` ``i_rd_beat``                                                              7  the latest register-to-port path of the top
-``g_dlane[*]`` ``u_dcopy`` ``head_partial_r`` to ``u_dsegq`` ``held_r``                                      16  copy head into the segment queue
-``g_dlane[*]`` ``u_dparse`` ``run_r`` to ``win_r``                                                           21  run length into the parser's input window
-``g_clane[*]`` ``i_stop_job`` to ``err_status_r``                                                            72  stop request into the lane's error state
-===================================================================================================  ==========  ================================================
+=================================================================  ==========  ================================================
+Path                                                               Slack (ps)  Note
+=================================================================  ==========  ================================================
+``g_clane[*]`` ``done_r`` to ``o_done``                                    -4  register to port, against the lane's port budget
+``g_clane[*]`` ``u_pack`` ``w_r`` to ``o_wr_w``                            -2  register to port, against the lane's port budget
+``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                          2  the parser's input window
+``u_sched/u_job_table`` ``cerr_r`` to ``info_r``                            3  lane error report into the job slot
+``dlane_beat_r`` to ``g_dlane[*]`` ``i_rd_beat``                            4  the latest register-to-port path of the top
+``g_dlane[*]`` ``err_r`` to ``o_err``                                       8  register to port, against the lane's port budget
+=================================================================  ==========  ================================================
 
 The compression and decompression lanes are each built once and placed four
 times, so the estimate gives each lane port the time that the tightest of its
 four places leaves. The first two rows are segments of one flip-flop and the
-inverter at its output. In the compression lane they arrive at the port after
-125 to 127 ps where the port budget is 117 to 119 ps, and in the
-decompression lane after 121 ps where it is 120 ps. The whole paths through
-these ports are timed in the estimate of the whole design, so they meet the
-clock.
+inverter at its output, which reach the port 4 ps and 2 ps after the port's
+budget. The whole paths through these ports are timed in the estimate of the
+whole design and are not among its failing paths.
 
-The read beat valid into each decompression lane missed the lane's port
-budget by 5 ps in the same way until it was held inverted (see Border
-registers), and it is no longer among the four latest register-to-port paths
-of the top. A trial build that also held the done and error reports of both
-lanes inverted was synthesized with ``make synth`` and not committed. There
-each flip-flop drives the port net itself, with a load of 5 to 7 fF in the
-tightest place, and the segments came out at -16 ps in the compression lane
-and -6 ps in the decompression lane. A flip-flop of the library is slower
-at that load than a smaller flip-flop with an inverter behind it, so the
-reports keep the polarity of their registers.
+Three such segments missed at the start of this work: the compression
+lane's done and error reports (-8 ps), the read beat valid into each
+decompression lane (-5 ps) and the decompression lane's done and error
+reports (-1 ps). The beat valid is now held inverted (see Border registers),
+and its segment meets. A build that held the lanes' report registers
+inverted as well was synthesized and not committed. There each flip-flop
+drives the port net itself, with a load of 5 to 7 fF in the tightest place,
+and the segments came out at -16 ps and -6 ps, because a flip-flop of the
+library is slower at that load than a smaller flip-flop with an inverter
+behind it. The lane reports are instead registered in ``tmc_top`` before the
+scheduler decodes them, which met the decompression lane's segment and took
+the compression lane's from -8 ps to -6 ps with the old tiling (-4 ps with
+the new one). A third change, which loaded the compression lane's done
+report in every cycle so that its flip-flops drive the port alone, met that
+segment, but the whole top then missed the clock by 33 ps with the old tiling
+and 83 ps with the new one, so it was taken back (commits 193735d and
+3255d6f).
 
-With fan-out wires, 172 of the 200 worst endpoints are in the decompression
-lanes, worst at the output buffer's read enables (-595 ps), which fan out to
-nine macros each. Another 12 are in the packers of the compression lanes,
-nine are prefetch index registers of the descriptor fetcher, four are the
-dispatcher's lane reservation registers and three are slot registers of the
-job table.
+With fan-out wires, the worst endpoint is the register that holds the row of
+the last read of an output buffer bank (-1,036 ps), on a path from the copy
+engine's slot registers.
 
 Every unit was then synthesized alone with ``make -j3 synth-units``, and
 every unit meets the clock alone by the estimate. The least period comes
 from ``make -j3 synth-units SYNTH_GOAL=speed``. Areas include the unit's RAM
-macros. The builds for speed of ``tmc_ctl`` and ``tmc_sched`` end 1 ps short
-of their least period by the estimate.
+macros. Both targets ran on the RTL of commit 4dc2279, with the old tiling.
+The five units that hold the hash banks or the output buffers were then
+synthesized again for the clock on the RTL of commit 1ebbc60, with the new
+tiling, and their rows give those figures. Their least periods (marked with
+an asterisk) are those of the old tiling and were not measured again. The
+RTL of every other unit is the same at both commits. The builds for speed of
+``tmc_ctl`` and ``tmc_sched`` end 1 ps short of their least period by the
+estimate.
 
 ===================  =======  ==========  ==========  ==================  =================
 Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)  Least period (ps)
@@ -195,8 +213,8 @@ Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)  Leas
 ``tmc_axi_wr``         6,875         994         486                 357                716
 ``tmc_ctl``           38,385       6,025          48                  43                994
 ``tmc_sched``         54,466       7,675          54                 -40              1,300
-``tmc_clane``        150,169      37,568          37                -178              1,012
-``tmc_dlane``        149,424      30,533           1                -411              1,092
+``tmc_clane``        152,893      43,720           8                -265             1,012*
+``tmc_dlane``        152,024      37,423          25              -1,004             1,092*
 ``tmc_regs``             533          71       1,036               1,077                587
 ``tmc_queue_mgr``     20,434       2,666         181                 117                894
 ``tmc_desc_fetch``     8,003       1,896         135                 -65                874
@@ -204,9 +222,9 @@ Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)  Leas
 ``tmc_dispatch``       1,981         235          10                -127              1,130
 ``tmc_job_table``     42,695       6,192           3                -108                994
 ``tmc_ras``            8,557       1,170           1                -187                807
-``tmc_cmf``           79,945      26,971          32                -264              1,017
+``tmc_cmf``           80,315      32,928          28                -361             1,017*
 ``tmc_cmf_pbuf``      11,907       7,902         332                 109                819
-``tmc_cmf_hash``      26,126      13,357          18                 254              1,024
+``tmc_cmf_hash``      27,548      19,376          47                 347             1,024*
 ``tmc_cmf_scan``       9,920       1,471          77                 255                647
 ``tmc_cmf_select``     2,026         314         481                 343                566
 ``tmc_cmf_extend``    10,711       1,452         664                 421                651
@@ -217,7 +235,7 @@ Unit                   Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)  Leas
 ``tmc_dparse``        16,253       1,949          10                  39              1,155
 ``tmc_dcopy``         70,843       9,000          33                  17                888
 ``tmc_dibuf``          2,699       1,278          33                 -48                622
-``tmc_dobuf``         11,242      11,464          91                 345              1,025
+``tmc_dobuf``         13,401      18,334          11                 287             1,025*
 ``tmc_dcrc``           6,613       1,020         455                 599                698
 ``tmc_dwrite``        15,144       2,213          20                  93                835
 ``tmc_dsegq``         21,317       3,039         126                 463                556
@@ -479,8 +497,8 @@ targets.
 Gate level
 ----------
 
-The netlist of ``make synth`` (the whole top, 1,321,546 cells with the RAM
-macros, from the RTL of commit 4dc2279) runs in the simulator with the asap7
+The netlist of ``make synth`` (the whole top, 1,329,934 cells with the RAM
+macros, from the RTL of commit 1ebbc60) runs in the simulator with the asap7
 cell models of the flow and without timing, from unknown register values.
 The macros run on their RTL models in ``rtl/macros``.
 
@@ -503,13 +521,15 @@ decompressions. Any other top-level test runs as ``make gate-top-NAME``.
 =====================================  =======================  ======  ======  ======
 Target                                 Test                     Result  Time    Memory
 =====================================  =======================  ======  ======  ======
-``make gate-reset``                    ``tb_gate_reset``        passed  20 s    1.9 GB
-``make gate-smoke``                    ``top_smoke``, seed 1    passed  59 s    3.2 GB
-``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  77 s    3.2 GB
+``make gate-reset``                    ``tb_gate_reset``        passed  23 s    2.1 GB
+``make gate-smoke``                    ``top_smoke``, seed 1    passed  47 s    3.4 GB
+``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  58 s    3.4 GB
 =====================================  =======================  ======  ======  ======
 
-All three runs were made one after another on the netlist of commit 4dc2279,
-one thread each, on a shared machine with a load of 27 to 33. Times are wall
+All three runs were made one after another on the netlist of the RTL of
+commit 1ebbc60, one thread each, on a shared machine with a load of about 30.
+The same three passed on the netlist of commit 4dc2279, before the lane
+report registers and the new tiling. Times are wall
 times of the make target. The first two include the build of the netlist in
 the simulator, and ``make gate-top-verify`` reused the build of
 ``make gate-smoke`` from the simulator's cache.
@@ -526,8 +546,8 @@ RTL that each run used.
 =========================================================  =======  =======  ========  ========  =========================================
 Target                                                     RTL      Threads  Run time  Load      Result
 =========================================================  =======  =======  ========  ========  =========================================
-``make -j3 synth-units SYNTH_GOAL=speed``                  0414892  3 x 1    12.0 min  7 to 20   least period of every unit
-``make -j3 synth-units``                                   0414892  3 x 1    6.1 min   19 to 28  every unit met
+``make -j3 synth-units SYNTH_GOAL=speed``                  4dc2279  3 x 1    12.2 min  30 to 58  least period of every unit
+``make -j3 synth-units``                                   4dc2279  3 x 1    5.1 min   30 to 58  every unit met
 ``make gate-reset``                                        4dc2279  1        20 s      27 to 33  passed
 ``make gate-smoke``                                        4dc2279  1        59 s      27 to 33  passed
 ``make gate-top-verify GATE_SEED=10``                      4dc2279  1        77 s      27 to 33  passed
@@ -552,6 +572,11 @@ Target                                                     RTL      Threads  Run
 ``make pnr-tmc_clane PNR_CORES=3``                         1ebbc60  3        18.5 min  36 to 15  met, the same figures as at 1d1d9c6
 ``make equiv PNR_CORES=6``                                 1ebbc60  6        8.0 min   19 to 12  six equivalent
 ``make pnr-report``                                        1ebbc60  1        1 s       15        six met
+``make synth SYNTH_GOAL=speed``                            1ebbc60  3        12 min    33 to 44  missed by 22 ps (estimate)
+``make gate-reset``                                        1ebbc60  1        23 s      27 to 36  passed
+``make gate-smoke``                                        1ebbc60  1        47 s      27 to 36  passed
+``make gate-top-verify GATE_SEED=10``                      1ebbc60  1        58 s      27 to 36  passed
+five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 min    33 to 45  every unit met
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. ``make pnr`` itself was
