@@ -674,6 +674,19 @@ coverage  1,319 s     top-level build 920 s, then ``top_detect_2`` 364 s
 mutants   189 s
 ========  ==========  ==================================================
 
+The release was run the same way at commit 42b5a85 (RTL of commit 1ebbc60).
+It took 29 minutes 48 seconds on 8 cores, with every step passing and ``160
+passed, 1 failed`` (again ``ram_1r1w`` in Verilator). Coverage reached 879
+of 884 line points (99.4%) and 1,142 of 1,154 branch points (99.0%), and 137
+of the 209 bins were hit, each empty bin with its reason. Two syntheses of
+single units ran beside it at a lowered priority during its first quarter of
+an hour. The steps took 172 s (lint), 12 s (elab), 1,613 s (formal, last
+the cover task of ``formal-disp``), 940 s (test, longest ``top_detect_4`` at
+557 s), 1,784 s (coverage, top-level build 1,172 s) and 238 s (mutants). A
+run before it, at commit 7585f8d, failed formal because the read path proof
+still named the ``fakeregfile_128x64`` model, which the change of tiling had
+removed. Commit 42b5a85 dropped it.
+
 An earlier run of the same kind, before the top-level coverage build started
 at once and before formal ran beside the other long steps, took 30 minutes
 53 seconds. Its top-level coverage build waited 18 minutes for a job slot.

@@ -40,8 +40,24 @@ writes a 16-byte completion record per job.
   coalescing by count and by time.
 - A completion writer that keeps several records of a queue in flight and
   joins records of one queue into bursts.
-- RAM arrays over 4,096 bits mapped onto the ASAP7 fakeram and fakeregfile
-  macros, with simulation models of those macros in `rtl/macros`.
+- RAM arrays over 4,096 bits mapped onto the ASAP7 `fakeram7_128x64`,
+  `fakeregfile_64x64` and `fakeregfile_32x46` macros, with simulation models
+  of those macros in `rtl/macros`.
+
+## Release
+
+This is release 1.0. It contains every feature above, built and tested at
+the top level. Every child of `tmc_top` is laid out at 2,353 ps and its
+routed netlist is proved equal to its RTL. The three invariants of the
+design (every compressed page decodes to its original, decompression stays
+within its page, its input and a cycle bound, and every accepted descriptor
+gets exactly one completion) are checked by the tests, and the last two are
+proved at small sizes by the proofs listed below. The release RTL is that of commit 1ebbc60,
+and later commits change tests, proofs, tool notes and documents only. The
+whole top misses its clock in synthesis by 16 ps by the estimate (see known
+issues). PASID-tagged queues, the 64 KB page mode, preset dictionaries,
+batched packing and access counters are later work and are not part of this
+release.
 
 ## Layout
 
@@ -75,28 +91,30 @@ library and zlib (Debian packages `liblz4-dev` and `zlib1g-dev`).
 ## Measured results
 
 Targets are those of the requirements. The memory model runs at a fixed
-latency of 80 cycles for the throughput and latency figures.
+latency of 80 cycles for the throughput and latency figures. Every figure was
+measured on the release RTL (commit 1ebbc60).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
-| Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.12 | `make test`, test `top_throughput` |
+| Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.17 | `make test`, test `top_throughput` |
 | Compression throughput, byte mode, 4 lanes, 512 corpus pages | at least 12 input bytes a cycle | 13.44 | `make test`, test `top_throughput` |
 | Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 666 (worst of 6 pages) | `make test`, test `top_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
-| Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 875 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.3% (878 of 884 points) | `make coverage` |
-| Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 98.9% (1,135 of 1,148 points) | `make coverage` |
-| Cover points of the test plan | every bin hit or given a reason | 138 of 210 hit, 72 empty, each with a reason | `make coverage` |
+| Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
+| Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.4% (879 of 884 points) | `make coverage` |
+| Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.0% (1,142 of 1,154 points) | `make coverage` |
+| Cover points of the test plan | every bin hit or given a reason | 137 of 209 hit, 72 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog) | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 1 s (148 passed, 1 known failure) | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met, 2 ps to spare | `make synth` |
+| Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
+| 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 29 min 48 s (160 passed, 1 known failure) | `make ci` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | missed by 16 ps (see known issues) | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit | `make synth-units` |
-| Layout at 2,353 ps: `tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl` | routed, no DRC, no negative WC setup or BC hold slack | met by all four (worst setup 138 ps, worst hold 28 ps) | `make pnr`, `make pnr-report` |
-| Layout at 2,353 ps: `tmc_clane`, `tmc_dlane` | as above | not routed (see known issues) | `make pnr` |
-| Routed units equal to their RTL | proof | proved for the four routed units | `make equiv` |
+| Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`) | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 138 ps, worst hold 12 ps) | `make pnr`, `make pnr-report` |
+| Routed units equal to their RTL | proof | proved for all six | `make equiv` |
 | Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_verify` pass; reset check passes | `make gate-smoke`, `make gate-reset` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
@@ -104,21 +122,25 @@ Details of the test plan are in `doc/verification.rst`, of the proofs in
 
 ## Known issues
 
-Each line is a missed target, a feature not yet built or a weakness found,
-with its reason.
+Each line is a missed target or a weakness found, with its reason. No
+feature of this release is unbuilt, and no data corruption or hang is known.
 
-- `tmc_clane` and `tmc_dlane` do not route at 2,353 ps after two attempts
-  each: about nine in ten router DRC faults are metal-4 spacing faults along
-  the pin side of the `fakeregfile_128x64` macros (4,493 and 3,194 faults at
-  the best attempts). No timing path failed. They have no equivalence proof.
-  The whole top is laid out only as its units.
-- The whole top meets the clock in synthesis with only 2 ps to spare. Three
-  register-to-port segments of the lanes (one flip-flop and one inverter each)
-  show -8, -5 and -1 ps against the lanes' own port budgets, although the
-  whole paths through those ports meet the clock (`doc/implementation.rst`).
-- `make pnr-report` and `make equiv` fail as a whole, because the two lanes
-  have no routed netlist. Their layout was last attempted on earlier RTL and
-  not repeated.
+- The whole top misses 2,353 ps in synthesis by 16 ps by the estimate
+  (`make synth`), on the parser path from `run_r` to `win_r` in each
+  decompression lane. The same RTL met the clock with 8 ps to spare while the
+  hash banks and output buffers were tiled from `fakeregfile_128x64`, which
+  cannot be routed. A build for speed missed by 22 ps. Each unit alone meets
+  the clock, and every laid-out unit meets it with its wires
+  (`doc/implementation.rst`).
+- Two register-to-port segments of the compression lane show -4 ps
+  (`done_r` to `o_done`) and -2 ps (the packer's `w_r` to `o_wr_w`) against
+  the lane's own port budgets in the synthesis of the whole top. The first
+  missed by -8 ps before two changes; a third change met it but made the
+  whole top miss by 33 ps, and was taken back. The whole paths through these
+  ports are not among the failing paths.
+- The hash banks and output buffers use `fakeregfile_64x64` tiles, because a
+  lone `fakeregfile_128x64` already gives router spacing faults at its pins.
+  This costs 272 more macros and about 49,900 µm² (17% of the top).
 - The macros' Liberty files give one operating point, so their timing is the
   same at the slow and the fast corner.
 - The decompression bounds are proved on a 256-byte page only, where literal
@@ -127,24 +149,26 @@ with its reason.
   cycle bound counts only cycles that do not wait on memory, and the job
   watchdog covers memory that never answers.
 - Exactly one completion per accepted descriptor is proved in two parts that
-  meet at the completion writer's input. The fetcher part assumes the
-  fetcher's own rule that it accepts a descriptor only into a free prefetch
-  slot, which is checked in simulation only. After a record write error,
-  later records of that queue are written but not published, the one stated
-  exception.
-- `ram_1r1w` fails in Verilator only, because its check that a same-address
-  read and write returns X cannot hold in two-state values. The simulator
-  runs the check.
+  meet at the completion writer's input. The fetcher part, and the proof of
+  the dispatcher's lane rules, assume the fetcher's own rule that it accepts
+  a descriptor only into a free prefetch slot, which is checked in
+  simulation only. The dispatcher proof drives two of the 16 queues, and its
+  harness copies the lane wiring and report registers of `tmc_top` by hand.
+  After a record write error, later records of that queue are written but
+  not published, the one stated exception.
 - A page-buffer fill assertion of the match finder fired once in a top-level
-  drain run and has not been reproduced (25 `cmf_unit`, 58
-  `clane_cmf_unit` and over 100 `top_drain` seeds, seeds 1 to 20 of six other
-  top-level tests, seeds 21 to 30 of eight, and seeds 5 to 34 of `top_random`, with
-  `make seeds`). `make formal-fill` proves it unreachable from the compression
-  lane's ports for any jobs, stops, read errors, halts and resets, assuming
-  that 16 KB jobs go only to idle lanes and that read bursts return all their
-  beats in order. A read port that returns a short or long burst, a break of
-  the 16 KB rule by the dispatcher, or an X in simulation remain possible
-  causes. The cause is not known.
+  drain run and has not been reproduced since. The sweeps for this release
+  alone (over 350 seeded runs of the drain, random, abort, reset, lane and
+  fill-path tests and of the lane unit tests) are listed in
+  `doc/verification.rst` with the earlier ones. `make formal-fill` proves it unreachable from the compression
+  lane's ports, `make formal-disp` proves the dispatcher's rules that proof
+  assumes (16 KB jobs only to idle lanes, job IDs not held by the lane), and
+  `make formal-rd_burst` proves its read rule for any memory that keeps the
+  AXI4 burst rules. A memory model that returns one beat too many was seen to
+  fire this assertion, and the testbench's burst checker now reports such a
+  memory first. An X in four-state simulation and the parts each proof
+  leaves to simulation remain possible causes. The cause of the one firing
+  is not known.
 - The decompression input buffer and the compression fill queue carry no
   protection. An error there is found only by the page CRC on decompression,
   or by verify mode.
@@ -155,8 +179,17 @@ with its reason.
   single-bit error is corrected, counted in `CNT_ECC_CORR` and logged at every
   read (`doc/interface.rst`), and a second flip in it later becomes an
   uncorrectable error.
+- `ram_1r1w` fails in Verilator only, because its check that a same-address
+  read and write returns X cannot hold in two-state values. The simulator
+  runs the check.
 - The random mixed-traffic test rarely places a record in the cycle of a
   time-coalescing raise, so `top_irq` checks that rule directly.
+- The testbench's AXI burst checker cannot tell two bursts of one ID answered
+  out of order when their lengths are equal, because R carries no address,
+  and a response that never arrives is caught only by the test's watchdog.
+- When a test runs past the runner's time limit, `dv/regress.py` stops the
+  simulator's wrapper script only, and the simulator runs on until the
+  test's own watchdog ends it.
 - Mutant M01 survives its test. It is proved equivalent by eqy as the lane
   reads it (`make formal-m01`, about 30 minutes, outside CI). M05 and M10 are
   waived as equivalent by reasoning (`dv/mutants_units.txt`).
