@@ -169,5 +169,15 @@ def main():
     return 1 if counts['failed'] else 0
 
 
+def hold(argv):
+    """regress.py --hold [--long] COMMAND...: run a command of another step in a slot."""
+    long = argv[:1] == ['--long']
+    command = argv[1:] if long else argv
+    if not command:
+        sys.exit('regress.py --hold: no command')
+    with SLOTS.hold(long):
+        return subprocess.run(command).returncode
+
+
 if __name__ == '__main__':
-    sys.exit(main())
+    sys.exit(hold(sys.argv[2:]) if sys.argv[1:2] == ['--hold'] else main())

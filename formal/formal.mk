@@ -22,31 +22,51 @@ FORMAL_PROOFS += disp
 FORMAL_SIMS += tmc_fv_disp_tb
 FORMAL_TASKS_disp := idle ids cover
 
-.PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS))
+# tasks of a proof file that CI runs: those named above, or all of its [tasks]
+formal_tasks = $(or $(FORMAL_TASKS_$1),$(shell awk '/^\[/ { t = ($$0 == "[tasks]"); next } \
+	t && NF { sub(/:.*/, "", $$1); print $$1 }' formal/$1.sby))
+
+FORMAL_TASK_TARGETS := $(foreach proof,$(FORMAL_PROOFS),$(addprefix formal-$(proof).,$(call formal_tasks,$(proof))))
+FORMAL_SIM_TARGETS := $(addprefix formal-sim.,$(FORMAL_SIMS))
+
+# Every task and twin is a target of its own, and runs in one of the job slots
+# that CI shares between its steps (dv/regress.py --hold). The longest tasks
+# come first and take a freed slot ahead of the rest.
+FORMAL_LONG := formal-disp.cover formal-disp.ids formal-disp.idle formal-once.cover formal-once.prove \
+	formal-ddecode_time.stall formal-ddecode.op formal-ddecode.lines formal-axi_rd.route
+FORMAL_HOLD = python3 $(CURDIR)/dv/regress.py --hold $(if $(filter $1,$(FORMAL_LONG)),--long)
+
+.PHONY: formal formal-proofs formal-sim $(addprefix formal-,$(FORMAL_PROOFS)) $(FORMAL_TASK_TARGETS) \
+	$(FORMAL_SIM_TARGETS)
 
 formal: formal-proofs formal-sim
 
-formal-proofs: $(addprefix formal-,$(FORMAL_PROOFS))
+formal-proofs: $(filter $(FORMAL_LONG),$(FORMAL_TASK_TARGETS)) $(FORMAL_TASK_TARGETS)
 
-# abc stalls on a long TMPDIR, so proofs run with the short one
-$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+formal-sim: $(FORMAL_SIM_TARGETS)
+
+$(foreach proof,$(FORMAL_PROOFS),$(eval formal-$(proof): $(filter formal-$(proof).%,$(FORMAL_TASK_TARGETS))))
+
+# One task to each sby call, on one process, so that the time limit of a task
+# counts only its own run. abc stalls on a long TMPDIR, so proofs run with the
+# short one.
+$(FORMAL_TASK_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
-	cd formal && TMPDIR=/tmp sby -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby $(FORMAL_TASKS_$*) \
+	cd formal && TMPDIR=/tmp MAKEFLAGS= $(call FORMAL_HOLD,formal-$*) sby -f -j 1 \
+		--prefix $(abspath $(FORMAL_BUILD))/$(basename $*) $(basename $*).sby $(subst .,,$(suffix $*)) \
 		> $(abspath $(FORMAL_BUILD))/$*.log 2>&1 \
 		|| (grep -E 'DONE|failed|ERROR' $(abspath $(FORMAL_BUILD))/$*.log; exit 1)
 	@grep -E '\] DONE' $(FORMAL_BUILD)/$*.log
 
-formal-sim:
+$(FORMAL_SIM_TARGETS): formal-sim.%:
 	@mkdir -p $(FORMAL_BUILD)/sim
-	@for top in $(FORMAL_SIMS); do \
-		$(SIM_RUN) formal/sim/$$top.f $$top $(FORMAL_SEED) $(FORMAL_BUILD)/sim/$$top.log \
-			+seed=$(FORMAL_SEED); \
-		code=$$?; \
-		grep -E '^TEST (PASSED|FAILED)' $(FORMAL_BUILD)/sim/$$top.log || echo "TEST FAILED $$top"; \
-		if [ $$code -ne 0 ] || ! grep -q '^TEST PASSED' $(FORMAL_BUILD)/sim/$$top.log; then \
-			grep -m5 -E 'ERROR|FATAL' $(FORMAL_BUILD)/sim/$$top.log; exit 1; \
-		fi; \
-	done
+	@$(call FORMAL_HOLD,) $(SIM_RUN) formal/sim/$*.f $* $(FORMAL_SEED) $(FORMAL_BUILD)/sim/$*.log \
+		+seed=$(FORMAL_SEED); \
+	code=$$?; \
+	grep -E '^TEST (PASSED|FAILED)' $(FORMAL_BUILD)/sim/$*.log || echo "TEST FAILED $*"; \
+	if [ $$code -ne 0 ] || ! grep -q '^TEST PASSED' $(FORMAL_BUILD)/sim/$*.log; then \
+		grep -m5 -E 'ERROR|FATAL' $(FORMAL_BUILD)/sim/$*.log; exit 1; \
+	fi
 
 # equivalence of surviving mutant M01, outside make formal (about half an hour)
 .PHONY: formal-m01
