@@ -4,36 +4,42 @@ set -u
 cd "$(dirname "$0")/.."
 logs=build/ci
 mkdir -p "$logs"
-rm -f "$logs"/*.log "$logs"/*.status
-half=$(($(nproc) / 2))
-[ "$half" -ge 1 ] || half=1
+rm -f "$logs"/*.log "$logs"/*.status "$logs"/*.times
+cores=$(nproc)
 start=$SECONDS
 
-# a step writes its own log, then its exit code and seconds beside it
+# a step writes its own log, then its exit code, seconds and CPU seconds beside it
 step() {
   local name=$1
   shift
   local begin=$SECONDS
+  times >"$logs/$name.times"
   "$@" >"$logs/$name.log" 2>&1
   local code=$?
-  echo "$code $((SECONDS - begin))" >"$logs/$name.status"
-  echo "done $name after $((SECONDS - begin)) s, exit $code"
+  times >>"$logs/$name.times"
+  # the second and fourth lines hold the CPU time of the shell's children
+  local used
+  used=$(tr 'ms' '  ' <"$logs/$name.times" | awk 'NR % 2 == 0 { t = $1 * 60 + $2 + $3 * 60 + $4; used = t - used }
+    END { printf "%d", used }')
+  echo "$code $((SECONDS - begin)) $used" >"$logs/$name.status"
+  echo "done $name after $((SECONDS - begin)) s and $used CPU-s, exit $code"
 }
 
-# Test and coverage draw their jobs from one set of slots, one per core, so
-# that the cores stay busy until both end. Formal starts beside them on six
-# jobs, because its longest proof takes minutes, and lint, elab and mutants
-# run in turn on two. The test inputs are built first because test and
-# coverage both load them.
+# Every simulation, coverage build and run, proof task and mutant holds one of
+# the job slots, one per core, while it runs, so the steps share the cores
+# however many there are. Only the coverage build of the top level holds none.
+# It starts at once on every core, because it and the coverage runs after it
+# form the longest chain. The test inputs are built first because test,
+# coverage and mutants all load them.
 step inputs make test-inputs
-export JOB_SLOTS="$PWD/$logs/slots:$(nproc)"
-step coverage make coverage COV_TOP_JOBS="$half" &
+export JOB_SLOTS="$PWD/$logs/slots:$cores"
+step coverage make coverage COV_TOP_JOBS="$cores" &
 step test make test &
-step formal make -j6 formal &
+step formal make -k -j"$cores" formal &
 {
-  step lint make lint
-  step elab make elab
-  step mutants make mutants JOBS=2
+  step lint python3 dv/regress.py --hold make lint
+  step elab python3 dv/regress.py --hold make elab
+  step mutants make mutants JOBS="$cores"
 } &
 wait
 if ! grep -q '^0 ' "$logs/inputs.status"; then
@@ -44,16 +50,18 @@ fi
 passed=0
 failed=0
 failed_steps=""
+read -r _ _ cpu_total <"$logs/inputs.status" || cpu_total=0
 for name in lint elab formal test coverage mutants; do
   echo "=== $name"
   cat "$logs/$name.log"
-  read -r code seconds <"$logs/$name.status" || code=missing seconds=0
+  read -r code seconds used <"$logs/$name.status" || code=missing seconds=0 used=0
   if [ "$code" = 0 ]; then
-    echo "STEP PASS $name ($seconds s)"
+    echo "STEP PASS $name ($seconds s, $used CPU-s)"
   else
-    echo "STEP FAIL $name (exit $code, $seconds s)"
+    echo "STEP FAIL $name (exit $code, $seconds s, $used CPU-s)"
     failed_steps="$failed_steps $name"
   fi
+  cpu_total=$((cpu_total + used))
   case $name in
     lint | elab | formal)
       if [ "$code" = 0 ]; then passed=$((passed + 1)); else failed=$((failed + 1)); fi
@@ -72,7 +80,7 @@ for name in lint elab formal test coverage mutants; do
   esac
 done
 
-echo "ci took $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
+echo "ci took $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s on $cores cores, $((cpu_total / 60)) CPU-min"
 [ -n "$failed_steps" ] && echo "failed steps:$failed_steps"
 echo "$passed passed, $failed failed"
 [ -z "$failed_steps" ]

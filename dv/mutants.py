@@ -194,11 +194,17 @@ def run(args):
         print('0 passed, 0 failed')
         return 0
     killed = failed = known_failed = 0
+
+    # each copy holds one of the job slots that CI shares between its steps
+    def run_held(row):
+        with regress.SLOTS.hold():
+            return run_one(row, args, manifest)
+
     # every test first runs on an unchanged copy, so a failure of the copy itself is never a kill
     baseline = {}
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
         pristine = [dict(id=f'base-{name}', file='', test=name) for name in sorted({r['test'] for r in rows})]
-        for row, verdict, log in pool.map(lambda r: run_one(r, args, manifest), pristine):
+        for row, verdict, log in pool.map(run_held, pristine):
             baseline[row['test']] = verdict
             print(f'{row["id"]} {"":7s} unchanged copy {verdict}')
     rows_ok = [r for r in rows if baseline.get(r['test']) == 'survived']
@@ -208,7 +214,7 @@ def run(args):
             print(f'{row["id"]} {row["unit"]:7s} test {row["test"]} fails on an unchanged copy')
     rows = rows_ok
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for row, verdict, log in pool.map(lambda r: run_one(r, args, manifest), rows):
+        for row, verdict, log in pool.map(run_held, rows):
             note = ''
             if verdict == 'killed':
                 killed += 1
