@@ -20,6 +20,11 @@ CONFIG = 'dv/coverage.vlt'
 LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
+# The target rows measure their targets in full in make test. Here they run on
+# fewer pages, which reach the same code in a tenth of the time, and a total row
+# over parts that ran short is left to make test.
+SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(throughput|ratio)$'), 128)]
+
 VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fatal',
           '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user',
           '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_SLOW=-O0']
@@ -110,6 +115,14 @@ class Build:
         say(f'{"BUILT" if ok else "BUILD FAILED":20s} {self.name:32s} {self.seconds:7.1f} s  '
             f'{os.path.relpath(self.log, ROOT)}')
         return ok
+
+
+def shorten(test):
+    for pattern, pages in SHORT_PAGES:
+        if pattern.match(test['name']):
+            extra = [word for word in test['extra'] if not word.startswith('+PAGES=')]
+            return dict(test, extra=extra + [f'+PAGES={pages}'])
+    return test
 
 
 def run_test(test, build, directory, timeout):
@@ -353,13 +366,18 @@ def main():
     builds = {}
     simulated = []
     totals = []
+    short = {t['name'] for t in tests if shorten(t) is not t}
     for test in tests:
         if test['filelist'] == 'make':
             say(f'{"NOT RUN":20s} {test["name"]:32s} runs no RTL (make {test["top"]}), so only make test runs it')
             continue
         if test['filelist'] == 'total':
-            totals.append(test)
+            if short & set(test['extra']):
+                say(f'{"NOT RUN":20s} {test["name"]:32s} its parts run short here, so only make test runs it')
+            else:
+                totals.append(test)
             continue
+        test = shorten(test)
         libraries, sources, _ = split_extra(test['extra'])
         key = (test['filelist'], test['top'], tuple(libraries), tuple(sources))
         if key not in builds:
