@@ -21,7 +21,7 @@ LINE_GOAL = 90.0
 BRANCH_GOAL = 90.0
 
 # The target rows measure their targets in full in make test. Here they run on
-# fewer pages, which reach the same code in a tenth of the time, and a total row
+# fewer pages, which reach the same code in far less time, and a total row
 # over parts that ran short is left to make test.
 SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(throughput|ratio)$'), 128)]
 
