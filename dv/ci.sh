@@ -27,18 +27,19 @@ step() {
 
 # Every simulation, coverage build and run, proof task and mutant holds one of
 # the job slots, one per core, while it runs, so the steps share the cores
-# however many there are. Only the coverage build of the top level holds none.
-# It starts at once on every core, because it and the coverage runs after it
-# form the longest chain. The test inputs are built first because test,
-# coverage and mutants all load them.
+# however many there are. The coverage build of the top level holds none and
+# starts at once on every core, because it and the coverage runs after it form
+# the longest chain. Lint and elab take under a minute and hold none either.
+# The test inputs are built first because test, coverage and mutants all load
+# them.
 step inputs make test-inputs
 export JOB_SLOTS="$PWD/$logs/slots:$cores"
 step coverage make coverage COV_TOP_JOBS="$cores" &
 step test make test &
 step formal make -k -j"$cores" formal &
 {
-  step lint python3 dv/regress.py --hold make lint
-  step elab python3 dv/regress.py --hold make elab
+  step lint make lint
+  step elab make elab
   step mutants make mutants JOBS="$cores"
 } &
 wait
