@@ -55,6 +55,8 @@ package tmc_tests_pkg;
   `include "test_fill_stop.svh"
   `include "test_fill_reset.svh"
   `include "test_fill_read.svh"
+  `include "test_parse_pairs.svh"
+  `include "test_parse_bounds.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -200,6 +202,14 @@ package tmc_tests_pkg;
       end
       "fill_read": begin
         test_fill_read test = new(env);
+        return test;
+      end
+      "parse_pairs": begin
+        test_parse_pairs test = new(env);
+        return test;
+      end
+      "parse_bounds": begin
+        test_parse_bounds test = new(env);
         return test;
       end
       default: return null;
