@@ -273,9 +273,10 @@ register reset values and APB access rules        ``regs``, ``reset``, ``rand_in
 queue setup, enable, doorbell limits              ``regs``, every traffic test
 byte-mode and word-mode compression               ``smoke``, ``corpus``, ``corners``,
                                                   ``throughput``, ``ratio``
-decompression of any conforming encoder           ``lz4_decomp``, ``corners``
+decompression of any conforming encoder           ``lz4_decomp``, ``corners``,
+                                                  ``parse_pairs``
 decode causes and CRC checks                      ``detect``, ``decode_causes``,
-                                                  ``crc_check``
+                                                  ``crc_check``, ``parse_bounds``
 pattern pages and the output limit                ``corners``, ``corpus``
 descriptor checks                                 ``desc_err``
 AXI error responses                               ``axi_err``, ``verify``
