@@ -50,8 +50,10 @@ class test_parse_bounds extends test_parse_pairs;
     int head;
     int room;
     int last;
+    longint unsigned start;
 
     start_queues();
+    start = env.host[0].cycle();
 
     // input ends inside the last sequence
     foreach (edge_literals[i]) begin
@@ -111,6 +113,7 @@ class test_parse_bounds extends test_parse_pairs;
 
     run_jobs(0, jobs, 2, 4_000_000);
     check_model();
-    figure($sformatf("%0d broken streams, each with its cause from the rules", jobs.size()));
+    figure($sformatf("%0d broken streams, each with its cause from the rules, %0d cycles",
+                     jobs.size(), env.host[0].cycle() - start));
   endtask
 endclass

@@ -1,6 +1,7 @@
 class test_parse_pairs extends tb_test;
   tb_job jobs[$];
   int causes[$];
+  int built;
 
   // stream and page of the writer
   byte unsigned out[$];
@@ -8,7 +9,6 @@ class test_parse_pairs extends tb_test;
   int page_size;
 
   int long_literals[7] = '{269, 270, 271, 272, 524, 525, 526};
-  int paired_with_long[13] = '{0, 1, 2, 3, 4, 5, 14, 15, 16, 17, 31, 32, 33};
   int match_lengths[19] = '{4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 16, 17, 18, 19, 20, 273, 274};
 
   function new(tb_env env, string name = "parse_pairs");
@@ -92,8 +92,9 @@ class test_parse_pairs extends tb_test;
   // lanes of a beat, so both meet every lane once 64 jobs are built.
   function int source_offset(int length);
     int lane;
-    lane = (jobs.size() / 2) % 32;
-    if (jobs.size() % 2 == 1) begin
+    lane = (built / 2) % 32;
+    built++;
+    if (built % 2 == 0) begin
       lane = ((lane - length) % 32 + 32) % 32;
     end
     return lane + 32 * $urandom_range(1, 0);
@@ -135,27 +136,8 @@ class test_parse_pairs extends tb_test;
     causes.push_back(cause);
   endfunction
 
-  function bit is_long(int length);
-    foreach (long_literals[i]) begin
-      if (long_literals[i] == length) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  function bit pairs_with_long(int length);
-    foreach (paired_with_long[i]) begin
-      if (paired_with_long[i] == length) begin
-        return 1;
-      end
-    end
-    return 0;
-  endfunction
-
-  // An Euler circuit over literal lengths places every wanted ordered pair
-  // side by side exactly once: all pairs of 0 to 40, each long run before and
-  // after the edge lengths, and long runs after one another.
+  // An Euler circuit of the complete graph on the literal lengths, loops
+  // included, places every ordered pair side by side exactly once.
   function void pair_walk(ref int walk[$]);
     int lengths[$];
     int successors[64][$];
@@ -170,11 +152,7 @@ class test_parse_pairs extends tb_test;
     end
     foreach (lengths[from]) begin
       foreach (lengths[to]) begin
-        if ((!is_long(lengths[from]) && !is_long(lengths[to]))
-            || (is_long(lengths[from]) && (is_long(lengths[to]) || pairs_with_long(lengths[to])))
-            || (is_long(lengths[to]) && pairs_with_long(lengths[from]))) begin
-          successors[from].push_back(to);
-        end
+        successors[from].push_back(to);
       end
       used[from] = 0;
     end
@@ -225,8 +203,10 @@ class test_parse_pairs extends tb_test;
     int placed;
     int pages;
     int sequences;
+    longint unsigned start;
 
     start_queues();
+    start = env.host[0].cycle();
     for (int length = 5; length <= 40; length++) begin
       last_lengths.push_back(length);
     end
@@ -234,11 +214,21 @@ class test_parse_pairs extends tb_test;
       last_lengths.push_back(long_literals[i]);
     end
     pair_walk(walk);
+    if (walk.size() != (41 + $size(long_literals)) ** 2 + 1) begin
+      tb_report::error($sformatf("the walk has %0d runs, not one for each pair", walk.size()));
+    end
 
-    // The walk runs twice with the match lengths shifted. A page that cannot
-    // take the next run starts again from the run before it, after an
-    // 8-literal lead that gives the first offsets some history.
+    // The walk runs twice with the match lengths shifted, first with a slow
+    // memory that starves the parser and then with one that keeps it fed. A
+    // page that cannot take the next run starts again from the run before it,
+    // after an 8-literal lead that gives the first offsets some history.
     for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) begin
+        env.set_latency(1, 4);
+        env.set_backpressure(100, 100);
+      end
+      jobs.delete();
+      causes.delete();
       index = 0;
       while (index < walk.size()) begin
         int last;
@@ -263,11 +253,11 @@ class test_parse_pairs extends tb_test;
         add_page($sformatf("pass %0d page %0d last %0d", pass, pages, last));
         pages++;
       end
+      run_jobs(0, jobs, 2, 4_000_000);
+      check_model();
     end
 
-    run_jobs(0, jobs, 2, 4_000_000);
-    check_model();
-    figure($sformatf("%0d literal runs in a walk of %0d, on %0d pages", sequences, walk.size(),
-                     pages));
+    figure($sformatf("%0d literal runs in a walk of %0d, on %0d pages, %0d cycles", sequences,
+                     walk.size(), pages, env.host[0].cycle() - start));
   endtask
 endclass
