@@ -951,3 +951,28 @@ Verilator run of ``top_drain``, ``top_random_1`` to
 ``top_random_4`` and ``top_rand_init`` on 4dc2279, whose build was stopped
 before it finished. Whether the fill assertion depends on two-state or random
 initial values was therefore not checked by these sweeps.
+
+Decompression parser corners
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``parse_pairs`` and ``parse_bounds`` aim at the parser's input window. A slip
+in the literal chunking, in the merge of a new beat into the window or in the
+decode of two sequences in one cycle would show as a wrong byte, a wrong cause
+or a hang on some mix of run length, match length and beat position. Both
+rows were run on the release RTL with ``make test-top ONLY=top_parse_
+JOBS=2`` and ``make test-top-verilator ONLY=top_parse_``, at a load of 40 to
+80 on 8 cores. The CPU times are those of one run of each row alone.
+
+====================  ========  ==========  ==================  =================  ==========
+Test                  Jobs      Cycles      Simulator CPU (s)   Verilator CPU (s)  Verdict
+====================  ========  ==========  ==================  =================  ==========
+``top_parse_pairs``   140       21,543      29                  14                 pass
+``top_parse_bounds``  162       12,805      25                  8                  pass
+====================  ========  ==========  ==================  =================  ==========
+
+The cycle counts are the simulator's. Verilator draws other memory delays
+from the same seed and took 21,611 and 12,859 cycles. The tests' own checks
+were each tried once with a fault planted in the test. A wrong expected cause
+for the streams that end before the offset gave 16 errors, one for each
+literal length, and one flipped byte in an expected page made the model
+predict ``CRC_ERR`` for it, which the test reported.
