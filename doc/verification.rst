@@ -976,3 +976,15 @@ were each tried once with a fault planted in the test. A wrong expected cause
 for the streams that end before the offset gave 16 errors, one for each
 literal length, and one flipped byte in an expected page made the model
 predict ``CRC_ERR`` for it, which the test reported.
+
+With the parser of commit 3b59c82, which chooses each step apart from its
+checks and registers the literal chunk, both rows and ``corners``,
+``decode_causes`` and ``lz4_decomp`` pass in both simulators, with the same
+cycle counts as on the release RTL.
+
+Four faults of the mutant table in the decompression lane were applied to a
+copy and run against both rows in the simulator. M14 (``tmc_dibuf``) and M25
+(``tmc_dsegq``) fail both rows on RTL assertions. M27 (``tmc_dcopy``) fails
+``parse_pairs`` on wrong page CRCs and ``parse_bounds`` on an RTL assertion
+alone, because the output of a failed job is undefined. M10, which holds the
+lane's stop flag, passes both rows, which never stop a lane.
