@@ -552,8 +552,8 @@ module tmc_clane
   logic                   done_fire;
   logic                   err_pick;
   logic                   err_fire;
+  lane_done_t             done_nxt;
   logic                   done_valid_r;
-  lane_done_t             done_r;
   logic                   err_valid_r;
   job_err_t               err_out_r;
 
@@ -575,36 +575,46 @@ module tmc_clane
   assign err_pick  = (err_r[0] && !err_sent_r[0]) ? 1'b0 : 1'b1;
   assign err_fire  = err_r[err_pick] && !err_sent_r[err_pick];
 
+  always_comb begin
+    done_nxt = '0;
+    done_nxt.job = job_r[done_pick].job;
+    if (err_r[done_pick]) begin
+      done_nxt.status = err_status_r[done_pick];
+      done_nxt.detail = err_detail_r[done_pick];
+    end else if (stop_r[done_pick]) begin
+      done_nxt.status = ST_ABORTED;
+    end else if (pattern_r[done_pick]) begin
+      done_nxt.status = ST_PATTERN;
+      done_nxt.result = word_r[done_pick];
+    end else if (over_r[done_pick]) begin
+      done_nxt.status = ST_INCOMPRESSIBLE;
+      done_nxt.result = {32'h0, page_crc_r[done_pick]};
+    end else begin
+      done_nxt.status   = ST_SUCCESS;
+      done_nxt.out_size = out_size_r[done_pick];
+      done_nxt.result   = {stream_crc_r[done_pick], page_crc_r[done_pick]};
+    end
+  end
+
+  // The done report has a port copy that holds through its twin, so the
+  // copy's flops drive the port inverter alone. The attribute keeps synthesis
+  // from joining the two.
+  (* keep *)
+  lane_done_t done_r;
+  (* keep *)
+  lane_done_t done_port_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
       done_r <= '0;
+      done_port_r <= '0;
       err_valid_r <= 1'b0;
       err_out_r <= '0;
     end else begin
       done_valid_r <= done_fire;
-      if (done_fire) begin
-        done_r.job <= job_r[done_pick].job;
-        done_r.detail <= '0;
-        done_r.out_size <= '0;
-        done_r.result <= '0;
-        if (err_r[done_pick]) begin
-          done_r.status <= err_status_r[done_pick];
-          done_r.detail <= err_detail_r[done_pick];
-        end else if (stop_r[done_pick]) begin
-          done_r.status <= ST_ABORTED;
-        end else if (pattern_r[done_pick]) begin
-          done_r.status <= ST_PATTERN;
-          done_r.result <= word_r[done_pick];
-        end else if (over_r[done_pick]) begin
-          done_r.status <= ST_INCOMPRESSIBLE;
-          done_r.result <= {32'h0, page_crc_r[done_pick]};
-        end else begin
-          done_r.status   <= ST_SUCCESS;
-          done_r.out_size <= out_size_r[done_pick];
-          done_r.result   <= {stream_crc_r[done_pick], page_crc_r[done_pick]};
-        end
-      end
+      done_r <= done_fire ? done_nxt : done_r;
+      done_port_r <= done_fire ? done_nxt : done_r;
       err_valid_r <= err_fire;
       if (err_fire) begin
         err_out_r.job <= job_r[err_pick].job;
@@ -615,7 +625,7 @@ module tmc_clane
   end
 
   assign o_done_valid = done_valid_r;
-  assign o_done = done_r;
+  assign o_done = done_port_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_out_r;
 
@@ -802,6 +812,9 @@ module tmc_clane
 
   a_done_after_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_fire |-> rd_out_r[done_pick] == '0);
+
+  a_done_port_twin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_port_r == done_r);
 
   a_handover_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
