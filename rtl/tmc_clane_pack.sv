@@ -106,7 +106,10 @@ module tmc_clane_pack
   logic     [  BEAT_ADDR_W-1:0] dst_beat_r;
   logic     [      BURST_W-1:0] aw_offset_r;
   logic                         w_valid_r;
+  (* keep *)
   wr_beat_t                     w_r;
+  (* keep *)
+  wr_beat_t                     w_port_r;
   logic     [          PTR_W:0] queue_count;
   logic     [          PTR_W:0] queue_pending;
   logic     [          PTR_W:0] queue_room;
@@ -488,12 +491,24 @@ module tmc_clane_pack
   assign load_limit = i_kill ? keep_ptr : wr_ptr_r;
   assign w_load = (rd_ptr_r != load_limit) && (!w_valid_r || w_take);
 
+  wr_beat_t w_nxt;
+
+  always_comb begin
+    w_nxt = w_r;
+    if (w_load) begin
+      w_nxt.data = queue_data_r[rd_ptr_r[PTR_W-1:0]];
+      w_nxt.strb = (killed_r || i_kill) ? '0 : queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][STRB_W:1];
+      w_nxt.last = queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][0];
+    end else if (i_kill && w_valid_r && !w_committed && aw_valid_r) begin
+      w_nxt.strb = '0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
+      wr_ptr_r  <= '0;
+      rd_ptr_r  <= '0;
       w_valid_r <= 1'b0;
-      w_r <= '0;
     end else begin
       if (i_kill) begin
         wr_ptr_r <= keep_ptr;
@@ -503,19 +518,26 @@ module tmc_clane_pack
       if (w_load) begin
         rd_ptr_r  <= rd_ptr_r + 1'b1;
         w_valid_r <= 1'b1;
-        w_r.data  <= queue_data_r[rd_ptr_r[PTR_W-1:0]];
-        w_r.strb  <= (killed_r || i_kill) ? '0 : queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][STRB_W:1];
-        w_r.last  <= queue_ctrl_r[rd_ptr_r[PTR_W-1:0]][0];
       end else if (i_kill && w_valid_r && !w_committed) begin
-        if (aw_valid_r) begin
-          w_r.strb <= '0;
-        end else begin
+        if (!aw_valid_r) begin
           rd_ptr_r  <= rd_ptr_r - 1'b1;
           w_valid_r <= 1'b0;
         end
       end else if (w_take) begin
         w_valid_r <= 1'b0;
       end
+    end
+  end
+
+  // The port copy holds through its twin, so its flops drive the port
+  // inverter alone. The attributes on both keep synthesis from joining them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_r <= '0;
+      w_port_r <= '0;
+    end else begin
+      w_r <= w_nxt;
+      w_port_r <= w_nxt;
     end
   end
 
@@ -549,7 +571,7 @@ module tmc_clane_pack
   assign o_wr_aw.addr = {aw_addr_r, BEAT_OFS_W'(0)};
   assign o_wr_aw.beats_m1 = aw_beats_m1_r;
   assign o_wr_w_valid = w_committed;
-  assign o_wr_w = w_r;
+  assign o_wr_w = w_port_r;
 
   // The room and push checks of a chunk are worked out as it is loaded, from
   // the room and fill that the chunk before leaves, to keep them off the ready
@@ -618,6 +640,9 @@ module tmc_clane_pack
     o_wr_aw_valid && !i_wr_aw_ready |=> o_wr_aw_valid && $stable(
       o_wr_aw
   ));
+
+  a_w_port_twin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_port_r == w_r);
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
