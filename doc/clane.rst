@@ -319,3 +319,41 @@ Unit                 Cells    Slack (ps)   Worst path
 ``tmc_clane_fillq``  1,974    1,325        clock to the RAM wrapper, in a run
                                            that kept the wrapper as a box
 ===================  =======  ===========  ==========================================
+
+Port copies
+~~~~~~~~~~~
+
+The done report and the packer's output register drive their lane ports
+from copies of their own (``done_port_r`` and ``w_port_r``). The flip-flops
+of the library have an inverting output only, and synthesis keeps the
+polarity of every register, so a register that drives a port is followed by
+an inverter. A copy loads the same value as its twin (``done_r``, ``w_r``)
+and holds through the twin's output, so its flip-flop drives that inverter
+and nothing else. Both registers of a pair carry the ``keep`` attribute,
+without which synthesis joins them, and the assertions ``a_done_port_twin``
+and ``a_w_port_twin`` check that the two are equal in every cycle.
+
+In the synthesis of the whole top each lane port gets a budget from the
+tightest of the lane's four places in ``tmc_top``. The table gives the
+slack of the two segments by the estimate of ``make synth``, on the RTL of
+the release (commit 1ebbc60) and on that of commit 0733f50, which adds the
+copies.
+
+===============================  ========  ===============
+Segment                          1ebbc60   0733f50
+===============================  ========  ===============
+done report to ``o_done``        -4 ps     1 ps or more
+output register to ``o_wr_w``    -2 ps     1 ps or more
+whole top                        -16 ps    6 ps
+===============================  ========  ===============
+
+The estimate lists only the four latest register-to-port paths of the lane.
+At commit 0733f50 all four are on the error report (``err_out_r`` to
+``o_err``, 0 to 1 ps), so both copied segments have at least 1 ps to spare.
+The latest path of the whole top is then in the job table, and the latest
+inside the lane runs from the selector's anchor into the head registers of
+the match measure (43 ps). Note that the slack of the whole top moves by
+tens of picoseconds with small changes of the lane that leave its own paths
+alone. Other builds of the same change, with the error report copied as
+well or with the attribute on the blocks instead of the registers, were not
+committed and ended between -67 ps and 9 ps.

@@ -125,6 +125,10 @@ The valid of the read beat register in ``tmc_top`` is held inverted
 output only, and synthesis keeps the polarity of every register, so a
 register that drives a port directly is followed by an inverter. Held
 inverted, the valid reaches the lane inputs straight from the flip-flops.
+The compression lane drives its done report and its write beats from copies
+of their registers that hold through their twins, so the flip-flop in front
+of each port inverter drives that inverter alone (see Compression lane, Port
+copies).
 
 Synthesis results
 -----------------
