@@ -55,6 +55,9 @@ package tmc_tests_pkg;
   `include "test_fill_stop.svh"
   `include "test_fill_reset.svh"
   `include "test_fill_read.svh"
+  `include "test_lane_base.svh"
+  `include "test_lane_mix.svh"
+  `include "test_lane_stops.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -200,6 +203,14 @@ package tmc_tests_pkg;
       end
       "fill_read": begin
         test_fill_read test = new(env);
+        return test;
+      end
+      "lane_mix": begin
+        test_lane_mix test = new(env);
+        return test;
+      end
+      "lane_stops": begin
+        test_lane_stops test = new(env);
         return test;
       end
       default: return null;
