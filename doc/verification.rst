@@ -305,6 +305,8 @@ compression lane, with abort, drain, descriptor   ``fill_reset``
 read halts, lanes out of service and reset
 read errors on source bursts beside the other     ``fill_read``, ``axi_err``
 job of a lane, under full read interleaving
+every compression ending on all lanes and both    ``lane_mix``, ``lane_stops``
+page slots at once, with long write holds
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
