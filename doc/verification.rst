@@ -312,6 +312,16 @@ page slots at once, with long write holds
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
 fault hooks, described below.
 
+The ports do not show a lane's done report, so ``lane_mix`` and
+``lane_stops`` take a job's last page beat or last output burst in its place
+and print how many pairs of jobs ended within 4 and within 16 cycles of each
+other. In the simulator on the seed of its row, ``lane_mix`` had 6 such pairs
+on different read IDs within 4 cycles, and one pair on one read ID (the two
+page slots of a lane) within 16 cycles. Both tests pass in the simulator on
+the seeds of their rows (26 and 27) and on seeds 1 to 3, and in Verilator
+5.052 on the seeds of their rows. On one core in the simulator the rows took
+33 s and 40 s.
+
 Injected RAM errors
 ~~~~~~~~~~~~~~~~~~~
 
