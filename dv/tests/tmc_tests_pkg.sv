@@ -57,6 +57,9 @@ package tmc_tests_pkg;
   `include "test_fill_read.svh"
   `include "test_parse_pairs.svh"
   `include "test_parse_bounds.svh"
+  `include "test_lane_base.svh"
+  `include "test_lane_mix.svh"
+  `include "test_lane_stops.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -210,6 +213,14 @@ package tmc_tests_pkg;
       end
       "parse_bounds": begin
         test_parse_bounds test = new(env);
+        return test;
+      end
+      "lane_mix": begin
+        test_lane_mix test = new(env);
+        return test;
+      end
+      "lane_stops": begin
+        test_lane_stops test = new(env);
         return test;
       end
       default: return null;
