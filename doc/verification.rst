@@ -273,9 +273,10 @@ register reset values and APB access rules        ``regs``, ``reset``, ``rand_in
 queue setup, enable, doorbell limits              ``regs``, every traffic test
 byte-mode and word-mode compression               ``smoke``, ``corpus``, ``corners``,
                                                   ``throughput``, ``ratio``
-decompression of any conforming encoder           ``lz4_decomp``, ``corners``
+decompression of any conforming encoder           ``lz4_decomp``, ``corners``,
+                                                  ``parse_pairs``
 decode causes and CRC checks                      ``detect``, ``decode_causes``,
-                                                  ``crc_check``
+                                                  ``crc_check``, ``parse_bounds``
 pattern pages and the output limit                ``corners``, ``corpus``
 descriptor checks                                 ``desc_err``
 AXI error responses                               ``axi_err``, ``verify``
@@ -305,10 +306,22 @@ compression lane, with abort, drain, descriptor   ``fill_reset``
 read halts, lanes out of service and reset
 read errors on source bursts beside the other     ``fill_read``, ``axi_err``
 job of a lane, under full read interleaving
+every compression ending on all lanes and both    ``lane_mix``, ``lane_stops``
+page slots at once, with long write holds
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
 fault hooks, described below.
+
+The ports do not show a lane's done report, so ``lane_mix`` and
+``lane_stops`` take a job's last page beat or last output burst in its place
+and print how many pairs of jobs ended within 4 and within 16 cycles of each
+other. In the simulator on the seed of its row, ``lane_mix`` had 6 such pairs
+on different read IDs within 4 cycles, and one pair on one read ID (the two
+page slots of a lane) within 16 cycles. Both tests pass in the simulator on
+the seeds of their rows (26 and 27) and on seeds 1 to 3, and in Verilator
+5.052 on the seeds of their rows. On one core in the simulator the rows took
+33 s and 40 s.
 
 Injected RAM errors
 ~~~~~~~~~~~~~~~~~~~
@@ -950,3 +963,40 @@ Verilator run of ``top_drain``, ``top_random_1`` to
 ``top_random_4`` and ``top_rand_init`` on 4dc2279, whose build was stopped
 before it finished. Whether the fill assertion depends on two-state or random
 initial values was therefore not checked by these sweeps.
+
+Decompression parser corners
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``parse_pairs`` and ``parse_bounds`` aim at the parser's input window. A slip
+in the literal chunking, in the merge of a new beat into the window or in the
+decode of two sequences in one cycle would show as a wrong byte, a wrong cause
+or a hang on some mix of run length, match length and beat position. Both
+rows were run on the release RTL with ``make test-top ONLY=top_parse_
+JOBS=2`` and ``make test-top-verilator ONLY=top_parse_``, at a load of 40 to
+80 on 8 cores. The CPU times are those of one run of each row alone.
+
+====================  ========  ==========  ==================  =================  ==========
+Test                  Jobs      Cycles      Simulator CPU (s)   Verilator CPU (s)  Verdict
+====================  ========  ==========  ==================  =================  ==========
+``top_parse_pairs``   140       21,543      29                  14                 pass
+``top_parse_bounds``  162       12,805      25                  8                  pass
+====================  ========  ==========  ==================  =================  ==========
+
+The cycle counts are the simulator's. Verilator draws other memory delays
+from the same seed and took 21,611 and 12,859 cycles. The tests' own checks
+were each tried once with a fault planted in the test. A wrong expected cause
+for the streams that end before the offset gave 16 errors, one for each
+literal length, and one flipped byte in an expected page made the model
+predict ``CRC_ERR`` for it, which the test reported.
+
+With the parser of commit 3b59c82, which chooses each step apart from its
+checks and registers the literal chunk, both rows and ``corners``,
+``decode_causes`` and ``lz4_decomp`` pass in both simulators, with the same
+cycle counts as on the release RTL.
+
+Four faults of the mutant table in the decompression lane were applied to a
+copy and run against both rows in the simulator. M14 (``tmc_dibuf``) and M25
+(``tmc_dsegq``) fail both rows on RTL assertions. M27 (``tmc_dcopy``) fails
+``parse_pairs`` on wrong page CRCs and ``parse_bounds`` on an RTL assertion
+alone, because the output of a failed job is undefined. M10, which holds the
+lane's stop flag, passes both rows, which never stop a lane.
