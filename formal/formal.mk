@@ -41,11 +41,16 @@ FORMAL_HOLD = python3 $(CURDIR)/dv/regress.py --hold $(if $(filter $1,$(FORMAL_L
 
 formal: formal-proofs formal-sim
 
-formal-proofs: $(filter $(FORMAL_LONG),$(FORMAL_TASK_TARGETS)) $(FORMAL_TASK_TARGETS)
+formal-proofs: $(filter $(FORMAL_LONG),$(FORMAL_TASK_TARGETS)) $(FORMAL_TASK_TARGETS) \
+	$(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-sim: $(FORMAL_SIM_TARGETS)
 
 $(foreach proof,$(FORMAL_PROOFS),$(eval formal-$(proof): $(filter formal-$(proof).%,$(FORMAL_TASK_TARGETS))))
+
+# a proof file in which no task is found fails rather than proving nothing
+$(foreach proof,$(FORMAL_PROOFS),$(if $(call formal_tasks,$(proof)),,$(eval formal-$(proof): ; \
+	@echo "formal/$(proof).sby: no task found"; exit 1)))
 
 # One task to each sby call, on one process, so that the time limit of a task
 # counts only its own run. abc stalls on a long TMPDIR, so proofs run with the
