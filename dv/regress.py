@@ -49,7 +49,10 @@ class Slots:
         return None
 
     # A long job looks for a free slot twenty times as often as a short one,
-    # so that it takes a freed slot ahead of them.
+    # so that it takes a freed slot ahead of them. A thread that frees a slot
+    # waits longer than one look before it can take one again, because it
+    # would otherwise take its own slot back at once, and a step that has
+    # many jobs would keep its slots until it ends.
     @contextlib.contextmanager
     def hold(self, long=False):
         handle = None
@@ -57,11 +60,12 @@ class Slots:
             while self.count and not handle:
                 handle = self.take()
                 if not handle:
-                    time.sleep(0.05 if long else 1.0)
+                    time.sleep(0.01 if long else 0.2)
             yield
         finally:
             if handle:
                 handle.close()
+                time.sleep(0.3)
 
 
 SLOTS = Slots(os.environ.get('JOB_SLOTS', ''))
