@@ -36,9 +36,11 @@ harness and run in the simulator by the testbenches in ``formal/sim/``.
 Running
 -------
 
-``make formal`` runs every ``.sby`` file and then the nine simulation
-testbenches. ``make formal-NAME`` runs the proofs of ``formal/NAME.sby``
-alone. It fails when a proof ends in anything other than a pass (a
+``make formal`` runs the proof tasks of every ``.sby`` file (all of them, or
+those that ``formal/formal.mk`` names for the file) and the nine simulation
+testbenches, each as a make target of its own. ``make formal-NAME`` runs the
+tasks of ``formal/NAME.sby`` alone, and ``make formal-NAME.TASK`` one of
+them. It fails when a proof ends in anything other than a pass (a
 failed assertion, an undecided induction or a tool error) and when a
 testbench fails an assertion or follows too few tokens. ``make formal-proofs``
 and ``make formal-sim`` run the two halves alone. Results and traces are
@@ -348,14 +350,17 @@ after its job halts never acts. The cover task reaches a line of the second
 slot, an odd beat pushed after its job stopped, a dropped even beat, an odd
 beat held back after its job halted, and reset with an even beat staged.
 
-Run times on the shared eight-core machine, one target at a time. The tasks
-of one ``.sby`` file run side by side, and a time limit counts from the
-start of its task, front end included. Under ``make -j`` a task also waits
-for a job slot within its limit. The induction tasks of both decompression
-proof files and of the completion writer therefore have 1,800 s, although
-the page task's induction step alone took 128 s. In a CI run with formal on
-four make jobs beside the test and coverage steps, the page and line tasks
-waited about twelve minutes for job slots and ran past a 900 s limit.
+Run times on the shared eight-core machine, one target at a time, from
+when the tasks of one ``.sby`` file ran side by side in one ``sby`` call. A
+time limit counts from the start of its task, front end included, and a task
+then also waited within its limit for make's job slots. In a CI run with
+formal on four make jobs beside the test and coverage steps, the page and
+line tasks waited about twelve minutes and ran past a 900 s limit. The
+induction tasks of both decompression proof files and of the completion
+writer therefore have 1,800 s, although the page task's induction step alone
+took 128 s. Each task now runs in its own ``sby`` call on one process, so a
+wait for a job slot no longer counts against its limit. Its time in CI on two
+cores is given under Continuous integration in ``doc/verification.rst``.
 
 ==========================  ==============================================
 Target                      Time

@@ -532,9 +532,18 @@ not run. ``verilator_coverage`` merges the data of every run, and
 number of builds and runs at once (the number of cores by default). The
 top-level build is started first and compiles with all of them, while the
 unit testbenches build on one job each. A row is queued only once its binary
-exists, so no job waits on a build. The ``top_detect`` total row adds up the
-logs of its parts from this run. ``make coverage-report`` prints the figures
-again from the data of the last run.
+exists, so no job waits on a build. ``make coverage-report`` prints the
+figures again from the data of the last run.
+
+The target rows run on fewer pages here than in ``make test``, which measures
+the targets on the full rows. Each ``detect`` part runs on its first 500
+pages, 2,000 of the 20,000 in all, and ``throughput`` and ``ratio`` run on
+128 of their 512 pages, with their targets still checked. The ``top_detect``
+total, which needs all 20,000 pages, is listed as not run. In the coverage
+build the full rows took about 35 CPU-minutes (``detect``) and 9
+(``throughput``). On the release RTL the short rows reached 878 of the 884
+line points, one fewer than the full rows, and the same 1,142 branch points
+and 137 bins (CI runs at commits abe078c and 42b5a85).
 
 Verilator places a line point on every statement block and a branch point on
 each arm of every ``if`` and ``case``. A point counts as hit when any
@@ -650,78 +659,74 @@ Continuous integration
 
 ``make ci`` runs ``dv/ci.sh``. It builds the model and DPI libraries once and
 then runs the six steps side by side, each into its own log in ``build/ci``.
-Test and coverage start together and share one job slot per core. Every
-simulation, coverage build and coverage run holds a slot while it runs (a
-lock file in the folder that ``JOB_SLOTS`` names), so the two steps keep
-every core busy and neither waits for the other to end. Coverage starts its
-top-level build at once, compiling on half of the cores and holding no slot,
-because that build and the longest coverage run after it form the longest
-chain of the run. A long row (``throughput``, ``ratio`` and the ``detect``
-rows) looks for a free slot twenty times as often as a short one, so it takes
-a freed slot first. Formal (``make -j6 formal``) starts at the same time, and
-lint, elab and mutants (two jobs) run one after another beside it, all
-outside the slots.
+The steps share one job slot per core, as ``nproc`` counts them. A slot is a
+lock file in the folder that ``JOB_SLOTS`` names, and every simulation of the
+test step, every coverage build and run, every proof task and simulation
+twin and every mutant copy holds one while it runs (``dv/regress.py --hold``
+runs a command of another step in a slot). The steps together therefore keep
+to one job a core on any machine, and none waits for another to end. The
+coverage build of the top level holds no slot. It starts at once and
+compiles on every core, because it and the coverage runs after it form the
+longest chain of the run. Lint and elab take under a minute together and
+hold no slot either. The long rows (``throughput``, ``ratio`` and the
+``detect`` rows) and the longest proof tasks (``FORMAL_LONG`` in
+``formal/formal.mk``) look for a free slot twenty times as often as other
+jobs, so they take a freed slot first.
 
-Each step keeps its own exit code and time. Once all have ended, the logs
-are printed in step order, each followed by ``STEP PASS`` or ``STEP FAIL``.
-Lint, elab and formal count one each. Test, coverage and mutants add the counts
-of their own last line, and such a step fails when that line is missing. The
-run ends with ``N passed, N failed``.
+Each proof task is a make target of its own (``formal-ddecode.op``, for
+example) and runs in its own ``sby`` call on one process. ``make formal``
+runs them with one make job a core. A task's time limit therefore counts
+only its own run, and not a wait for a slot or for the other tasks of its
+file.
 
-One run of ``.ci/run`` in a clean clone with an empty ``HOME``, at commit
-9fd6054, took 22 minutes 1 second on 8 cores, with every step passing and
-``148 passed, 1 failed`` (the one is ``ram_1r1w`` in Verilator, a known
-failure). Nothing else ran on the machine, and the load average reached 43
-while formal, test and coverage overlapped.
+Each step keeps its own exit code, wall time and CPU time (that of its
+processes once they have ended). Once all have ended, the logs are printed in
+step order, each followed by ``STEP PASS`` or ``STEP FAIL``. Lint, elab and
+formal count one each. Test, coverage and mutants add the counts of their own
+last line, and such a step fails when that line is missing. The run ends
+with its wall and CPU time and ``N passed, N failed``.
 
-========  ==========  ==================================================
-Step      Wall time   Longest part
-========  ==========  ==================================================
-lint      97 s
-elab      8 s
-formal    962 s       ``ddecode`` page task, about 16 minutes from its
-                      start, waits for make job slots included
-test      747 s       ``top_detect_1`` 476 s
-coverage  1,319 s     top-level build 920 s, then ``top_detect_2`` 364 s
-                      and ``top_throughput`` 335 s
-mutants   189 s
-========  ==========  ==================================================
+A CI machine may have two cores, and a run of ``.ci/run`` must end within 90
+minutes there. The run was timed in a clean clone with an empty ``HOME`` on
+two cores that nothing else used::
 
-The release was run the same way at commit 42b5a85 (RTL of commit 1ebbc60).
-It took 29 minutes 48 seconds on 8 cores, with every step passing and ``160
-passed, 1 failed`` (again ``ram_1r1w`` in Verilator). Coverage reached 879
-of 884 line points (99.4%) and 1,142 of 1,154 branch points (99.0%), and 137
-of the 209 bins were hit, each empty bin with its reason. Two syntheses of
-single units ran beside it at a lowered priority during its first quarter of
-an hour. The steps took 172 s (lint), 12 s (elab), 1,613 s (formal, last
-the cover task of ``formal-disp``), 940 s (test, longest ``top_detect_4`` at
-557 s), 1,784 s (coverage, top-level build 1,172 s) and 238 s (mutants). A
-run before it, at commit 7585f8d, failed formal because the read path proof
-still named the ``fakeregfile_128x64`` model, which the change of tiling had
-removed. Commit 42b5a85 dropped it.
+   env -i PATH="$PATH" HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run
 
-An earlier run of the same kind, before the top-level coverage build started
-at once and before formal ran beside the other long steps, took 30 minutes
-53 seconds. Its top-level coverage build waited 18 minutes for a job slot.
-The longest parts of the steps were also run alone after that run, at a load
-average of 1 to 4 unless given.
+At commit 9e9e16b it took 57 minutes 17 seconds, with every step passing and
+``167 passed, 1 failed`` (the one is ``ram_1r1w`` in Verilator, a known
+failure). The steps used 112 CPU-minutes in all, so the two cores were busy
+for nearly the whole run. A run at commit abe078c, before four top-level
+rows were added, took 58 minutes 41 seconds and 114 CPU-minutes.
 
-================  ==================================  ==========
-Step              Part                                Wall time
-================  ==================================  ==========
-lint              ``make lint``                       34 s
-formal            AXI read engine proof               138 s
-formal            ``ddecode`` page task, induction    128 s
-                  step alone (``doc/formal.rst``)
-test              ``top_throughput``                  69 s
-test              ``top_detect_1``                    104 s
-coverage          top-level build, ``-j 4``, load     308 s
-                  average about 10
-coverage          ``top_throughput``                  423 s
-================  ==================================  ==========
+========  =========  ========  ================================================
+Step      Wall time  CPU time  Longest part
+========  =========  ========  ================================================
+lint      46 s       22 s
+elab      3 s        1 s
+formal    3,435 s    1,643 s   ``axi_rd`` counts task, 373 s
+test      3,171 s    1,908 s   ``top_detect_1``, 251 s
+coverage  3,111 s    3,086 s   top-level build, 946 s, then ``top_fill_read``,
+                               73 s
+mutants   3,121 s    116 s
+========  =========  ========  ================================================
 
-The longest chain of CI is therefore the coverage build of the top level
-followed by its longest run, about 12 minutes on an idle machine.
+The step times overlap, because the steps run side by side, and each
+includes the waits of its jobs for a slot. In that run a thread that freed a
+slot took it back at once, so the coverage rows kept both slots once they
+started. The last unit row of the test step and most proof tasks and mutants
+waited for them, which is why those steps end late. A thread now waits
+0.3 s after it frees a slot, and a short job looks for one every 0.2 s. This
+was not timed on two cores. The longest proof task took 373 s against its
+limit of 1,800 s. Coverage reached 882 of 888 line points (99.3%) and 1,148
+of 1,160 branch points (99.0%), and 137 of the 209 bins were hit, each empty
+bin with its reason.
+
+Before this schedule, formal ran on six make jobs and mutants on two beside
+test and coverage, outside the slots, and the tasks of one proof file
+started together in one ``sby`` call. The coverage step ran the target rows
+in full. The release was run that way at commit 42b5a85 (RTL of commit
+1ebbc60) and took 29 minutes 48 seconds on 8 cores, with every step passing
+and ``160 passed, 1 failed``. That schedule was not timed on two cores.
 
 Results
 -------
