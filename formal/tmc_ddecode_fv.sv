@@ -505,6 +505,13 @@ module tmc_ddecode_fv
                  : (state_r == JS_DRAIN || u_dparse.state_r == PARSE_IDLE
                     || u_dparse.state_r == PARSE_DONE || u_dparse.state_r == PARSE_ERROR)));
 
+  l_parse_chunk :
+  assert property (@(posedge i_clk)
+    !i_rst_n || u_dparse.state_r == PARSE_ERROR
+    || 32'(u_dparse.chunk_r) == ((32'(u_dparse.run_r) < 32'(u_dparse.avail_r))
+        ? ((32'(u_dparse.run_r) < LIT_BYTES) ? 32'(u_dparse.run_r) : LIT_BYTES)
+        : ((32'(u_dparse.avail_r) < LIT_BYTES) ? 32'(u_dparse.avail_r) : LIT_BYTES)));
+
   l_queue_lens :
   assert property (@(posedge i_clk) !i_rst_n || lens_nonzero);
 

@@ -161,7 +161,10 @@ module tmc_dparse
   // extension bytes and literal runs
   logic        [       RUN_W-1:0] run_sum;
   logic        [      CALC_W-1:0] ext_run;
-  logic        [             4:0] lit_chunk;
+  logic        [             4:0] chunk_r;
+  logic        [             4:0] chunk_nxt;
+  logic                           token_starved;
+  logic                           token_last;
   logic        [            15:0] off_here;
 
   // The window is kept with the token in byte 0, so decoding starts from a
@@ -251,15 +254,6 @@ module tmc_dparse
                  ? RUN_MAX : run_r + RUN_W'(peek[0]);
   assign ext_run = CALC_W'(run_sum);
   assign off_here = {peek[1], peek[0]};
-  always_comb begin
-    lit_chunk = 5'(LIT_BYTES);
-    if (CALC_W'(run_r) < CALC_W'(lit_chunk)) begin
-      lit_chunk = 5'(run_r);
-    end
-    if (7'(avail_r) < 7'(lit_chunk)) begin
-      lit_chunk = 5'(avail_r);
-    end
-  end
 
   function automatic dseg_t lit_seg(input logic [7:0] bytes[PEEK_BYTES], input int unsigned first,
                                     input logic [4:0] count);
@@ -288,11 +282,9 @@ module tmc_dparse
     state_nxt = state_r;
     ip_nxt = ip_r;
     rem_nxt = rem_r;
-    made = MADE_NONE;
     run_nxt = run_r;
     offset_nxt = offset_r;
     match_nibble_nxt = match_nibble_r;
-    step = STEP_NONE;
     bchk_nxt = 1'b0;
     err = 1'b0;
     cause = CAUSE_NONE;
@@ -316,18 +308,15 @@ module tmc_dparse
           if (rem_clip == '0) begin
             err   = 1'b1;
             cause = CAUSE_END_OF_BLOCK;
-          end else if (avail_r == '0) begin
-            starved = 1'b1;
-          end else if (7'(avail_r) < 7'((CLIP_W'(need_a) < rem_clip) ? CLIP_W'(need_a) : rem_clip)) begin
+          end else if (token_starved) begin
             starved = 1'b1;
           end else if (lit_a == 4'd15) begin
             match_nibble_nxt = mat_a;
+            run_nxt = (peek[1] == 8'hff) ? RUN_W'(15 + 255) : RUN_W'(15) + RUN_W'(peek[1]);
             if (rem_clip == CLIP_W'(1)) begin
               err   = 1'b1;
               cause = CAUSE_TRUNCATED;
             end else if (peek[1] == 8'hff) begin
-              step = STEP_PAIR;
-              run_nxt = RUN_W'(15 + 255);
               state_nxt = PS_LIT_EXT;
             end else if (CLIP_W'(15) + CLIP_W'(peek[1]) > room_clip) begin
               err   = 1'b1;
@@ -336,8 +325,6 @@ module tmc_dparse
               err   = 1'b1;
               cause = CAUSE_IN_OVERRUN;
             end else begin
-              step = STEP_PAIR;
-              run_nxt = RUN_W'(15) + RUN_W'(peek[1]);
               state_nxt = PS_LITERALS;
             end
           end else if (CLIP_W'(lit_a) > room_clip) begin
@@ -348,8 +335,6 @@ module tmc_dparse
             cause = CAUSE_IN_OVERRUN;
           end else if (CLIP_W'(1) + CLIP_W'(lit_a) == rem_clip) begin
             // last sequence, literals only
-            step = STEP_LAST;
-            made = MADE_LITS;
             if (lit_a != '0) begin
               o_push_count  = 3'd1;
               o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
@@ -371,8 +356,6 @@ module tmc_dparse
               err   = 1'b1;
               cause = CAUSE_TRUNCATED;
             end else begin
-              step = STEP_ONE;
-              made = MADE_LITS;
               offset_nxt = off_a;
               run_nxt = RUN_W'(15 + MIN_MATCH);
               state_nxt = PS_MATCH_EXT;
@@ -398,15 +381,8 @@ module tmc_dparse
             o_push_seg[1] = (lit_a != '0) ? seg_a_match : seg_b_first;
             o_push_seg[2] = (lit_a != '0) ? seg_b_first : seg_b_second;
             o_push_seg[3] = seg_b_second;
-            o_push_count  = take_b ? count_two : count_one;
-            if (take_b) begin
-              step     = STEP_TWO;
-              bchk_nxt = 1'b1;
-              made     = MADE_TWO;
-            end else begin
-              step = STEP_ONE;
-              made = MADE_ONE;
-            end
+            o_push_count = take_b ? count_two : count_one;
+            bchk_nxt = take_b;
           end
         end
 
@@ -417,7 +393,6 @@ module tmc_dparse
           end else if (avail_r == '0) begin
             starved = 1'b1;
           end else begin
-            step = STEP_BYTE;
             run_nxt = run_sum;
             if (peek[0] != 8'hff) begin
               if (ext_run > room) begin
@@ -437,12 +412,10 @@ module tmc_dparse
           if (avail_r == '0) begin
             starved = 1'b1;
           end else begin
-            step = STEP_CHUNK;
-            made = MADE_CHUNK;
-            run_nxt = run_r - RUN_W'(lit_chunk);
+            run_nxt = run_r - RUN_W'(chunk_r);
             o_push_count = 3'd1;
-            o_push_seg[0] = lit_seg(peek, 0, lit_chunk);
-            if (run_r == RUN_W'(lit_chunk)) begin
+            o_push_seg[0] = lit_seg(peek, 0, chunk_r);
+            if (run_r == RUN_W'(chunk_r)) begin
               state_nxt = PS_OFFSET;
             end
           end
@@ -465,7 +438,6 @@ module tmc_dparse
             err   = 1'b1;
             cause = CAUSE_ZERO_OFFSET;
           end else if (match_nibble_r == 4'd15) begin
-            step = STEP_PAIR;
             offset_nxt = off_here;
             run_nxt = RUN_W'(15 + MIN_MATCH);
             state_nxt = PS_MATCH_EXT;
@@ -479,8 +451,6 @@ module tmc_dparse
             err   = 1'b1;
             cause = CAUSE_OUT_OVERRUN;
           end else begin
-            step = STEP_PAIR;
-            made = MADE_SHORT;
             o_push_count = 3'd1;
             o_push_seg[0] =
                 match_seg(off_here, SIZE_W'(CALC_W'(match_nibble_r) + CALC_W'(MIN_MATCH)));
@@ -495,7 +465,6 @@ module tmc_dparse
           end else if (avail_r == '0) begin
             starved = 1'b1;
           end else begin
-            step = STEP_BYTE;
             run_nxt = run_sum;
             if (peek[0] != 8'hff) begin
               if (CALC_W'(offset_r) > CALC_W'(op_r)) begin
@@ -508,7 +477,6 @@ module tmc_dparse
                 err   = 1'b1;
                 cause = CAUSE_OUT_OVERRUN;
               end else begin
-                made = MADE_RUN;
                 o_push_count = 3'd1;
                 o_push_seg[0] = match_seg(offset_r, SIZE_W'(ext_run));
                 state_nxt = PS_TOKEN;
@@ -525,14 +493,76 @@ module tmc_dparse
     // nothing is consumed or pushed by a failing step
     if (err) begin
       state_nxt = PS_ERROR;
-      step = STEP_NONE;
       o_push_count = '0;
-      ip_nxt = ip_r;
-      rem_nxt = rem_r;
-      made = MADE_NONE;
     end else begin
       ip_nxt  = ip_step[step];
       rem_nxt = rem_step[step];
+    end
+  end
+
+  // The step and the output it makes follow from the state and a few early
+  // terms, without the checks, so the window shift does not wait for them. A
+  // failing step still moves the window and the run, which are not read
+  // again once the job has failed, and err alone holds the counters.
+  assign token_starved = (avail_r == '0)
+      || (7'(avail_r) < 7'((CLIP_W'(need_a) < rem_clip) ? CLIP_W'(need_a) : rem_clip));
+  assign token_last = (CLIP_W'(1) + CLIP_W'(lit_a) == rem_clip);
+
+  always_comb begin
+    step = STEP_NONE;
+    made = MADE_NONE;
+    if (i_seg_room && !i_halt) begin
+      case (state_r)
+        PS_TOKEN: begin
+          if (!token_starved) begin
+            if (lit_a == 4'd15) begin
+              step = STEP_PAIR;
+            end else if (token_last) begin
+              step = STEP_LAST;
+              made = MADE_LITS;
+            end else if (mat_a == 4'd15) begin
+              step = STEP_ONE;
+              made = MADE_LITS;
+            end else if (take_b) begin
+              step = STEP_TWO;
+              made = MADE_TWO;
+            end else begin
+              step = STEP_ONE;
+              made = MADE_ONE;
+            end
+          end
+        end
+
+        PS_LIT_EXT: begin
+          if (avail_r != '0) begin
+            step = STEP_BYTE;
+          end
+        end
+
+        PS_LITERALS: begin
+          if (avail_r != '0) begin
+            step = STEP_CHUNK;
+            made = MADE_CHUNK;
+          end
+        end
+
+        PS_OFFSET: begin
+          if (rem_r != '0 && avail_r >= 7'd2) begin
+            step = STEP_PAIR;
+            made = (match_nibble_r == 4'd15) ? MADE_NONE : MADE_SHORT;
+          end
+        end
+
+        PS_MATCH_EXT: begin
+          if (avail_r != '0) begin
+            step = STEP_BYTE;
+            made = (peek[0] == 8'hff) ? MADE_NONE : MADE_RUN;
+          end
+        end
+
+        default: begin
+        end
+      endcase
     end
   end
 
@@ -542,7 +572,7 @@ module tmc_dparse
   assign made_bytes[MADE_LITS] = SIZE_W'(lit_a);
   assign made_bytes[MADE_ONE] = SIZE_W'(sum_a);
   assign made_bytes[MADE_TWO] = SIZE_W'(out_two);
-  assign made_bytes[MADE_CHUNK] = SIZE_W'(lit_chunk);
+  assign made_bytes[MADE_CHUNK] = SIZE_W'(chunk_r);
   assign made_bytes[MADE_SHORT] = SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
   assign made_bytes[MADE_RUN] = SIZE_W'(run_sum);
   assign made_bytes[STEPS-1] = '0;
@@ -554,8 +584,8 @@ module tmc_dparse
     end
   end
 
-  assign op_nxt = op_made[made];
-  assign room_nxt = room_made[made];
+  assign op_nxt = err ? op_r : op_made[made];
+  assign room_nxt = err ? room_r : room_made[made];
 
   // window refill, one beat once no more than a beat is held
   assign beat_take = i_beat_valid && (avail_r <= 7'(BEAT_BYTES)) && (state_r != PS_IDLE)
@@ -571,7 +601,7 @@ module tmc_dparse
   assign step_bytes[STEP_LAST] = 6'd1 + 6'(lit_a);
   assign step_bytes[STEP_ONE] = 6'd3 + 6'(lit_a);
   assign step_bytes[STEP_TWO] = bytes_two;
-  assign step_bytes[STEP_CHUNK] = 6'(lit_chunk);
+  assign step_bytes[STEP_CHUNK] = 6'(chunk_r);
   assign step_bytes[STEPS-1] = '0;
 
   always_comb begin
@@ -592,8 +622,21 @@ module tmc_dparse
     end
   end
 
-  assign consume = step_bytes[step];
-  assign avail_nxt = avail_step[step];
+  assign consume   = err ? '0 : step_bytes[step];
+  assign avail_nxt = err ? avail_base : avail_step[step];
+
+  // The literal chunk of the next cycle is formed here from the moved run and
+  // fill, so the chunk shift starts from a register. After a failing step the
+  // fill is held and the chunk is left stale, as the job has ended.
+  always_comb begin
+    chunk_nxt = 5'(LIT_BYTES);
+    if (run_nxt < RUN_W'(LIT_BYTES)) begin
+      chunk_nxt = 5'(run_nxt);
+    end
+    if (avail_step[step] < 7'(chunk_nxt)) begin
+      chunk_nxt = 5'(avail_step[step]);
+    end
+  end
 
   // A new beat lands behind the bytes still held, and the first one drops
   // the bytes before the source. Both moves are one shift of the beat from
@@ -613,7 +656,7 @@ module tmc_dparse
   assign win_last  = win_merged >> (8 * (5'd1 + 5'(lit_a)));
   assign win_one   = win_last >> 16;
   assign win_two   = win_merged >> (8 * bytes_two);
-  assign win_chunk = win_merged >> (8 * lit_chunk);
+  assign win_chunk = win_merged >> (8 * chunk_r);
 
   always_comb begin
     case (step)
@@ -644,6 +687,7 @@ module tmc_dparse
       op_r <= '0;
       room_r <= '0;
       run_r <= '0;
+      chunk_r <= '0;
       offset_r <= '0;
       match_nibble_r <= '0;
       bchk_r <= 1'b0;
@@ -660,6 +704,7 @@ module tmc_dparse
       op_r <= '0;
       room_r <= i_page_size;
       run_r <= '0;
+      chunk_r <= '0;
       offset_r <= '0;
       match_nibble_r <= '0;
       bchk_r <= 1'b0;
@@ -675,6 +720,7 @@ module tmc_dparse
       op_r <= op_nxt;
       room_r <= room_nxt;
       run_r <= run_nxt;
+      chunk_r <= chunk_nxt;
       offset_r <= offset_nxt;
       match_nibble_r <= match_nibble_nxt;
       bchk_r <= bchk_nxt;
@@ -726,6 +772,16 @@ module tmc_dparse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (state_r inside {PS_TOKEN, PS_LIT_EXT, PS_LITERALS, PS_MATCH_EXT}) && i_seg_room && !i_halt
     && !starved && !err |-> consume != '0);
+
+  a_chunk_is_min :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != PS_ERROR |-> 32'(chunk_r) == ((32'(run_r) < 32'(avail_r))
+        ? ((32'(run_r) < LIT_BYTES) ? 32'(run_r) : LIT_BYTES)
+        : ((32'(avail_r) < LIT_BYTES) ? 32'(avail_r) : LIT_BYTES)));
+
+  a_step_without_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    err |-> o_push_count == '0 && ip_nxt == ip_r && avail_nxt == avail_base);
 
   a_done_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
