@@ -117,6 +117,17 @@ Run lengths saturate at 17 bits, above any page. A step that fails consumes
 nothing and pushes nothing. Each cycle that is not waiting for input or for
 queue room consumes at least one byte.
 
+The step of a cycle is chosen apart from its checks. The kind of step, the
+input bytes it takes and the output bytes it makes follow from the state,
+the token nibbles, the bytes held, the input left and the judgement of the
+second sequence. They steer the window shift and the position counters
+without waiting for the checks, whose only result is whether the step fails.
+A failing step holds the positions, the room and the fill, and pushes
+nothing. Its window and run length may still move, because neither is read
+again once the job has failed. The literal chunk (the least of 16, the run
+left and the bytes held) is formed from the next run and fill one cycle
+ahead and held in a register, so the chunk shift starts from a register.
+
 The parser pushes up to four segments a cycle. A literal segment carries up
 to 16 bytes and a match segment its offset and length. The queue holds the
 pushes of one cycle in a register before it writes them, and it marks a
