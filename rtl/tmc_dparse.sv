@@ -99,6 +99,8 @@ module tmc_dparse
   logic        [             3:0] match_nibble_nxt;
   logic        [       RUN_W-1:0] run_r;
   logic        [       RUN_W-1:0] run_nxt;
+  logic        [       RUN_W-1:0] run_step         [        STEPS];
+  logic        [             4:0] chunk_step       [        STEPS];
   logic        [    OFFSET_W-1:0] offset_r;
   logic        [    OFFSET_W-1:0] offset_nxt;
 
@@ -125,7 +127,8 @@ module tmc_dparse
   logic        [             3:0] lit_a;
   logic        [             3:0] mat_a;
   logic        [            15:0] off_a;
-  logic        [      CALC_W-1:0] op_lit_a;
+  logic                           off_zero_at      [NIBBLE_VALUES];
+  logic                           off_begin_at     [NIBBLE_VALUES];
   logic        [             5:0] need_a;
 
   // sequence b behind it
@@ -152,6 +155,7 @@ module tmc_dparse
   dseg_t                          seg_b_second;
   logic        [PUSH_COUNT_W-1:0] count_one;
   logic        [PUSH_COUNT_W-1:0] count_two;
+  logic        [PUSH_COUNT_W-1:0] push_count;
   logic                           bchk_r;
   logic                           bchk_nxt;
   logic        [    OFFSET_W-1:0] bchk_off_r;
@@ -188,7 +192,6 @@ module tmc_dparse
   // kept in a register, so no adder over op sits in the token step.
   assign room = CALC_W'(room_r);
   assign sum_a = 6'(lit_a) + 6'(mat_a) + 6'(MIN_MATCH);
-  assign op_lit_a = CALC_W'(op_r) + CALC_W'(lit_a);
   assign need_a = (lit_a == 4'd15) ? 6'd2 : 6'd3 + 6'(lit_a);
 
   // token step, sequence b
@@ -234,6 +237,17 @@ module tmc_dparse
   assign take_b = (lit_a != 4'd15) && take_b_at[lit_a];
   assign bytes_two = bytes_two_at[lit_a];
   assign out_two = 7'(lens_two_at[lit_a]) + 7'(mat_a) + 7'(2 * MIN_MATCH);
+
+  // The offset of sequence a is checked for every literal count as well, so
+  // the compare with the output position does not wait for the byte select.
+  always_comb begin
+    logic [15:0] offset;
+    for (int j = 0; j < NIBBLE_VALUES; j++) begin
+      offset = {peek[2+j], peek[1+j]};
+      off_zero_at[j] = (offset == '0);
+      off_begin_at[j] = CALC_W'(offset) > CALC_W'(op_r) + CALC_W'(j);
+    end
+  end
 
   // segments of a whole sequence a and of sequence b
   assign seg_a_match = match_seg(off_a, SIZE_W'(CALC_W'(mat_a) + CALC_W'(MIN_MATCH)));
@@ -282,17 +296,12 @@ module tmc_dparse
     state_nxt = state_r;
     ip_nxt = ip_r;
     rem_nxt = rem_r;
-    run_nxt = run_r;
     offset_nxt = offset_r;
     match_nibble_nxt = match_nibble_r;
     bchk_nxt = 1'b0;
     err = 1'b0;
     cause = CAUSE_NONE;
     starved = 1'b0;
-    o_push_count = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      o_push_seg[s] = '0;
-    end
 
     if (late_err) begin
 
@@ -312,7 +321,6 @@ module tmc_dparse
             starved = 1'b1;
           end else if (lit_a == 4'd15) begin
             match_nibble_nxt = mat_a;
-            run_nxt = (peek[1] == 8'hff) ? RUN_W'(15 + 255) : RUN_W'(15) + RUN_W'(peek[1]);
             if (rem_clip == CLIP_W'(1)) begin
               err   = 1'b1;
               cause = CAUSE_TRUNCATED;
@@ -335,10 +343,6 @@ module tmc_dparse
             cause = CAUSE_IN_OVERRUN;
           end else if (CLIP_W'(1) + CLIP_W'(lit_a) == rem_clip) begin
             // last sequence, literals only
-            if (lit_a != '0) begin
-              o_push_count  = 3'd1;
-              o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
-            end
             if (CLIP_W'(lit_a) == room_clip) begin
               state_nxt = PS_DONE;
             end else begin
@@ -348,7 +352,7 @@ module tmc_dparse
           end else if (CLIP_W'(2) + CLIP_W'(lit_a) == rem_clip) begin
             err   = 1'b1;
             cause = CAUSE_TRUNCATED;
-          end else if (off_a == '0) begin
+          end else if (off_zero_at[lit_a]) begin
             err   = 1'b1;
             cause = CAUSE_ZERO_OFFSET;
           end else if (mat_a == 4'd15) begin
@@ -357,14 +361,9 @@ module tmc_dparse
               cause = CAUSE_TRUNCATED;
             end else begin
               offset_nxt = off_a;
-              run_nxt = RUN_W'(15 + MIN_MATCH);
-              state_nxt = PS_MATCH_EXT;
-              if (lit_a != '0) begin
-                o_push_count  = 3'd1;
-                o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
-              end
+              state_nxt  = PS_MATCH_EXT;
             end
-          end else if (CALC_W'(off_a) > op_lit_a) begin
+          end else if (off_begin_at[lit_a]) begin
             err   = 1'b1;
             cause = CAUSE_OFFSET_BEGIN;
           end else if (CLIP_W'(lit_a) + CLIP_W'(MFLIMIT) > room_clip) begin
@@ -374,14 +373,6 @@ module tmc_dparse
             err   = 1'b1;
             cause = CAUSE_OUT_OVERRUN;
           end else begin
-            // Sequence b rides along when it needs no extension byte and
-            // passes its checks. Its segments sit behind a's either way, so
-            // only the count waits for that decision.
-            o_push_seg[0] = (lit_a != '0) ? lit_seg(peek, 1, 5'(lit_a)) : seg_a_match;
-            o_push_seg[1] = (lit_a != '0) ? seg_a_match : seg_b_first;
-            o_push_seg[2] = (lit_a != '0) ? seg_b_first : seg_b_second;
-            o_push_seg[3] = seg_b_second;
-            o_push_count = take_b ? count_two : count_one;
             bchk_nxt = take_b;
           end
         end
@@ -392,18 +383,15 @@ module tmc_dparse
             cause = CAUSE_TRUNCATED;
           end else if (avail_r == '0) begin
             starved = 1'b1;
-          end else begin
-            run_nxt = run_sum;
-            if (peek[0] != 8'hff) begin
-              if (ext_run > room) begin
-                err   = 1'b1;
-                cause = CAUSE_OUT_OVERRUN;
-              end else if (CALC_W'(1) + ext_run > CALC_W'(rem_r)) begin
-                err   = 1'b1;
-                cause = CAUSE_IN_OVERRUN;
-              end else begin
-                state_nxt = PS_LITERALS;
-              end
+          end else if (peek[0] != 8'hff) begin
+            if (ext_run > room) begin
+              err   = 1'b1;
+              cause = CAUSE_OUT_OVERRUN;
+            end else if (CALC_W'(1) + ext_run > CALC_W'(rem_r)) begin
+              err   = 1'b1;
+              cause = CAUSE_IN_OVERRUN;
+            end else begin
+              state_nxt = PS_LITERALS;
             end
           end
         end
@@ -411,13 +399,8 @@ module tmc_dparse
         PS_LITERALS: begin
           if (avail_r == '0) begin
             starved = 1'b1;
-          end else begin
-            run_nxt = run_r - RUN_W'(chunk_r);
-            o_push_count = 3'd1;
-            o_push_seg[0] = lit_seg(peek, 0, chunk_r);
-            if (run_r == RUN_W'(chunk_r)) begin
-              state_nxt = PS_OFFSET;
-            end
+          end else if (run_r == RUN_W'(chunk_r)) begin
+            state_nxt = PS_OFFSET;
           end
         end
 
@@ -439,8 +422,7 @@ module tmc_dparse
             cause = CAUSE_ZERO_OFFSET;
           end else if (match_nibble_r == 4'd15) begin
             offset_nxt = off_here;
-            run_nxt = RUN_W'(15 + MIN_MATCH);
-            state_nxt = PS_MATCH_EXT;
+            state_nxt  = PS_MATCH_EXT;
           end else if (CALC_W'(off_here) > CALC_W'(op_r)) begin
             err   = 1'b1;
             cause = CAUSE_OFFSET_BEGIN;
@@ -451,9 +433,6 @@ module tmc_dparse
             err   = 1'b1;
             cause = CAUSE_OUT_OVERRUN;
           end else begin
-            o_push_count = 3'd1;
-            o_push_seg[0] =
-                match_seg(off_here, SIZE_W'(CALC_W'(match_nibble_r) + CALC_W'(MIN_MATCH)));
             state_nxt = PS_TOKEN;
           end
         end
@@ -464,23 +443,18 @@ module tmc_dparse
             cause = CAUSE_TRUNCATED;
           end else if (avail_r == '0) begin
             starved = 1'b1;
-          end else begin
-            run_nxt = run_sum;
-            if (peek[0] != 8'hff) begin
-              if (CALC_W'(offset_r) > CALC_W'(op_r)) begin
-                err   = 1'b1;
-                cause = CAUSE_OFFSET_BEGIN;
-              end else if (CALC_W'(MFLIMIT) > room) begin
-                err   = 1'b1;
-                cause = CAUSE_END_OF_BLOCK;
-              end else if (ext_run + CALC_W'(LAST_LITERALS) > room) begin
-                err   = 1'b1;
-                cause = CAUSE_OUT_OVERRUN;
-              end else begin
-                o_push_count = 3'd1;
-                o_push_seg[0] = match_seg(offset_r, SIZE_W'(ext_run));
-                state_nxt = PS_TOKEN;
-              end
+          end else if (peek[0] != 8'hff) begin
+            if (CALC_W'(offset_r) > CALC_W'(op_r)) begin
+              err   = 1'b1;
+              cause = CAUSE_OFFSET_BEGIN;
+            end else if (CALC_W'(MFLIMIT) > room) begin
+              err   = 1'b1;
+              cause = CAUSE_END_OF_BLOCK;
+            end else if (ext_run + CALC_W'(LAST_LITERALS) > room) begin
+              err   = 1'b1;
+              cause = CAUSE_OUT_OVERRUN;
+            end else begin
+              state_nxt = PS_TOKEN;
             end
           end
         end
@@ -493,7 +467,6 @@ module tmc_dparse
     // nothing is consumed or pushed by a failing step
     if (err) begin
       state_nxt = PS_ERROR;
-      o_push_count = '0;
     end else begin
       ip_nxt  = ip_step[step];
       rem_nxt = rem_step[step];
@@ -566,6 +539,50 @@ module tmc_dparse
     end
   end
 
+  // Segments follow from the output the step makes. Sequence b rides along
+  // when it needs no extension byte and passes its checks, and its segments
+  // sit behind a's either way, so only the count waits for that decision.
+  always_comb begin
+    push_count = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      o_push_seg[s] = '0;
+    end
+    case (made)
+      MADE_LITS: begin
+        push_count = (lit_a != '0) ? 3'd1 : 3'd0;
+        o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
+      end
+
+      MADE_ONE, MADE_TWO: begin
+        push_count = (made == MADE_TWO) ? count_two : count_one;
+        o_push_seg[0] = (lit_a != '0) ? lit_seg(peek, 1, 5'(lit_a)) : seg_a_match;
+        o_push_seg[1] = (lit_a != '0) ? seg_a_match : seg_b_first;
+        o_push_seg[2] = (lit_a != '0) ? seg_b_first : seg_b_second;
+        o_push_seg[3] = seg_b_second;
+      end
+
+      MADE_CHUNK: begin
+        push_count = 3'd1;
+        o_push_seg[0] = lit_seg(peek, 0, chunk_r);
+      end
+
+      MADE_SHORT: begin
+        push_count = 3'd1;
+        o_push_seg[0] = match_seg(off_here, SIZE_W'(CALC_W'(match_nibble_r) + CALC_W'(MIN_MATCH)));
+      end
+
+      MADE_RUN: begin
+        push_count = 3'd1;
+        o_push_seg[0] = match_seg(offset_r, SIZE_W'(ext_run));
+      end
+
+      default: begin
+      end
+    endcase
+  end
+
+  assign o_push_count = err ? '0 : push_count;
+
   // Output position and room after each kind of step, formed beside the
   // decoding like the input position, which only picks one.
   assign made_bytes[MADE_NONE] = '0;
@@ -622,21 +639,39 @@ module tmc_dparse
     end
   end
 
-  assign consume   = err ? '0 : step_bytes[step];
+  assign consume = err ? '0 : step_bytes[step];
   assign avail_nxt = err ? avail_base : avail_step[step];
 
-  // The literal chunk of the next cycle is formed here from the moved run and
-  // fill, so the chunk shift starts from a register. After a failing step the
-  // fill is held and the chunk is left stale, as the job has ended.
+  // run length after each kind of step
+  assign run_step[STEP_NONE] = run_r;
+  assign run_step[STEP_BYTE] = run_sum;
+  assign run_step[STEP_PAIR] = (state_r != PS_TOKEN)
+      ? ((match_nibble_r == 4'd15) ? RUN_W'(15 + MIN_MATCH) : run_r)
+      : ((peek[1] == 8'hff) ? RUN_W'(15 + 255) : RUN_W'(15) + RUN_W'(peek[1]));
+  assign run_step[STEP_LAST] = run_r;
+  assign run_step[STEP_ONE] = (mat_a == 4'd15) ? RUN_W'(15 + MIN_MATCH) : run_r;
+  assign run_step[STEP_TWO] = run_r;
+  assign run_step[STEP_CHUNK] = run_r - RUN_W'(chunk_r);
+  assign run_step[STEPS-1] = run_r;
+
+  // The literal chunk of the next cycle is formed for each kind of step from
+  // the run and fill after it, so the chunk shift starts from a register.
+  // After a failing step the fill is held and the chunk is left stale, as the
+  // job has ended.
   always_comb begin
-    chunk_nxt = 5'(LIT_BYTES);
-    if (run_nxt < RUN_W'(LIT_BYTES)) begin
-      chunk_nxt = 5'(run_nxt);
-    end
-    if (avail_step[step] < 7'(chunk_nxt)) begin
-      chunk_nxt = 5'(avail_step[step]);
+    for (int k = 0; k < STEPS; k++) begin
+      chunk_step[k] = 5'(LIT_BYTES);
+      if (run_step[k] < RUN_W'(LIT_BYTES)) begin
+        chunk_step[k] = 5'(run_step[k]);
+      end
+      if (avail_step[k] < 7'(chunk_step[k])) begin
+        chunk_step[k] = 5'(avail_step[k]);
+      end
     end
   end
+
+  assign run_nxt = run_step[step];
+  assign chunk_nxt = chunk_step[step];
 
   // A new beat lands behind the bytes still held, and the first one drops
   // the bytes before the source. Both moves are one shift of the beat from
