@@ -120,13 +120,14 @@ queue room consumes at least one byte.
 The step of a cycle is chosen apart from its checks. The kind of step, the
 input bytes it takes and the output bytes it makes follow from the state,
 the token nibbles, the bytes held, the input left and the judgement of the
-second sequence. They steer the window shift and the position counters
-without waiting for the checks, whose only result is whether the step fails.
-A failing step holds the positions, the room and the fill, and pushes
-nothing. Its window and run length may still move, because neither is read
-again once the job has failed. The literal chunk (the least of 16, the run
-left and the bytes held) is formed from the next run and fill one cycle
-ahead and held in a register, so the chunk shift starts from a register.
+second sequence. They steer the window shift, the position counters and the
+segments pushed without waiting for the checks, whose only result is whether
+the step fails. A failing step holds the positions, the room and the fill,
+and its push count is zero. Its window and run length may still move,
+because neither is read again once the job has failed. The literal chunk
+(the least of 16, the run left and the bytes held) is formed from the next
+run and fill one cycle ahead and held in a register, so the chunk shift
+starts from a register.
 
 The parser pushes up to four segments a cycle. A literal segment carries up
 to 16 bytes and a match segment its offset and length. The queue holds the
@@ -137,8 +138,9 @@ The four head entries that the copy engine reads are registers. The next
 head is picked from eight entries that are ready at the start of the cycle
 (the head, the storage behind it and the held pushes), and only the pop
 count of the copy engine steers that pick. A one-hot copy of the entry count
-steers the eight entries, and the parser's room flag comes from its own
-register of stored and held entries, so neither waits for the wide mux.
+steers the eight entries, so it does not wait for the wide mux. The parser's
+room flag is kept in a register for every count of held pushes and picked by
+the held count, so the parser's push count goes straight into a register.
 
 Copy engine
 -----------

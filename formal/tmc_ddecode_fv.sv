@@ -295,6 +295,7 @@ module tmc_ddecode_fv
 
   // induction lemmas
   localparam int unsigned PTR_W = $clog2(SEGQ_DEPTH);
+  logic [2**PUSH_COUNT_W-1:0] room_expected;
 
   logic [PTR_W-1:0] head_ptr;
   logic [SEGQ_DEPTH-1:0] slot_used;
@@ -399,11 +400,17 @@ module tmc_ddecode_fv
     end
   end
 
+  always_comb begin
+    for (int q = 0; q < 2 ** PUSH_COUNT_W; q++) begin
+      room_expected[q] = (32'(u_dsegq.count_r) + 32'(q) + SLOTS <= SEGQ_DEPTH);
+    end
+  end
+
   l_queue_pointers :
   assert property (@(posedge i_clk)
     !i_rst_n || (u_dsegq.wr_ptr_r == PTR_W'(u_dsegq.rd_ptr_r + PTR_W'(u_dsegq.count_r))
                  && 32'(u_dsegq.count_r) <= SEGQ_DEPTH
-                 && u_dsegq.held_r == u_dsegq.count_r + SEGQ_COUNT_W'(u_dsegq.pend_count_r)
+                 && u_dsegq.room_at_r == room_expected
                  && u_dsegq.fill_r == u_dsegq.fill_code(
       u_dsegq.count_r
   ) && 32'(u_dsegq.count_r) + 32'(u_dsegq.pend_count_r) <= SEGQ_DEPTH &&

@@ -20,26 +20,28 @@ module tmc_dsegq
   localparam int unsigned PTR_W = $clog2(SEGQ_DEPTH);
   localparam int unsigned AHEAD = 2 * SLOTS;
 
-  dseg_t                    slots_r      [     SEGQ_DEPTH];
-  dseg_t                    pend_seg_r   [          SLOTS];
-  dseg_t                    pend_marked  [          SLOTS];
-  logic  [PUSH_COUNT_W-1:0] pend_count_r;
-  logic  [       PTR_W-1:0] wr_ptr_r;
-  logic  [       PTR_W-1:0] rd_ptr_r;
-  logic  [SEGQ_COUNT_W-1:0] count_r;
-  logic  [SEGQ_COUNT_W-1:0] count_pushed;
-  logic  [SEGQ_COUNT_W-1:0] count_nxt;
-  logic  [SEGQ_COUNT_W-1:0] held_r;
-  logic  [SEGQ_COUNT_W-1:0] held_at      [2**PUSH_COUNT_W];
-  logic  [         AHEAD:0] fill_r;
-  logic  [         AHEAD:0] fill_nxt;
-  dseg_t                    head_r       [          SLOTS];
-  dseg_t                    ahead        [          AHEAD];
+  dseg_t                       slots_r      [     SEGQ_DEPTH];
+  dseg_t                       pend_seg_r   [          SLOTS];
+  dseg_t                       pend_marked  [          SLOTS];
+  logic  [   PUSH_COUNT_W-1:0] pend_count_r;
+  logic  [          PTR_W-1:0] wr_ptr_r;
+  logic  [          PTR_W-1:0] rd_ptr_r;
+  logic  [   SEGQ_COUNT_W-1:0] count_r;
+  logic  [   SEGQ_COUNT_W-1:0] count_pushed;
+  logic  [   SEGQ_COUNT_W-1:0] count_nxt;
+  logic  [2**PUSH_COUNT_W-1:0] room_at_r;
+  logic  [2**PUSH_COUNT_W-1:0] room_at      [2**PUSH_COUNT_W];
+  logic  [            AHEAD:0] fill_r;
+  logic  [            AHEAD:0] fill_nxt;
+  dseg_t                       head_r       [          SLOTS];
+  dseg_t                       ahead        [          AHEAD];
 
   // Pushes are held one cycle before they are written, which keeps the
   // parser's decision off the storage write path and lets the parser take
-  // them back. Room counts them.
-  assign o_room  = (32'(held_r) + SLOTS <= SEGQ_DEPTH);
+  // them back. Room counts them. The room flag is kept for every count of
+  // held pushes and picked by that count, so the parser's late push count
+  // goes straight into a register.
+  assign o_room  = room_at_r[pend_count_r];
   assign o_empty = (count_r == '0) && (pend_count_r == '0);
   assign o_count = count_r;
   assign o_head  = head_r;
@@ -107,10 +109,12 @@ module tmc_dsegq
 
   assign fill_nxt = fill_code(count_nxt);
 
-  // the pop count picks the held total last, because it arrives late
+  // the pop count picks the room flags last, because it arrives late
   always_comb begin
     for (int p = 0; p < 2 ** PUSH_COUNT_W; p++) begin
-      held_at[p] = count_pushed + SEGQ_COUNT_W'(i_push_count) - SEGQ_COUNT_W'(p);
+      for (int q = 0; q < 2 ** PUSH_COUNT_W; q++) begin
+        room_at[p][q] = (32'(count_pushed) + 32'(q) + SLOTS <= 32'(p) + SEGQ_DEPTH);
+      end
     end
   end
 
@@ -120,14 +124,14 @@ module tmc_dsegq
       wr_ptr_r <= '0;
       rd_ptr_r <= '0;
       count_r <= '0;
-      held_r <= '0;
+      room_at_r <= '1;
       fill_r <= (AHEAD + 1)'(1);
     end else begin
       pend_count_r <= i_push_count;
       wr_ptr_r <= wr_ptr_r + (i_retract ? '0 : PTR_W'(pend_count_r));
       rd_ptr_r <= rd_ptr_r + PTR_W'(i_pop_count);
       count_r <= count_nxt;
-      held_r <= held_at[i_pop_count];
+      room_at_r <= room_at[i_pop_count];
       fill_r <= fill_nxt;
     end
   end
@@ -144,9 +148,9 @@ module tmc_dsegq
   a_pop_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_pop_count) <= SLOTS);
 
-  a_held_tracks_count :
+  a_room_tracks_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    held_r == count_r + SEGQ_COUNT_W'(pend_count_r));
+    o_room == (32'(count_r) + 32'(pend_count_r) + SLOTS <= SEGQ_DEPTH));
 
   a_fill_tracks_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r == fill_code(count_r));
