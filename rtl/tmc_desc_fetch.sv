@@ -136,6 +136,7 @@ module tmc_desc_fetch
   logic        [          PF_ADDR_W-1:0] pf_wr_addr;
   logic        [          PF_ADDR_W-1:0] pf_rd_addr;
   logic        [                   11:0] pf_sq_index_r;
+  logic        [         RING_IDX_W-1:0] pf_index_at      [NUM_QUEUES];
   logic        [             DATA_W-1:0] pf_rd_data;
 
   function automatic logic [RING_IDX_W-1:0] ring_mask(input logic [3:0] log2);
@@ -437,13 +438,19 @@ module tmc_desc_fetch
       .o_rd_data(pf_rd_data)
   );
 
-  // ring index of the popped slot: accepted slots sit just below SQ head
+  // Ring index of the popped slot: accepted slots sit just below SQ head.
+  // It is formed for every queue, because the pop pick arrives late.
+  always_comb begin
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      pf_index_at[q] = (i_sq_head[q] - RING_IDX_W'(pf_count_r[q])) & ring_mask(i_sq_log2[q]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pf_sq_index_r <= '0;
     end else if (i_pf_pop_valid) begin
-      pf_sq_index_r <= (i_sq_head[i_pf_pop_queue] - RING_IDX_W'(pf_count_r[i_pf_pop_queue])) &
-                       ring_mask(i_sq_log2[i_pf_pop_queue]);
+      pf_sq_index_r <= pf_index_at[i_pf_pop_queue];
     end
   end
 
