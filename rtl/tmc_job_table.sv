@@ -250,6 +250,11 @@ module tmc_job_table
         stop_cause = 1'b1;
       end
 
+      // The lane's own fault is merged in the run state only, which does not
+      // read fault_now, so it is taken here to keep the ranking tree off the
+      // state path.
+      fault_now   = ctl_r[s].fault_valid || fault_seen.valid;
+
       // a verify decompression failing is the verify status, not the job fault
       verify_seen = '0;
       if (ctl_r[s].state == SLOT_VRUN) begin
@@ -268,7 +273,6 @@ module tmc_job_table
         ctl_nxt[s].verify_fault_valid = 1'b1;
         info_nxt[s].verify_status = verify_seen.status;
       end
-      fault_now = ctl_r[s].fault_valid || fault_seen.valid;
 
       // stop the job once if it is on a lane or about to be
       on_lane = (ctl_r[s].state == SLOT_RUN || ctl_r[s].state == SLOT_VISSUE ||
