@@ -110,6 +110,7 @@ module tmc_dispatch
   // queue selection
   logic        [NUM_QUEUES-1:0] can_start;
   logic        [NUM_QUEUES-1:0] eligible;
+  logic        [NUM_QUEUES-1:0] eligible_upper;
   logic        [NUM_QUEUES-1:0] blocked_16k;
   logic                         grant_found;
   queue_id_t                    grant;
@@ -183,19 +184,23 @@ module tmc_dispatch
     end
   end
 
-  // first eligible head at or after the pointer
-  always_comb begin
-    queue_id_t q;
-    grant_found = 1'b0;
-    grant = '0;
-    for (int k = 0; k < NUM_QUEUES; k++) begin
-      q = rr_ptr_r + QUEUE_W'(k);
-      if (!grant_found && eligible[q]) begin
-        grant_found = 1'b1;
-        grant = q;
+  function automatic queue_id_t first_set(input logic [NUM_QUEUES-1:0] heads);
+    queue_id_t first;
+    first = '0;
+    for (int q = NUM_QUEUES - 1; q >= 0; q--) begin
+      if (heads[q]) begin
+        first = QUEUE_W'(q);
       end
     end
-  end
+    return first;
+  endfunction
+
+  // First eligible head at or after the pointer. The heads from the pointer
+  // up are searched apart from all heads, so no rotation by the pointer
+  // sits in front of the search.
+  assign eligible_upper = eligible & ~((NUM_QUEUES'(1) << rr_ptr_r) - NUM_QUEUES'(1));
+  assign grant_found = |eligible;
+  assign grant = (eligible_upper != '0) ? first_set(eligible_upper) : first_set(eligible);
 
   // first blocked head at or after the pointer, from the cycle before
   always_comb begin
