@@ -577,6 +577,10 @@ Target                                                     RTL      Threads  Run
 ``make gate-smoke``                                        1ebbc60  1        47 s      27 to 36  passed
 ``make gate-top-verify GATE_SEED=10``                      1ebbc60  1        58 s      27 to 36  passed
 five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 min    33 to 45  every unit met
+``make synth``                                             e41cb16  3        2.5 min   0 to 17   missed by 16 ps (estimate)
+``make synth``                                             3b59c82  3        2.5 min   17 to 74  met with 1 ps (estimate)
+``make synth``                                             dc02e91  3        2.3 min   49 to 31  missed by 32 ps (estimate)
+``make synth``                                             02ef518  3        6.3 min   49 to 31  missed by 1 ps (estimate)
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. ``make pnr`` itself was
@@ -604,6 +608,22 @@ merged later, the new tiling met the clock by 2 ps. At commit 2ca6ca8, with a
 change to ``tmc_clane`` that was later taken back, the whole top missed by
 83 ps, and by 33 ps with the earlier tiling. Each lane laid out alone meets
 the clock with more than 250 ps to spare.
+
+The parser's step was then chosen apart from its checks, with the literal
+chunk in a register (commit 3b59c82), and ``make synth`` was run on each
+change that followed. The release RTL, built again beside them, missed by
+16 ps on the same parser path. At commit 3b59c82 the whole top met the clock
+with 1 ps to spare, and its latest path ran from the dispatcher's issue
+register into the descriptor fetcher's ring index. Builds between that
+commit and commit 02ef518 missed by 147, 83, 84 and 32 ps, on paths into the
+parser's chunk register, the segment queue's held count, the job table's
+slot state and the ring index again, and each of these paths was shortened
+in the RTL that followed. At commit 02ef518 the whole top misses by 1 ps.
+Its latest path runs in the job table from a lane's error hit
+(``cerr_hit_r``) through the ranking of same-cycle lane errors into a slot's
+payload (``info_r``). In the same build the estimate of the decompression
+lane gives the parser's window loop (``win_r`` to ``win_r``) 11 ps, with the
+shift of each kind of step built as one shifter behind the step select.
 
 Not run
 -------
