@@ -84,6 +84,8 @@ module tmc_cmf
   cmf_hit_t                                hit;
   logic                                    meas_busy;
   pos_t                                    anchor;
+  logic                                    anchor_to_hit;
+  logic                                    anchor_to_ext;
 
   // long extension
   logic                                    ext_start;
@@ -230,50 +232,55 @@ module tmc_cmf
 
   // lengths measured ahead of selection
   tmc_cmf_measure u_measure (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_start      (start),
-      .i_flush      (flush),
-      .i_word_mode  (word_mode_r),
-      .i_page_lines (page_lines_r),
-      .i_base_line  (base_line_r),
-      .i_end_max    (end_max_r),
-      .i_anchor     (anchor),
-      .i_group_valid(hit_group_valid),
-      .o_group_ready(hit_group_ready),
-      .i_group      (hit_group),
-      .o_rd_valid   (meas_rd_valid),
-      .o_rd_req     (meas_rd_req),
-      .i_rd_grant   (meas_rd_grant),
-      .i_rd_data    (rd_data),
-      .o_hit_valid  (hit_valid),
-      .i_hit_ready  (hit_ready),
-      .o_hit        (hit),
-      .o_busy       (meas_busy)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start),
+      .i_flush        (flush),
+      .i_word_mode    (word_mode_r),
+      .i_page_lines   (page_lines_r),
+      .i_base_line    (base_line_r),
+      .i_end_max      (end_max_r),
+      .i_anchor       (anchor),
+      .i_anchor_to_hit(anchor_to_hit),
+      .i_anchor_to_ext(anchor_to_ext),
+      .i_ext_end      (ext_end),
+      .i_group_valid  (hit_group_valid),
+      .o_group_ready  (hit_group_ready),
+      .i_group        (hit_group),
+      .o_rd_valid     (meas_rd_valid),
+      .o_rd_req       (meas_rd_req),
+      .i_rd_grant     (meas_rd_grant),
+      .i_rd_data      (rd_data),
+      .o_hit_valid    (hit_valid),
+      .i_hit_ready    (hit_ready),
+      .o_hit          (hit),
+      .o_busy         (meas_busy)
   );
 
   // selector
   tmc_cmf_select u_select (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_start    (start),
-      .i_flush    (flush),
-      .i_word_mode(word_mode_r),
-      .i_page_size(page_size_r),
-      .i_hit_valid(hit_valid),
-      .o_hit_ready(hit_ready),
-      .i_hit      (hit),
-      .i_hits_done(hash_done && !meas_busy),
-      .o_anchor   (anchor),
-      .o_ext_start(ext_start),
-      .o_ext_pos  (ext_pos),
-      .o_ext_cand (ext_cand),
-      .i_ext_idle (ext_idle),
-      .i_ext_done (ext_done),
-      .i_ext_end  (ext_end),
-      .o_seq_valid(o_seq_valid),
-      .i_seq_ready(i_seq_ready),
-      .o_seq      (o_seq)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_start        (start),
+      .i_flush        (flush),
+      .i_word_mode    (word_mode_r),
+      .i_page_size    (page_size_r),
+      .i_hit_valid    (hit_valid),
+      .o_hit_ready    (hit_ready),
+      .i_hit          (hit),
+      .i_hits_done    (hash_done && !meas_busy),
+      .o_anchor       (anchor),
+      .o_anchor_to_hit(anchor_to_hit),
+      .o_anchor_to_ext(anchor_to_ext),
+      .o_ext_start    (ext_start),
+      .o_ext_pos      (ext_pos),
+      .o_ext_cand     (ext_cand),
+      .i_ext_idle     (ext_idle),
+      .i_ext_done     (ext_done),
+      .i_ext_end      (ext_end),
+      .o_seq_valid    (o_seq_valid),
+      .i_seq_ready    (i_seq_ready),
+      .o_seq          (o_seq)
   );
 
   // long extension

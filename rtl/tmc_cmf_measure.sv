@@ -11,6 +11,9 @@ module tmc_cmf_measure
     input  line_t                                   i_base_line,
     input  pos_t                                    i_end_max,
     input  pos_t                                    i_anchor,
+    input  logic                                    i_anchor_to_hit,
+    input  logic                                    i_anchor_to_ext,
+    input  pos_t                                    i_ext_end,
     input  logic                                    i_group_valid,
     output logic                                    o_group_ready,
     input  cmf_group_t                              i_group,
@@ -37,6 +40,15 @@ module tmc_cmf_measure
   logic     [   GROUP_POS-1:0][GROUP_POS-1:0] head_same_r;
   logic                                       head_valid_r;
   logic     [   GROUP_POS-1:0]                head_hit_r;
+  logic     [   GROUP_POS-1:0]                head_ge_r;
+  logic     [   GROUP_POS-1:0]                head_ge_anchor;
+  logic     [   GROUP_POS-1:0]                head_ge_hit;
+  logic     [   GROUP_POS-1:0]                head_ge_ext;
+  logic     [   GROUP_POS-1:0]                next_ge_anchor;
+  logic     [   GROUP_POS-1:0]                next_ge_hit;
+  logic     [   GROUP_POS-1:0]                next_ge_ext;
+  logic     [   GROUP_POS-1:0]                head_ge;
+  logic     [   GROUP_POS-1:0]                next_ge;
   logic     [   GROUP_POS-1:0][    POS_W-1:0] head_cand_r;
   logic     [   GROUP_POS-1:0][    POS_W-1:0] head_offset_r;
   logic     [       WIN_W-1:0]                head_window_r;
@@ -145,11 +157,35 @@ module tmc_cmf_measure
     end
   end
 
+  // The head positions are compared with every value that the anchor can
+  // take in the next cycle, and head_ge_r keeps the one chosen. This takes the
+  // anchor compare out of the path from the anchor to the head enable.
+  always_comb begin
+    for (int position = 0; position < GROUP_POS; position++) begin
+      head_ge_anchor[position] = head_pos_r[position] >= i_anchor;
+      head_ge_hit[position] = head_pos_r[position] >= o_hit.end_pos;
+      head_ge_ext[position] = head_pos_r[position] >= i_ext_end;
+      next_ge_anchor[position] = next_pos[position] >= i_anchor;
+      next_ge_hit[position] = next_pos[position] >= o_hit.end_pos;
+      next_ge_ext[position] = next_pos[position] >= i_ext_end;
+    end
+    if (i_anchor_to_hit) begin
+      head_ge = head_ge_hit;
+      next_ge = next_ge_hit;
+    end else if (i_anchor_to_ext) begin
+      head_ge = head_ge_ext;
+      next_ge = next_ge_ext;
+    end else begin
+      head_ge = head_ge_anchor;
+      next_ge = next_ge_anchor;
+    end
+  end
+
   // hits of the head group at or after the anchor
   always_comb begin
     for (int position = 0; position < GROUP_POS; position++) begin
       live[position] = head_valid_r && head_hit_r[position] && !taken_r[position] &&
-                       head_pos_r[position] >= i_anchor;
+                       head_ge_r[position];
     end
   end
 
@@ -277,6 +313,19 @@ module tmc_cmf_measure
       taken_r <= '0;
     end else begin
       taken_r <= taken_r | joined | (load ? pick : '0);
+    end
+  end
+
+  // a start or a flush returns the anchor to zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_ge_r <= '1;
+    end else if (i_flush || i_start) begin
+      head_ge_r <= '1;
+    end else if (o_group_ready) begin
+      head_ge_r <= next_ge;
+    end else begin
+      head_ge_r <= head_ge;
     end
   end
 
@@ -489,6 +538,10 @@ module tmc_cmf_measure
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid_r |-> !$isunknown(
       {live, joined, rest, pick, load}
   ));
+
+  a_head_ge_anchor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_valid_r |-> head_ge_r == head_ge_anchor);
 
   a_push_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !$isunknown(hit));

@@ -13,6 +13,8 @@ module tmc_cmf_select
     input  cmf_hit_t              i_hit,
     input  logic                  i_hits_done,
     output pos_t                  o_anchor,
+    output logic                  o_anchor_to_hit,
+    output logic                  o_anchor_to_ext,
     output logic                  o_ext_start,
     output pos_t                  o_ext_pos,
     output pos_t                  o_ext_cand,
@@ -89,6 +91,10 @@ module tmc_cmf_select
   assign o_ext_start = o_hit_ready && take && i_hit.more;
   assign o_ext_pos = i_hit.pos + pos_t'(CHUNK_BYTES);
   assign o_ext_cand = i_hit.pos - i_hit.offset + pos_t'(CHUNK_BYTES);
+
+  // the anchor moves in the next cycle, to the end of the hit or the extension
+  assign o_anchor_to_hit = o_hit_ready && take && !i_hit.more;
+  assign o_anchor_to_ext = state_r == ST_WAIT && i_ext_done;
 
   always_comb begin
     t1_push = 1'b0;
