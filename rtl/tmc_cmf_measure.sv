@@ -41,11 +41,17 @@ module tmc_cmf_measure
   logic                                       head_valid_r;
   logic     [   GROUP_POS-1:0]                head_hit_r;
   logic     [   GROUP_POS-1:0]                head_ge_r;
+  (* keep *)
   logic     [   GROUP_POS-1:0]                head_ge_anchor;
+  (* keep *)
   logic     [   GROUP_POS-1:0]                head_ge_hit;
+  (* keep *)
   logic     [   GROUP_POS-1:0]                head_ge_ext;
+  (* keep *)
   logic     [   GROUP_POS-1:0]                next_ge_anchor;
+  (* keep *)
   logic     [   GROUP_POS-1:0]                next_ge_hit;
+  (* keep *)
   logic     [   GROUP_POS-1:0]                next_ge_ext;
   logic     [   GROUP_POS-1:0]                head_ge;
   logic     [   GROUP_POS-1:0]                next_ge;
@@ -159,7 +165,10 @@ module tmc_cmf_measure
 
   // The head positions are compared with every value that the anchor can
   // take in the next cycle, and head_ge_r keeps the one chosen. This takes the
-  // anchor compare out of the path from the anchor to the head enable.
+  // anchor compare out of the path from the anchor to the head enable. The
+  // compare results carry the keep attribute, because synthesis otherwise
+  // shares the compares with the head load mux and puts one behind the
+  // head enable.
   always_comb begin
     for (int position = 0; position < GROUP_POS; position++) begin
       head_ge_anchor[position] = head_pos_r[position] >= i_anchor;
