@@ -24,6 +24,7 @@ module tmc_cmf_hash
   localparam int unsigned ENTRY_W = 1 + 32 + POS_W;
   localparam int unsigned ENTRIES = 1 << HASH_IDX_W;
   localparam int unsigned FIFO_DEPTH = 4;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned PAR_CNT_W = 4;
 
@@ -81,13 +82,17 @@ module tmc_cmf_hash
   logic       [ GROUP_POS-1:0]                  parity_bad;
   cmf_group_t                                   hit_group;
   logic                                         push;
-  logic                                         fifo_ready;
-  logic       [   COUNT_W-1:0]                  fifo_count;
+  logic                                         pop;
+  logic                                         queue_ready;
+  cmf_group_t                                   queue_r          [FIFO_DEPTH];
+  logic       [     PTR_W-1:0]                  queue_wr_r;
+  logic       [     PTR_W-1:0]                  queue_rd_r;
+  logic       [   COUNT_W-1:0]                  queue_count_r;
   logic       [ PAR_CNT_W-1:0]                  par_cnt_r;
   logic       [ PAR_CNT_W-1:0]                  par_cnt_nxt;
 
   // credit for every group in flight, so the table stages never stall
-  assign o_group_ready = 32'(fifo_count) + 32'(l_valid_r) + 32'(c_valid_r) < FIFO_DEPTH;
+  assign o_group_ready = 32'(queue_count_r) + 32'(l_valid_r) + 32'(c_valid_r) < FIFO_DEPTH;
 
   // hash and bank claims
   always_comb begin
@@ -254,23 +259,38 @@ module tmc_cmf_hash
     hit_group.window = c_window_r;
   end
 
+  // group queue
   assign push = c_valid_r && hit != '0;
+  assign pop = o_hit_valid && i_hit_ready;
+  assign queue_ready = queue_count_r != COUNT_W'(FIFO_DEPTH);
+  assign o_hit_valid = queue_count_r != '0;
+  assign o_hit = queue_r[queue_rd_r];
 
-  tmc_fifo #(
-      .WIDTH($bits(cmf_group_t)),
-      .DEPTH(FIFO_DEPTH)
-  ) u_fifo (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_flush    (i_flush || i_start),
-      .i_in_valid (push),
-      .o_in_ready (fifo_ready),
-      .i_in_data  (hit_group),
-      .o_out_valid(o_hit_valid),
-      .i_out_ready(i_hit_ready),
-      .o_out_data (o_hit),
-      .o_count    (fifo_count)
-  );
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+      queue_count_r <= '0;
+    end else if (i_flush || i_start) begin
+      queue_wr_r <= '0;
+      queue_rd_r <= '0;
+      queue_count_r <= '0;
+    end else begin
+      queue_wr_r <= queue_wr_r + PTR_W'(push);
+      queue_rd_r <= queue_rd_r + PTR_W'(pop);
+      queue_count_r <= queue_count_r + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+  // Every group in the check stage is written to the slot at the write
+  // pointer, hit or not, so the wide write enable waits on no compare. The
+  // slot is free because groups enter only with room for every group in
+  // flight, and only a push moves the pointer past it.
+  always_ff @(posedge i_clk) begin
+    if (c_valid_r) begin
+      queue_r[queue_wr_r] <= hit_group;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -305,7 +325,14 @@ module tmc_cmf_hash
 
 `ifndef SYNTHESIS
   a_push_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> queue_ready);
+
+  a_check_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> queue_ready);
+
+  a_queue_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    queue_wr_r == PTR_W'(queue_rd_r + PTR_W'(queue_count_r)));
 
   a_one_claim_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r |-> $countones(
