@@ -76,7 +76,9 @@ module tmc_cmf_hash
   logic       [HASH_BANKS-1:0]                  forward;
   logic       [HASH_BANKS-1:0]                  c_forward_r;
   entry_t     [HASH_BANKS-1:0]                  c_forward_data_r;
-  entry_t     [HASH_BANKS-1:0]                  c_entry;
+  logic       [HASH_BANKS-1:0][           31:0] c_word;
+  pos_t       [HASH_BANKS-1:0]                  c_cand;
+  logic       [HASH_BANKS-1:0]                  bank_bad;
 
   logic       [ GROUP_POS-1:0]                  hit;
   logic       [ GROUP_POS-1:0]                  parity_bad;
@@ -85,14 +87,14 @@ module tmc_cmf_hash
   logic                                         pop;
   logic                                         queue_ready;
   cmf_group_t                                   queue_r          [FIFO_DEPTH];
-  logic       [     PTR_W-1:0]                  queue_wr_r;
-  logic       [     PTR_W-1:0]                  queue_rd_r;
-  logic       [   COUNT_W-1:0]                  queue_count_r;
+  logic       [       PTR_W:0]                  queue_wr_r;
+  logic       [       PTR_W:0]                  queue_rd_r;
+  logic       [   COUNT_W-1:0]                  queue_count;
   logic       [ PAR_CNT_W-1:0]                  par_cnt_r;
   logic       [ PAR_CNT_W-1:0]                  par_cnt_nxt;
 
   // credit for every group in flight, so the table stages never stall
-  assign o_group_ready = 32'(queue_count_r) + 32'(l_valid_r) + 32'(c_valid_r) < FIFO_DEPTH;
+  assign o_group_ready = 32'(queue_count) + 32'(l_valid_r) + 32'(c_valid_r) < FIFO_DEPTH;
 
   // hash and bank claims
   always_comb begin
@@ -213,7 +215,12 @@ module tmc_cmf_hash
         .o_rd_data(bank_rdata[bank])
     );
 
-    assign c_entry[bank] = c_forward_r[bank] ? c_forward_data_r[bank] : bank_rdata[bank];
+    assign c_word[bank]   = c_forward_r[bank] ? c_forward_data_r[bank].word : bank_rdata[bank].word;
+    assign c_cand[bank]   = c_forward_r[bank] ? c_forward_data_r[bank].pos : bank_rdata[bank].pos;
+
+    // A forwarded entry was built here with good parity, so only a RAM read
+    // is checked, and the parity tree does not wait on the forward mux.
+    assign bank_bad[bank] = !c_forward_r[bank] && (^bank_rdata[bank]) != 1'b0;
   end
 
   // valid bits, cleared in one cycle at page start
@@ -242,17 +249,19 @@ module tmc_cmf_hash
     hit = '0;
     parity_bad = '0;
     for (int position = 0; position < GROUP_POS; position++) begin
-      entry_t entry;
-      logic   valid;
-      entry = c_entry[c_bank_r[position]];
+      logic [31:0] word;
+      pos_t        cand;
+      logic        valid;
+      word = c_word[c_bank_r[position]];
+      cand = c_cand[c_bank_r[position]];
       valid = c_claim_r[position] && c_entry_valid_r[c_bank_r[position]];
       c_pos[position] = c_base_r + POS_W'(position * (i_word_mode ? 4 : 1));
-      parity_bad[position] = valid && (^entry) != 1'b0;
+      parity_bad[position] = valid && bank_bad[c_bank_r[position]];
       hit[position] = valid && !parity_bad[position] &&
-                      entry.word == c_words_r[position] &&
-                      entry.pos < c_pos[position] && c_pos[position] <= i_last_hit;
-      hit_group.cand[position] = entry.pos;
-      hit_group.offset[position] = c_pos[position] - entry.pos;
+                      word == c_words_r[position] &&
+                      cand < c_pos[position] && c_pos[position] <= i_last_hit;
+      hit_group.cand[position] = cand;
+      hit_group.offset[position] = c_pos[position] - cand;
     end
     hit_group.base = c_base_r;
     hit_group.hit = hit;
@@ -262,23 +271,21 @@ module tmc_cmf_hash
   // group queue
   assign push = c_valid_r && hit != '0;
   assign pop = o_hit_valid && i_hit_ready;
-  assign queue_ready = queue_count_r != COUNT_W'(FIFO_DEPTH);
-  assign o_hit_valid = queue_count_r != '0;
-  assign o_hit = queue_r[queue_rd_r];
+  assign queue_count = COUNT_W'(queue_wr_r - queue_rd_r);
+  assign queue_ready = queue_count != COUNT_W'(FIFO_DEPTH);
+  assign o_hit_valid = queue_count != '0;
+  assign o_hit = queue_r[queue_rd_r[PTR_W-1:0]];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       queue_wr_r <= '0;
       queue_rd_r <= '0;
-      queue_count_r <= '0;
     end else if (i_flush || i_start) begin
       queue_wr_r <= '0;
       queue_rd_r <= '0;
-      queue_count_r <= '0;
     end else begin
-      queue_wr_r <= queue_wr_r + PTR_W'(push);
-      queue_rd_r <= queue_rd_r + PTR_W'(pop);
-      queue_count_r <= queue_count_r + COUNT_W'(push) - COUNT_W'(pop);
+      queue_wr_r <= queue_wr_r + (PTR_W + 1)'(push);
+      queue_rd_r <= queue_rd_r + (PTR_W + 1)'(pop);
     end
   end
 
@@ -288,7 +295,7 @@ module tmc_cmf_hash
   // flight, and only a push moves the pointer past it.
   always_ff @(posedge i_clk) begin
     if (c_valid_r) begin
-      queue_r[queue_wr_r] <= hit_group;
+      queue_r[queue_wr_r[PTR_W-1:0]] <= hit_group;
     end
   end
 
@@ -330,9 +337,8 @@ module tmc_cmf_hash
   a_check_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> queue_ready);
 
-  a_queue_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    queue_wr_r == PTR_W'(queue_rd_r + PTR_W'(queue_count_r)));
+  a_queue_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(queue_count) <= FIFO_DEPTH);
 
   a_one_claim_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) l_valid_r |-> $countones(
@@ -357,6 +363,10 @@ module tmc_cmf_hash
 
   // no bank reads the entry it writes in the same cycle
   for (genvar bank = 0; bank < HASH_BANKS; bank++) begin : g_assert_bank
+    a_forward_parity_good :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r && c_forward_r[bank] |-> (^c_forward_data_r[bank]) == 1'b0);
+
     a_no_read_of_inserted_entry :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bank_rd_en[bank] && insert_en_r[bank] |-> bank_idx[bank] != insert_idx_r[bank]);
