@@ -555,7 +555,7 @@ module tmc_clane
   lane_done_t             done_nxt;
   logic                   done_valid_r;
   logic                   err_valid_r;
-  job_err_t               err_out_r;
+  job_err_t               err_nxt;
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -596,13 +596,21 @@ module tmc_clane
     end
   end
 
-  // The done report has a port copy that holds through its twin, so the
-  // copy's flops drive the port inverter alone. The attribute keeps synthesis
-  // from joining the two.
+  assign err_nxt.job = job_r[err_pick].job;
+  assign err_nxt.status = err_status_r[err_pick];
+  assign err_nxt.detail = err_detail_r[err_pick];
+
+  // The done and error reports have port copies that hold through their
+  // twins, so the copy's flops drive the port inverter alone. The attribute
+  // keeps synthesis from joining the two.
   (* keep *)
   lane_done_t done_r;
   (* keep *)
   lane_done_t done_port_r;
+  (* keep *)
+  job_err_t   err_out_r;
+  (* keep *)
+  job_err_t   err_port_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -611,23 +619,21 @@ module tmc_clane
       done_port_r <= '0;
       err_valid_r <= 1'b0;
       err_out_r <= '0;
+      err_port_r <= '0;
     end else begin
       done_valid_r <= done_fire;
       done_r <= done_fire ? done_nxt : done_r;
       done_port_r <= done_fire ? done_nxt : done_r;
       err_valid_r <= err_fire;
-      if (err_fire) begin
-        err_out_r.job <= job_r[err_pick].job;
-        err_out_r.status <= err_status_r[err_pick];
-        err_out_r.detail <= err_detail_r[err_pick];
-      end
+      err_out_r <= err_fire ? err_nxt : err_out_r;
+      err_port_r <= err_fire ? err_nxt : err_out_r;
     end
   end
 
   assign o_done_valid = done_valid_r;
   assign o_done = done_port_r;
   assign o_err_valid = err_valid_r;
-  assign o_err = err_out_r;
+  assign o_err = err_port_r;
 
   // slot state updates
   always_ff @(posedge i_clk) begin
@@ -815,6 +821,9 @@ module tmc_clane
 
   a_done_port_twin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_port_r == done_r);
+
+  a_err_port_twin :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) err_port_r == err_out_r);
 
   a_handover_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
