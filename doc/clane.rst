@@ -323,15 +323,16 @@ Unit                 Cells    Slack (ps)   Worst path
 Port copies
 ~~~~~~~~~~~
 
-The done report and the packer's output register drive their lane ports
-from copies of their own (``done_port_r`` and ``w_port_r``). The flip-flops
-of the library have an inverting output only, and synthesis keeps the
-polarity of every register, so a register that drives a port is followed by
-an inverter. A copy loads the same value as its twin (``done_r``, ``w_r``)
-and holds through the twin's output, so its flip-flop drives that inverter
-and nothing else. Both registers of a pair carry the ``keep`` attribute,
-without which synthesis joins them, and the assertions ``a_done_port_twin``
-and ``a_w_port_twin`` check that the two are equal in every cycle.
+The done report, the error report and the packer's output register drive
+their lane ports from copies of their own (``done_port_r``, ``err_port_r``
+and ``w_port_r``). The flip-flops of the library have an inverting output
+only, and synthesis keeps the polarity of every register, so a register that
+drives a port is followed by an inverter. A copy loads the same value as its
+twin (``done_r``, ``err_out_r``, ``w_r``) and holds through the twin's
+output, so its flip-flop drives that inverter and nothing else. Both registers of a pair carry the ``keep`` attribute,
+without which synthesis joins them, and the assertions ``a_done_port_twin``,
+``a_err_port_twin`` and ``a_w_port_twin`` check that the two are equal in
+every cycle.
 
 In the synthesis of the whole top each lane port gets a budget from the
 tightest of the lane's four places in ``tmc_top``. The table gives the
@@ -357,3 +358,13 @@ tens of picoseconds with small changes of the lane that leave its own paths
 alone. Other builds of the same change, with the error report copied as
 well or with the attribute on the blocks instead of the registers, were not
 committed and ended between -67 ps and 9 ps.
+
+The error report got its copy at commit 4adf7d5, after the segment
+``err_out_r`` to ``o_err`` had come out between -3 ps and 1 ps in the
+builds of the match finder changes before it. In the build of that commit
+the four latest register-to-port segments of the lane are on the error and
+done copies (3 ps), and the whole top meets the clock with 8 ps to spare. The
+latest path into the lane from a port then runs from ``i_wr_w_ready`` to the
+packer's output register (14 ps). That segment had more than 111 ps at
+commit 43ca30c and came out between 14 ps and 91 ps in five later builds,
+none of which changed the packer.

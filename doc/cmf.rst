@@ -127,7 +127,11 @@ Page start clears every valid bit in one cycle, and a page is accepted only
 when the finder is idle, so nothing of an earlier page can hit. An entry with
 bad parity is a miss. Groups with at least one hit enter a 4-entry queue. The
 scan issues a group only when that queue has room for every group in the two
-stages behind it, so these stages never stall.
+stages behind it, so these stages never stall. Because of that room, every
+group of the check stage is written into the slot at the write pointer, and
+only a group with a hit moves the pointer, so the slot enable does not wait on
+the hit compares. Only an entry read from the RAM has its parity checked,
+because a forwarded entry was built in the unit with good parity.
 
 Measurement
 -----------
@@ -141,10 +145,17 @@ the run picked in the previous cycle join that run without a read of their
 own. A live hit that does not continue a run ends it, so runs stay in position
 order. Groups whose hits are all before the anchor are dropped, one a cycle.
 
+The compare of each head position with the anchor is made a cycle early. The
+selector signals when the anchor takes a run end or an extension end in the
+next cycle, and the positions of the head group and of the group waiting
+behind it are compared with the anchor and with both new values. A register
+beside the head group keeps the chosen results, so the pick and the head
+enable start from registers.
+
 ==========  ====================================================================
 Stage       Work
 ==========  ====================================================================
-head        head group register
+head        head group register, anchor compare results
 pick        first live hit, joins, run forming, candidate lines
 request     request register, held until all its banks are granted
 RAM         read of the lines holding ``c - 16`` to ``c + 31``
@@ -213,6 +224,33 @@ double-bit SECDED      one ``o_ecc_err`` pulse for a finder read while a page ru
 Pulses that fall in one cycle are counted and paced out one a cycle. After an
 uncorrectable error the page runs to its end on the data as read. Its sequences
 are well formed but need not match the model.
+
+Timing
+------
+
+Four changes took logic out of the latest paths of the finder in the
+whole-top synthesis: the anchor compares made a cycle early (see
+Measurement), and in the hash table the group queue written on every checked
+group, a parity check on RAM reads alone and a queue count taken from the
+pointers (see Hash table). The table
+gives the latest paths inside the finder by the estimate of ``make synth``
+(three threads) before the changes (commit 43ca30c) and after them (commit
+4adf7d5).
+
+==================================================================  ========  ========
+Path                                                                43ca30c   4adf7d5
+==================================================================  ========  ========
+``u_select`` ``anchor_r`` to ``u_measure`` ``head_same_r``            43 ps    over 144 ps
+``u_hash`` ``c_forward_r`` to the group queue slots                   70 ps    over 144 ps
+==================================================================  ========  ========
+
+The estimate lists only the four latest register-to-register paths of the
+lane. At commit 4adf7d5 all four are in the packer (144 ps), so every path of
+the finder has more than 144 ps to spare. At commit 9ec265d, before the last
+change of the lane, the latest were the paths from the head positions into
+the anchor compare results (128 ps to 134 ps). Throughput and ratio are
+unchanged (``make test``, commit 4adf7d5): 13.44 input bytes a cycle in byte
+mode, 29.17 in word mode, and a byte mode ratio of 1.0661.
 
 Verification
 ------------
