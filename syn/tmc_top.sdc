@@ -3,6 +3,13 @@
 set clock_period 2353
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
+# Setup margin held back on every path. Synthesis keeps none of its own and
+# gives spare time back as area, so without it the deepest paths of the top
+# end within a few ps of the edge in every build, and any change elsewhere can
+# tip them over. Hold is not affected.
+set setup_margin 50
+set_clock_uncertainty -setup $setup_margin [get_clocks core_clk]
+
 # port budget
 # The fabric and the APB bridge use 20% of the cycle on either side of the
 # block. New data reaches an input no sooner than 2% of the cycle after the
