@@ -20,6 +20,7 @@ the constraint file uses the same units.
 Constraint                 Value                   Ports
 =========================  ======================  ===============================
 Clock ``core_clk``         2,353 ps                ``i_clk``
+Setup uncertainty          50 ps                   every path of ``core_clk``
 Input delay, maximum       471 ps (20% of cycle)   every input except ``i_clk``
 Input delay, minimum       47 ps (2% of cycle)     every input except ``i_clk``
 Output delay, maximum      471 ps (20% of cycle)   every output
@@ -41,6 +42,14 @@ worst slack of each unit and hide the real paths. The layout flow removes
 the exception at the start of clock tree synthesis (``syn/time_reset.tcl``),
 so the reset is timed like any other input from then on. There are no
 multicycle paths and no other false paths.
+
+Every setup check holds back 50 ps of the cycle as clock uncertainty, so a
+path meets the clock only if it arrives 50 ps before the setup time of its
+endpoint. Synthesis keeps no margin of its own and gives any spare time back
+as area, so without it the deepest paths of the top ended within a few ps of
+the edge in every build, and a change elsewhere could tip them over. The
+layout flow reads the same file, so every unit is placed, repaired and signed
+off against the tighter check. Hold checks have no uncertainty.
 
 Synthesis does not time hold. The minimum delays are there for hold repair
 and sign-off in the layout flow.
@@ -133,73 +142,63 @@ copies).
 Synthesis results
 -----------------
 
-Every figure of this section was measured on the RTL of commit 1ebbc60, which
-is also the RTL of the release. The whole top was synthesized with ``make
-synth`` on three threads, and it misses the clock by the estimate by 16 ps.
+The whole top was synthesized with ``make synth`` on three threads, on the
+RTL of commit 87a2e96 and with the setup margin of the constraint file. It
+meets the clock by the estimate with 3 ps to spare after the 50 ps of margin.
 
 ===========  =========  ==========  ==========  ==================
 Design           Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
 ===========  =========  ==========  ==========  ==================
-``tmc_top``  1,329,934     341,568         -16              -1,036
+``tmc_top``  1,358,071     344,009           3              -1,150
 ===========  =========  ==========  ==========  ==================
 
-The cells include the 660 RAM macros (156,084 µm² of the area), and 219,841
+The cells include the 660 RAM macros (156,084 µm² of the area), and 221,569
 of them are registers. The slack is the estimate of the whole design, which
-times every path across the unit borders. Its latest path runs inside the
-parser of a decompression lane, from ``u_dparse`` ``run_r`` to ``win_r``:
-the literal run length sets the shift of the parser's input window. The same
-RTL with the hash banks and output buffers tiled from
-``fakeregfile_128x64``, as before the macros were changed (see RAM macros),
-met the clock with 8 ps to spare, and the new tiling on the RTL before the
-held-inverted beat valid and the lane report registers (commit 5138747) met
-it with 2 ps to spare. The
-larger tiling adds about 50,000 µm² of macros, and the estimate gives the
-longer wires of the larger design to the same path. A second build for speed (``make synth SYNTH_GOAL=speed``, not
-committed as a setting) missed by 22 ps on the same path. The worst paths of
-the estimate of each module follow.
+times every path across the unit borders. Its latest path runs inside a
+decompression lane, from the register that holds the row of the last read
+of an output buffer bank (``u_dobuf`` ``rd_row_r``) to the lane's
+``state_r``. The worst paths of the estimate of each module follow, with
+their slack after the margin.
 
 =================================================================  ==========  ================================================
 Path                                                               Slack (ps)  Note
 =================================================================  ==========  ================================================
-``g_clane[*]`` ``done_r`` to ``o_done``                                    -4  register to port, against the lane's port budget
-``g_clane[*]`` ``u_pack`` ``w_r`` to ``o_wr_w``                            -2  register to port, against the lane's port budget
-``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                          2  the parser's input window
-``u_sched/u_job_table`` ``cerr_r`` to ``info_r``                            3  lane error report into the job slot
-``dlane_beat_r`` to ``g_dlane[*]`` ``i_rd_beat``                            4  the latest register-to-port path of the top
-``g_dlane[*]`` ``err_r`` to ``o_err``                                       8  register to port, against the lane's port budget
+``g_dlane[*]`` ``err_r`` to ``o_err``                                       1  register to port, against the lane's port budget
+``g_clane[*]`` ``done_port_r`` to ``o_done``                                2  register to port, against the lane's port budget
+``g_dlane[*]`` ``u_dobuf`` ``rd_row_r`` to ``state_r``                      3  the latest path of the top
+``g_dlane[*]`` ``u_dparse`` ``win_r`` to ``win_r``                          6  the parser's input window
+``u_sched/u_dispatch`` ``iss_kind_r`` to ``iss_lane_r``                     6  the latest path outside the lanes
+``u_sched/u_job_table`` ``derr_r`` to ``info_r``                            8  lane error report into the job slot
+``g_clane[*]`` ``u_measure`` ``head_pos_r`` to ``head_same_r``             36  the latest path inside the compression lane
 =================================================================  ==========  ================================================
 
 The compression and decompression lanes are each built once and placed four
 times, so the estimate gives each lane port the time that the tightest of its
-four places leaves. The first two rows are segments of one flip-flop and the
-inverter at its output, which reach the port 4 ps and 2 ps after the port's
-budget. The whole paths through these ports are timed in the estimate of the
-whole design and are not among its failing paths.
+four places leaves. No register-to-port segment of either lane misses its
+port budget, and the packer's ``w_r`` to ``o_wr_w`` is not among the four
+worst of the compression lane.
 
-Three such segments missed at the start of this work: the compression
-lane's done and error reports (-8 ps), the read beat valid into each
-decompression lane (-5 ps) and the decompression lane's done and error
-reports (-1 ps). The beat valid is now held inverted (see Border registers),
-and its segment meets. A build that held the lanes' report registers
-inverted as well was synthesized and not committed. There each flip-flop
-drives the port net itself, with a load of 5 to 7 fF in the tightest place,
-and the segments came out at -16 ps and -6 ps, because a flip-flop of the
+Earlier builds missed on three such segments: the compression lane's done
+and error reports, the read beat valid into each decompression lane and the
+decompression lane's done and error reports. The beat valid is now held
+inverted (see Border registers). A build that held the lanes' report
+registers inverted as well was synthesized and not committed. There each
+flip-flop drives the port net itself, with a load of 5 to 7 fF in the
+tightest place, and the segments came out later, because a flip-flop of the
 library is slower at that load than a smaller flip-flop with an inverter
 behind it. The lane reports are instead registered in ``tmc_top`` before the
-scheduler decodes them, which met the decompression lane's segment and took
-the compression lane's from -8 ps to -6 ps with the old tiling (-4 ps with
-the new one). A third change, which loaded the compression lane's done
-report in every cycle so that its flip-flops drive the port alone, met that
-segment, but the whole top then missed the clock by 33 ps with the old tiling
-and 83 ps with the new one, so it was taken back (commits 193735d and
-3255d6f).
+scheduler decodes them, and the compression lane drives its done report and
+write beats from the port copies.
 
-With fan-out wires, the worst endpoint is the register that holds the row of
-the last read of an output buffer bank (-1,036 ps), on a path from the copy
-engine's slot registers.
+With fan-out wires, the worst endpoint is again the register that holds the
+row of the last read of an output buffer bank (-1,150 ps), on a path from
+the copy engine's slot registers.
 
-Every unit was then synthesized alone with ``make -j3 synth-units``, and
-every unit meets the clock alone by the estimate. The least period comes
+Every unit was also synthesized alone with ``make -j3 synth-units``, and
+every unit meets the clock alone by the estimate. These runs were made before
+the setup margin was added to the constraint file, and before the timing
+changes to the lanes, ``tmc_ctl`` and ``tmc_sched`` that the RTL of commit
+87a2e96 holds. They were not made again on that RTL. The least period comes
 from ``make -j3 synth-units SYNTH_GOAL=speed``. Areas include the unit's RAM
 macros. Both targets ran on the RTL of commit 4dc2279, with the old tiling.
 The five units that hold the hash banks or the output buffers were then
@@ -366,25 +365,25 @@ a line it cannot read fails it, and so does a unit that misses a limit.
 
 Sign-off limits for each unit are every net routed, no router DRC violation,
 no negative setup slack at WC and no negative hold slack at BC, at 2,353 ps.
+The setup slack is counted after the 50 ps of setup uncertainty of the
+constraint file, which the final constraints of each unit still hold.
 
 Results
 ~~~~~~~
 
-Every unit was laid out with ``make pnr-UNIT PNR_CORES=3`` and its row was
-printed by ``make pnr-report``. ``tmc_clane`` was laid out from the RTL of
-commit 1ebbc60. The other units were laid out before it, from commit 01ebed0
-(``tmc_dlane`` from commit 1d1d9c6), and their sources are the same at
-commit 1ebbc60, which changes only ``tmc_top``.
+Every unit was laid out from the RTL and constraints of commit 87a2e96 with
+``make pnr-UNIT PNR_CORES=3``, and the rows were printed by
+``make pnr-report``. All six meet the sign-off limits.
 
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
-``tmc_axi_rd``     6,551       0         776          51%            931            30      0         0  met
-``tmc_axi_wr``    11,309       0       1,311          53%            878            28      0         0  met
-``tmc_sched``     73,944       0       9,264          48%            302            30      0         0  met
-``tmc_ctl``       49,150       4       6,884          46%            138            30      0         0  met
-``tmc_clane``    205,642      88      47,617          32%            482            12      0         0  met
-``tmc_dlane``    217,334      76      42,093          33%            271            25      0         0  met
+``tmc_axi_rd``     6,530       0         772          51%            876            28      0         0  met
+``tmc_axi_wr``    11,326       0       1,311          53%            838            27      0         0  met
+``tmc_sched``     74,063       0       9,338          49%            179            31      0         0  met
+``tmc_ctl``       48,617       4       6,853          46%            175            30      0         0  met
+``tmc_clane``    206,106      88      47,610          32%            284            10      0         0  met
+``tmc_dlane``    215,346      76      41,813          33%            335            31      0         0  met
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 
 Cells are placed instances without fill, counting tap cells, buffers and
@@ -395,13 +394,13 @@ constraints of each unit.
 
 The worst setup path of ``tmc_axi_rd`` runs from ``i_req_valid`` to
 ``o_req_ready``, in ``tmc_axi_wr`` from ``i_aw_valid`` to
-``busy_count_r``, in ``tmc_sched`` from
-``i_cfg_wdog_limit`` to ``u_ras`` ``deadline_r``, in ``tmc_ctl`` from
-``i_paddr`` to ``u_queue_mgr`` ``chk_err_r``, in ``tmc_clane`` from
-``i_rst_n`` to ``beat_resp_r`` and in ``tmc_dlane`` from ``u_dibuf``
-``next_addr_r`` to ``outstanding_r``. The worst hold slack of both lanes is
-at a data pin of a macro (``wdata_in`` of a ``fakeregfile_32x46`` in
-``tmc_clane`` and of a ``fakeregfile_64x64`` in ``tmc_dlane``).
+``busy_count_r``, in ``tmc_sched`` from ``i_decc_corr`` to ``u_ras``
+``cnt_ecc_r``, in ``tmc_ctl`` from ``i_paddr`` to ``u_queue_mgr``
+``chk_err_r``, in ``tmc_clane`` from ``i_rst_n`` to ``beat_data_r`` and in
+``tmc_dlane`` from ``u_dcopy`` ``s3_src_r`` to ``win_r``. The worst hold
+slack of ``tmc_clane`` is at a data pin of a macro (``wd_in`` of a
+``fakeram7_128x64`` in ``u_cmf/u_pbuf``), and that of ``tmc_dlane`` at the
+copy engine's ``s1_slot_r``.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -477,23 +476,23 @@ taken as proved. They name the macros without defining them, so each unit
 gets a copy of them with the macro boxes added. Without it the checker
 leaves the stages out.
 
-``make equiv PNR_CORES=6`` proved all six routed units equal to the RTL of
-commit 1ebbc60, each on the layout of the table under Layout, one after
-another on six threads. Times include writing the reference and copying
-the stages.
+``make equiv-UNIT PNR_CORES=3`` for each unit proved all six routed units
+equal to the RTL of commit 87a2e96, each on the layout of the table under
+Layout, with at most two proofs running at a time. Times are wall times of
+the make target and include writing the reference and copying the stages.
 
 ==============  ======  ==========  =====
 Unit            Macros  Result      Time
 ==============  ======  ==========  =====
-``tmc_axi_rd``       0  equivalent  8 s
-``tmc_axi_wr``       0  equivalent  9 s
-``tmc_sched``        0  equivalent  91 s
-``tmc_ctl``          4  equivalent  53 s
-``tmc_clane``       88  equivalent  192 s
-``tmc_dlane``       76  equivalent  127 s
+``tmc_axi_rd``       0  equivalent  6 s
+``tmc_axi_wr``       0  equivalent  7 s
+``tmc_sched``        0  equivalent  87 s
+``tmc_ctl``          4  equivalent  54 s
+``tmc_clane``       88  equivalent  100 s
+``tmc_dlane``       76  equivalent  273 s
 ==============  ======  ==========  =====
 
-A copy of the routed ``tmc_ctl`` of the table, with the two lowest read
+A copy of the routed ``tmc_ctl`` of commit 1ebbc60, with the two lowest read
 address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
 in 200 s on three threads. That check was run by hand, outside the make
 targets.
@@ -501,8 +500,8 @@ targets.
 Gate level
 ----------
 
-The netlist of ``make synth`` (the whole top, 1,329,934 cells with the RAM
-macros, from the RTL of commit 1ebbc60) runs in the simulator with the asap7
+The netlist of ``make synth`` (the whole top, 1,358,071 cells with the RAM
+macros, from the RTL of commit 87a2e96) runs in the simulator with the asap7
 cell models of the flow and without timing, from unknown register values.
 The macros run on their RTL models in ``rtl/macros``.
 
@@ -525,18 +524,16 @@ decompressions. Any other top-level test runs as ``make gate-top-NAME``.
 =====================================  =======================  ======  ======  ======
 Target                                 Test                     Result  Time    Memory
 =====================================  =======================  ======  ======  ======
-``make gate-reset``                    ``tb_gate_reset``        passed  23 s    2.1 GB
-``make gate-smoke``                    ``top_smoke``, seed 1    passed  47 s    3.4 GB
-``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  58 s    3.4 GB
+``make gate-reset``                    ``tb_gate_reset``        passed  13 s    2.0 GB
+``make gate-smoke``                    ``top_smoke``, seed 1    passed  38 s    3.4 GB
+``make gate-top-verify GATE_SEED=10``  ``top_verify``, seed 10  passed  163 s   3.3 GB
 =====================================  =======================  ======  ======  ======
 
-All three runs were made one after another on the netlist of the RTL of
-commit 1ebbc60, one thread each, on a shared machine with a load of about 30.
-The same three passed on the netlist of commit 4dc2279, before the lane
-report registers and the new tiling. Times are wall
-times of the make target. The first two include the build of the netlist in
-the simulator, and ``make gate-top-verify`` reused the build of
-``make gate-smoke`` from the simulator's cache.
+All three runs were made on the netlist of the RTL of commit 87a2e96, one
+thread each, on a shared machine with a load of 22 to 27. The same three
+passed on the netlists of commits 4dc2279 and 1ebbc60. Times are wall times
+of the make target, and include the build of the netlist in the simulator
+wherever its cache did not already hold it.
 
 Run record
 ----------
@@ -585,11 +582,30 @@ five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 
 ``make synth``                                             3b59c82  3        2.5 min   17 to 74  met with 1 ps (estimate)
 ``make synth``                                             dc02e91  3        2.3 min   49 to 31  missed by 32 ps (estimate)
 ``make synth``                                             02ef518  3        6.3 min   49 to 31  missed by 1 ps (estimate)
+``make synth``                                             87a2e96  3        2.4 min   21 to 23  met with 3 ps (estimate)
+``make gate-reset``                                        87a2e96  1        13 s      25 to 27  passed
+``make gate-smoke``                                        87a2e96  1        38 s      27 to 22  passed
+``make pnr-tmc_dlane PNR_CORES=3``                         87a2e96  3        11.5 min  21 to 19  met
+``make pnr-tmc_sched PNR_CORES=3``                         87a2e96  3        3.6 min   25 to 8   met
+``make pnr-tmc_ctl PNR_CORES=3``                           87a2e96  3        2.8 min   8 to 19   met
+``make pnr-tmc_axi_rd PNR_CORES=3``                        87a2e96  3        69 s      19 to 18  met
+``make pnr-tmc_clane PNR_CORES=3``                         87a2e96  3        9.4 min   17 to 8   met
+``make pnr-tmc_axi_wr PNR_CORES=3``                        87a2e96  3        3.1 min   18 to 30  met
+``make equiv-tmc_dlane PNR_CORES=3``                       87a2e96  3        4.5 min   19 to 24  equivalent
+``make gate-top-verify GATE_SEED=10``                      87a2e96  1        163 s     26 to 27  passed
+``make equiv-tmc_ctl PNR_CORES=3``                         87a2e96  3        54 s      22 to 26  equivalent
+``make equiv-tmc_sched PNR_CORES=3``                       87a2e96  3        87 s      24 to 27  equivalent
+``make equiv-tmc_axi_rd PNR_CORES=3``                      87a2e96  3        6 s       26        equivalent
+``make equiv-tmc_axi_wr PNR_CORES=3``                      87a2e96  3        7 s       26 to 27  equivalent
+``make pnr-report``                                        87a2e96  1        1 s       4         six met
+``make equiv-tmc_clane PNR_CORES=3``                       87a2e96  3        100 s     4 to 21   equivalent
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. ``make pnr`` itself was
 not run, because it lays out every unit again. Its steps were run one by
-one instead, at most two runs of three threads at a time.
+one instead, at most two layouts of three threads at a time and never both
+lanes at once. At commit 87a2e96 proofs of three threads also ran beside the
+layouts.
 The first proof of ``tmc_clane`` was stopped after 12.7 minutes because the
 checker had left out the synthesis stages, and it was run again after the
 change to the equivalence include that gives it them (commit 70f937d).
@@ -599,35 +615,24 @@ change to the equivalence include that gives it them (commit 70f937d).
 throughput test measured 13.44 input bytes a cycle in byte mode and 29.17 in
 word mode, and the latency test a worst page of 666 cycles.
 
-The whole top of commit 1ebbc60 misses the clock by 16 ps by the synthesis
+The whole top of commit 1ebbc60 missed the clock by 16 ps by the synthesis
 estimate, on a path from ``u_dparse`` ``run_r`` to ``win_r`` in a
 decompression lane. The same RTL with the 1R1W arrays tiled from
 ``fakeregfile_128x64`` again (the mapping of commit d67ff66, in a copy of the
-sources outside the repository, synthesized the same way) meets it with
-8 ps to spare, so the new tiling costs the whole top 24 ps on that path. The
-tiling adds about 6,600 µm² of macros to each decompression lane, and the
-estimate takes longer wires for the parser in the larger lane. On the RTL of
-commit 5138747, before the changes to ``tmc_top`` and ``tmc_clane`` that were
-merged later, the new tiling met the clock by 2 ps. At commit 2ca6ca8, with a
-change to ``tmc_clane`` that was later taken back, the whole top missed by
-83 ps, and by 33 ps with the earlier tiling. Each lane laid out alone meets
-the clock with more than 250 ps to spare.
+sources outside the repository, synthesized the same way) met it with 8 ps
+to spare, because the estimate takes longer wires for the parser in the
+larger lane of the new tiling.
 
 The parser's step was then chosen apart from its checks, with the literal
 chunk in a register (commit 3b59c82), and ``make synth`` was run on each
-change that followed. The release RTL, built again beside them, missed by
-16 ps on the same parser path. At commit 3b59c82 the whole top met the clock
-with 1 ps to spare, and its latest path ran from the dispatcher's issue
-register into the descriptor fetcher's ring index. Builds between that
-commit and commit 02ef518 missed by 147, 83, 84 and 32 ps, on paths into the
-parser's chunk register, the segment queue's held count, the job table's
-slot state and the ring index again, and each of these paths was shortened
-in the RTL that followed. At commit 02ef518 the whole top misses by 1 ps.
-Its latest path runs in the job table from a lane's error hit
-(``cerr_hit_r``) through the ranking of same-cycle lane errors into a slot's
-payload (``info_r``). In the same build the estimate of the decompression
-lane gives the parser's window loop (``win_r`` to ``win_r``) 11 ps, with the
-shift of each kind of step built as one shifter behind the step select.
+change that followed. Builds between that commit and commit 02ef518 missed
+by 147, 83, 84 and 32 ps, on paths into the parser's chunk register, the
+segment queue's held count, the job table's slot state and the descriptor
+fetcher's ring index, and each of these paths was shortened in the RTL that
+followed. Commit 87a2e96 added the 50 ps setup margin to the constraint file
+and changes no RTL. On it the whole top meets the clock with 3 ps to spare
+after the margin, and every unit laid out alone meets the clock at WC with
+175 ps or more to spare after the margin.
 
 Not run
 -------
@@ -635,6 +640,9 @@ Not run
 The following steps were not run, and no figure above depends on them:
 
 - ``make pnr`` as one target (its steps were run one by one, see above);
+- ``make synth-units`` on the RTL of commit 87a2e96 and with the setup
+  margin (the unit table under Synthesis results comes from earlier
+  commits);
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
