@@ -1000,3 +1000,53 @@ copy and run against both rows in the simulator. M14 (``tmc_dibuf``) and M25
 ``parse_pairs`` on wrong page CRCs and ``parse_bounds`` on an RTL assertion
 alone, because the output of a failed job is undefined. M10, which holds the
 lane's stop flag, passes both rows, which never stop a lane.
+
+Seed sweeps after the timing changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These runs are on the RTL of commit ae7cfb9, which changes for timing the
+decompression parser's step choice and literal chunk, the segment queue's
+room flag, the fetcher's ring index, the job table's fault ranking, the
+dispatcher's head search and the port copies of the compression lane's done
+report and packer write beats. None of these changes is meant to alter what
+is seen at a port, cycle counts included. Every run was in the simulator at a
+load of 5 to 22 on 8 cores.
+
+``make test JOBS=4`` passed all 69 rows, 19 unit and 50 top-level, with the
+figures of the release: 13.44 and 29.17 input bytes a cycle (156,009 and
+71,884 cycles), a worst latency of 666 cycles, a ratio of 1.0661, 20,000 of
+20,000 pages flagged and 888 records per 1,000 cycles. The same rows were
+then run with the testbench of ae7cfb9 on the RTL of the release (commit
+1ebbc60). Apart from run times, every row printed the same log on both, so
+all 160 figure lines, the cycle counts among them, are unchanged.
+
+``make seeds FIRST=101 JOBS=4`` then ran the rows below, with
+``LIST=dv/tests.txt`` for the unit rows. No sweep recorded above used these
+seeds. The time is the wall time of each sweep.
+
+================  ==========  ======  ========
+Test              Seeds       Failed  Time (s)
+================  ==========  ======  ========
+``random``        101 to 110  none    170
+``abort``         101 to 108  none    22
+``drain``         101 to 108  none    27
+``wrr``           101 to 106  none    50
+``dual``          101 to 106  none    68
+``lanes``         101 to 106  none    42
+``reset``         101 to 106  none    54
+``lane_mix``      101 to 106  none    98
+``parse_pairs``   101 to 104  none    46
+``axi_err``       101 to 106  none    35
+``watchdog``      101 to 104  none    49
+``sched_unit``    101 to 108  none    3
+``ctl_unit``      101 to 108  none    2
+``dlane_unit``    101 to 108  none    7
+``clane_unit``    101 to 108  none    2
+================  ==========  ======  ========
+
+All 102 runs passed, and no assertion fired, the page-buffer fill assertion
+of the match finder included. The ``random``, ``lane_mix``, ``parse_pairs``
+and ``wrr`` sweeps and the four unit sweeps were repeated on the RTL of the
+release in the same way, and each of these 58 runs printed the same log on
+both. Verilator, coverage, the proofs and the mutant runs were not run on
+this commit.
