@@ -49,7 +49,10 @@ class Slots:
         return None
 
     # A long job looks for a free slot twenty times as often as a short one,
-    # so that it takes a freed slot ahead of them.
+    # so that it takes a freed slot ahead of them. A thread that frees a slot
+    # waits longer than one look before it can take one again, because it
+    # would otherwise take its own slot back at once, and a step that has
+    # many jobs would keep its slots until it ends.
     @contextlib.contextmanager
     def hold(self, long=False):
         handle = None
@@ -57,11 +60,12 @@ class Slots:
             while self.count and not handle:
                 handle = self.take()
                 if not handle:
-                    time.sleep(0.05 if long else 1.0)
+                    time.sleep(0.01 if long else 0.2)
             yield
         finally:
             if handle:
                 handle.close()
+                time.sleep(0.3)
 
 
 SLOTS = Slots(os.environ.get('JOB_SLOTS', ''))
@@ -169,5 +173,15 @@ def main():
     return 1 if counts['failed'] else 0
 
 
+def hold(argv):
+    """regress.py --hold [--long] COMMAND...: run a command of another step in a slot."""
+    long = argv[:1] == ['--long']
+    command = argv[1:] if long else argv
+    if not command:
+        sys.exit('regress.py --hold: no command')
+    with SLOTS.hold(long):
+        return subprocess.run(command).returncode
+
+
 if __name__ == '__main__':
-    sys.exit(main())
+    sys.exit(hold(sys.argv[2:]) if sys.argv[1:2] == ['--hold'] else main())
