@@ -721,6 +721,29 @@ limit of 1,800 s. Coverage reached 882 of 888 line points (99.3%) and 1,148
 of 1,160 branch points (99.0%), and 137 of the 209 bins were hit, each empty
 bin with its reason.
 
+The same run on eight cores, at commit 012019d (the release RTL, with the
+slot and proof file changes above), took 14 minutes 53 seconds in a clean
+clone with an empty ``HOME`` and nothing else running, with every step
+passing and ``167 passed, 1 failed`` (again ``ram_1r1w`` in Verilator). The
+steps used 112 CPU-minutes. Its command was the one above without
+``taskset``.
+
+========  =========  ========  ================================================
+Step      Wall time  CPU time  Longest part
+========  =========  ========  ================================================
+lint      25 s       19 s
+elab      2 s        1 s
+formal    681 s      1,461 s
+test      779 s      2,374 s   ``top_detect_2``, 148 s
+coverage  891 s      2,781 s
+mutants   735 s      126 s
+========  =========  ========  ================================================
+
+Coverage in that run reached 920 of 926 line points (99.4%) and 1,184 of
+1,196 branch points (99.0%), and 137 of the 209 bins were hit, each empty
+bin with its reason. Every mutant was killed or waived (``30 passed, 0
+failed``).
+
 Before this schedule, formal ran on six make jobs and mutants on two beside
 test and coverage, outside the slots, and the tasks of one proof file
 started together in one ``sby`` call. The coverage step ran the target rows

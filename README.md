@@ -46,18 +46,44 @@ writes a 16-byte completion record per job.
 
 ## Release
 
-This is release 1.0. It contains every feature above, built and tested at
-the top level. Every child of `tmc_top` is laid out at 2,353 ps and its
-routed netlist is proved equal to its RTL. The three invariants of the
-design (every compressed page decodes to its original, decompression stays
-within its page, its input and a cycle bound, and every accepted descriptor
-gets exactly one completion) are checked by the tests, and the last two are
-proved at small sizes by the proofs listed below. The release RTL is that of commit 1ebbc60,
-and later commits change tests, proofs, tool notes and documents only. The
-whole top misses its clock in synthesis by 16 ps by the estimate (see known
-issues). PASID-tagged queues, the 64 KB page mode, preset dictionaries,
-batched packing and access counters are later work and are not part of this
+This is release 1.0.1. It contains every feature above, built and tested at
+the top level. The whole top meets 2,353 ps in synthesis with a 50 ps setup
+margin held back on every path, and every child of `tmc_top` is laid out
+against the same constraints and its routed netlist is proved equal to its
+RTL. The three invariants of the design (every compressed page decodes to
+its original, decompression stays within its page, its input and a cycle
+bound, and every accepted descriptor gets exactly one completion) are
+checked by the tests, and the last two are proved at small sizes by the
+proofs listed below. The release RTL and constraints are those of commit
+87a2e96, and later commits change CI scripts, test records and documents
+only. PASID-tagged queues, the 64 KB page mode, preset dictionaries, batched
+packing and access counters are later work and are not part of this
 release.
+
+Changes since release 1.0:
+
+- The decompression parser chooses each step from its state, the token
+  nibbles, the window fill and the judgement of a second sequence alone,
+  apart from its bound checks, and holds the literal chunk in a register
+  formed a cycle ahead. Its window loop no longer waits for the checks.
+- Paths in the dispatcher's round-robin search, the job table's ranking of
+  lane faults, the fetcher's ring index, the segment queue's room flag, and
+  the match finder's anchor compares and hash queue were shortened the same
+  way. The compression lane drives its done and error reports and its write
+  beats from register copies that feed the ports alone.
+- The timing constraints hold back 50 ps of setup margin on every path,
+  because synthesis gives any time beyond the constraints back as area.
+- None of these changes behaviour at a port. Every result and figure line
+  of the 69 test rows, cycle counts included, is the same on the RTL of both
+  releases (the test step of `make ci` at commit 012019d, and `make test`
+  with the same testbench on the RTL of release 1.0).
+- CI draws every job of every step from one set of slots, one per core, runs
+  each proof task on its own, and runs the target rows on fewer pages in the
+  coverage step only. It fits a two-core machine.
+- Four top-level tests were added: `parse_pairs` and `parse_bounds` (literal
+  and match length edges at every beat alignment, and one-byte stream faults),
+  and `lane_mix` and `lane_stops` (compression lane endings that meet under
+  held writes, aborts and time-outs).
 
 ## Layout
 
@@ -90,9 +116,11 @@ library and zlib (Debian packages `liblz4-dev` and `zlib1g-dev`).
 
 ## Measured results
 
-Targets are those of the requirements. The memory model runs at a fixed
-latency of 80 cycles for the throughput and latency figures. Every figure was
-measured on the release RTL (commit 1ebbc60).
+Targets are those of the requirements, and the CI time on two cores is the
+limit set for CI machines. The memory model runs at a fixed latency of 80
+cycles for the throughput and latency figures. Every figure was measured on
+the release RTL (commit 87a2e96, or a later commit with the same RTL), except
+the two-core CI time, which is named with its commit.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -102,18 +130,19 @@ measured on the release RTL (commit 1ebbc60).
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.4% (879 of 884 points) | `make coverage` |
-| Branch coverage of `rtl/`, CI test list in Verilator | at least 90% | 99.0% (1,142 of 1,154 points) | `make coverage` |
+| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.4% (920 of 926 points) | `make coverage` |
+| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.0% (1,184 of 1,196 points) | `make coverage` |
 | Cover points of the test plan | every bin hit or given a reason | 137 of 209 hit, 72 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog) | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 29 min 48 s (160 passed, 1 known failure) | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | missed by 16 ps (see known issues) | `make synth` |
-| Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`) | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 138 ps, worst hold 12 ps) | `make pnr`, `make pnr-report` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 14 min 53 s at commit 012019d (167 passed, 1 known failure) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | 57 min 17 s at commit 9e9e16b (167 passed, 1 known failure) | `make ci` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met with 53 ps to spare (3 ps beyond the 50 ps margin held back) | `make synth` |
+| Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit with the 50 ps margin held back (least 1 ps beyond it, `tmc_dlane`) | `make synth-units` |
+| Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 175 ps beyond the margin, worst hold 10 ps) | `make pnr`, `make pnr-report` |
 | Routed units equal to their RTL | proof | proved for all six | `make equiv` |
 | Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_verify` pass; reset check passes | `make gate-smoke`, `make gate-reset` |
 
@@ -125,19 +154,15 @@ Details of the test plan are in `doc/verification.rst`, of the proofs in
 Each line is a missed target or a weakness found, with its reason. No
 feature of this release is unbuilt, and no data corruption or hang is known.
 
-- The whole top misses 2,353 ps in synthesis by 16 ps by the estimate
-  (`make synth`), on the parser path from `run_r` to `win_r` in each
-  decompression lane. The same RTL met the clock with 8 ps to spare while the
-  hash banks and output buffers were tiled from `fakeregfile_128x64`, which
-  cannot be routed. A build for speed missed by 22 ps. Each unit alone meets
-  the clock, and every laid-out unit meets it with its wires
-  (`doc/implementation.rst`).
-- Two register-to-port segments of the compression lane show -4 ps
-  (`done_r` to `o_done`) and -2 ps (the packer's `w_r` to `o_wr_w`) against
-  the lane's own port budgets in the synthesis of the whole top. The first
-  missed by -8 ps before two changes; a third change met it but made the
-  whole top miss by 33 ps, and was taken back. The whole paths through these
-  ports are not among the failing paths.
+- Synthesis spends any time beyond its constraints on area, so the whole
+  top meets the held 50 ps margin by only 3 ps (`make synth`), and its
+  deepest paths (the output buffer's read row to the lane state, the
+  parser's window, the dispatcher's issue) sit within 10 ps of it. Builds of
+  small intermediate RTL changes in this release moved the figure without
+  the margin between -147 and +9 ps. The lanes' register-to-port segments
+  meet their port budgets by 1 to 2 ps only.
+- The keep attribute that holds the compression lane's report copies apart
+  also keeps about 28 constant flip-flops in each compression lane.
 - The hash banks and output buffers use `fakeregfile_64x64` tiles, because a
   lone `fakeregfile_128x64` already gives router spacing faults at its pins.
   This costs 272 more macros and about 49,900 µm² (17% of the top).
@@ -157,10 +182,10 @@ feature of this release is unbuilt, and no data corruption or hang is known.
   After a record write error, later records of that queue are written but
   not published, the one stated exception.
 - A page-buffer fill assertion of the match finder fired once in a top-level
-  drain run and has not been reproduced since. The sweeps for this release
-  alone (over 350 seeded runs of the drain, random, abort, reset, lane and
-  fill-path tests and of the lane unit tests) are listed in
-  `doc/verification.rst` with the earlier ones. `make formal-fill` proves it unreachable from the compression
+  drain run and has not been reproduced since. The sweeps of release 1.0
+  (over 350 seeded runs of the drain, random, abort, reset, lane and
+  fill-path tests and of the lane unit tests) and the 102 seeded runs of this
+  release are listed in `doc/verification.rst` with the earlier ones. `make formal-fill` proves it unreachable from the compression
   lane's ports, `make formal-disp` proves the dispatcher's rules that proof
   assumes (16 KB jobs only to idle lanes, job IDs not held by the lane), and
   `make formal-rd_burst` proves its read rule for any memory that keeps the
@@ -190,6 +215,18 @@ feature of this release is unbuilt, and no data corruption or hang is known.
 - When a test runs past the runner's time limit, `dv/regress.py` stops the
   simulator's wrapper script only, and the simulator runs on until the
   test's own watchdog ends it.
+- `lane_mix` and `lane_stops` cannot show both page slots of one compression
+  lane reporting within 4 cycles of each other, because no port shows a
+  lane's report, and they test `TIMEOUT` only with every job of a wave
+  timing out.
+- The coverage step runs each of the four `detect` parts on 500 pages and
+  `throughput` and `ratio` on 128 pages, and leaves out the `detect` total.
+  The test step runs them in full. On release 1.0 the shorter rows reached
+  one line point fewer than the full rows.
+- The two-core CI time was measured at commit 9e9e16b, before the RTL
+  changes of this release and the last two changes to the CI scripts (a
+  thread that frees a job slot now waits before taking one again, and a proof
+  file with no task fails). None of these adds a job to the run.
 - Mutant M01 survives its test. It is proved equivalent by eqy as the lane
   reads it (`make formal-m01`, about 30 minutes, outside CI). M05 and M10 are
   waived as equivalent by reasoning (`dv/mutants_units.txt`).
