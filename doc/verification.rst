@@ -721,6 +721,13 @@ limit of 1,800 s. Coverage reached 882 of 888 line points (99.3%) and 1,148
 of 1,160 branch points (99.0%), and 137 of the 209 bins were hit, each empty
 bin with its reason.
 
+The run was timed again on two cores at commit 012019d, which holds the
+release RTL and the two later changes above. It took 48 minutes 5 seconds and
+95 CPU-minutes, with every step passing and ``167 passed, 1 failed`` (again
+``ram_1r1w`` in Verilator). Formal ended after 2,243 s, test after 2,759 s,
+coverage after 2,883 s and mutants after 2,103 s, and coverage reached the
+same figures as the eight-core run below.
+
 The same run on eight cores, at commit 012019d (the release RTL, with the
 slot and proof file changes above), took 14 minutes 53 seconds in a clean
 clone with an empty ``HOME`` and nothing else running, with every step

@@ -119,8 +119,7 @@ library and zlib (Debian packages `liblz4-dev` and `zlib1g-dev`).
 Targets are those of the requirements, and the CI time on two cores is the
 limit set for CI machines. The memory model runs at a fixed latency of 80
 cycles for the throughput and latency figures. Every figure was measured on
-the release RTL (commit 87a2e96, or a later commit with the same RTL), except
-the two-core CI time, which is named with its commit.
+the release RTL (commit 87a2e96, or a later commit with the same RTL).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -139,7 +138,7 @@ the two-core CI time, which is named with its commit.
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 14 min 53 s at commit 012019d (167 passed, 1 known failure) | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | 57 min 17 s at commit 9e9e16b (167 passed, 1 known failure) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | 48 min 5 s at commit 012019d (167 passed, 1 known failure) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met with 53 ps to spare (3 ps beyond the 50 ps margin held back) | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit with the 50 ps margin held back (least 1 ps beyond it, `tmc_dlane`) | `make synth-units` |
 | Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 175 ps beyond the margin, worst hold 10 ps) | `make pnr`, `make pnr-report` |
@@ -223,10 +222,6 @@ feature of this release is unbuilt, and no data corruption or hang is known.
   `throughput` and `ratio` on 128 pages, and leaves out the `detect` total.
   The test step runs them in full. On release 1.0 the shorter rows reached
   one line point fewer than the full rows.
-- The two-core CI time was measured at commit 9e9e16b, before the RTL
-  changes of this release and the last two changes to the CI scripts (a
-  thread that frees a job slot now waits before taking one again, and a proof
-  file with no task fails). None of these adds a job to the run.
 - Mutant M01 survives its test. It is proved equivalent by eqy as the lane
   reads it (`make formal-m01`, about 30 minutes, outside CI). M05 and M10 are
   waived as equivalent by reasoning (`dv/mutants_units.txt`).
