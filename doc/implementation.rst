@@ -145,6 +145,10 @@ Synthesis results
 The whole top was synthesized with ``make synth`` on three threads, on the
 RTL of commit 87a2e96 and with the setup margin of the constraint file. It
 meets the clock by the estimate with 3 ps to spare after the 50 ps of margin.
+The same RTL (commit 3b45540) synthesized without the margin met the clock
+with 2 ps to spare, because the build then spent the 50 ps on area. Both runs
+were ``make synth``, the second with the constraint file's uncertainty line
+left out in a copy of the file.
 
 ===========  =========  ==========  ==========  ==================
 Design           Cells  Area (µm²)  Slack (ps)  Fan-out slack (ps)
@@ -198,7 +202,8 @@ Every unit was also synthesized alone with ``make -j3 synth-units``, and
 every unit meets the clock alone by the estimate. These runs were made before
 the setup margin was added to the constraint file, and before the timing
 changes to the lanes, ``tmc_ctl`` and ``tmc_sched`` that the RTL of commit
-87a2e96 holds. They were not made again on that RTL. The least period comes
+87a2e96 holds, and the table below gives their figures. The run on the
+release RTL follows the table. The least period comes
 from ``make -j3 synth-units SYNTH_GOAL=speed``. Areas include the unit's RAM
 macros. Both targets ran on the RTL of commit 4dc2279, with the old tiling.
 The five units that hold the hash banks or the output buffers were then
@@ -249,6 +254,13 @@ The least period of ``tmc_sched`` (1,300 ps) and of ``tmc_dispatch``
 budget shrinks with the period. That of ``tmc_clane`` is set by the path from
 the match finder's candidate FIFO into the encoder's anchor, and that of
 ``tmc_dlane`` by the copy head into the segment queue.
+
+``make -j6 synth-units`` was run again at commit 76bd165, which holds the
+RTL of commit 87a2e96 and the setup margin. Every unit meets the clock by the
+estimate after the margin. The least slack after the margin is 1 ps
+(``tmc_dlane``), then 3 ps (``tmc_dobuf``), 4 ps (``tmc_dparse``), 6 ps
+(``tmc_cmf``) and 8 ps (``tmc_job_table``). Builds for speed were not made on
+that RTL.
 
 RAM macros
 ----------
@@ -640,9 +652,8 @@ Not run
 The following steps were not run, and no figure above depends on them:
 
 - ``make pnr`` as one target (its steps were run one by one, see above);
-- ``make synth-units`` on the RTL of commit 87a2e96 and with the setup
-  margin (the unit table under Synthesis results comes from earlier
-  commits);
+- ``make synth-units SYNTH_GOAL=speed`` on the RTL of commit 87a2e96, so
+  the least periods in the unit table are those of earlier commits;
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
