@@ -27,11 +27,15 @@ Port                 Dir    Width  Description
 ``o_axi_ar*``        out           AR channel: ``arvalid``, ``arid[3:0]``,
                                    ``araddr[47:0]``, ``arlen[7:0]``, ``arsize[2:0]``,
                                    ``arburst[1:0]``, ``arlock``, ``arcache[3:0]``,
-                                   ``arprot[2:0]``, ``arqos[3:0]``; ``i_axi_arready``
+                                   ``arprot[2:0]``, ``arqos[3:0]``,
+                                   ``armmussidv``, ``armmussid[19:0]``;
+                                   ``i_axi_arready``
 ``i_axi_r*``         in            R channel: ``rvalid``, ``rid[3:0]``,
                                    ``rdata[255:0]``, ``rresp[1:0]``, ``rlast``;
                                    ``o_axi_rready``
-``o_axi_aw*``        out           AW channel, same fields as AR; ``i_axi_awready``
+``o_axi_aw*``        out           AW channel, same fields as AR (``awmmussidv``,
+                                   ``awmmussid[19:0]`` for the last two);
+                                   ``i_axi_awready``
 ``o_axi_w*``         out           W channel: ``wvalid``, ``wdata[255:0]``,
                                    ``wstrb[31:0]``, ``wlast``; ``i_axi_wready``
 ``i_axi_b*``         in            B channel: ``bvalid``, ``bid[3:0]``,
@@ -46,9 +50,17 @@ Reset
 While ``i_rst_n`` is low, ``o_pready`` is low and every AXI valid and ready
 output is low, so no port accepts or offers a transfer. Reset returns every
 register to the value given below, empties every queue, lane and buffer, and
-forgets every job and every outstanding AXI transaction. The AXI interconnect
-must be reset with the engine. An APB access that starts in the first cycle
-after reset ends completes normally. Host memory is never touched by reset.
+forgets every job and every outstanding AXI transaction. An APB access that
+starts in the first cycle after reset ends completes normally. Host memory is
+never touched by reset.
+
+A response to a transaction that reset has forgotten would be taken for the
+response to a new request with the same ID. The AXI interconnect must
+therefore be reset with the engine, or, where a part of it is not (a shared
+IOMMU, for example), software must disable every queue and read
+``STATUS.AXI_IDLE`` as 1 before it resets the engine. ``AXI_IDLE`` reads 1
+from reset, because the engine has then forgotten its transactions, not
+because the interconnect has finished them.
 
 APB access rules
 ----------------
@@ -76,14 +88,16 @@ Global registers
 Offset      Name                Access  Reset       Fields
 ==========  ==================  ======  ==========  ============================================
 ``0x000``   ``ID``              RO      0x544D4345  identification
-``0x004``   ``VERSION``         RO      0x00010000  version
-``0x008``   ``CAPABILITY``      RO      0x00204410  ``[7:0]`` queues, ``[11:8]`` compression
+``0x004``   ``VERSION``         RO      0x00010100  version
+``0x008``   ``CAPABILITY``      RO      0x01204410  ``[7:0]`` queues, ``[11:8]`` compression
                                                     lanes, ``[15:12]`` decompression lanes,
-                                                    ``[23:16]`` job slots
+                                                    ``[23:16]`` job slots, ``[24]`` PASID
+                                                    registers present
 ``0x00C``   ``CTRL``            RW      0           ``[0]`` ENABLE: descriptor reads and
                                                     dispatch are allowed
-``0x010``   ``STATUS``          RO      0x1         ``[0]`` IDLE: no job held, no read or write
-                                                    outstanding
+``0x010``   ``STATUS``          RO      0x3         ``[0]`` IDLE: no job held, no read or write
+                                                    outstanding; ``[1]`` AXI_IDLE: no AXI
+                                                    transaction outstanding
 ``0x014``   ``WDOG_LIMIT``      RW      0           job watchdog limit in cycles, 0 disables
 ``0x018``   ``LANE_CTRL``       RW      0           ``[7:0]`` out-of-service request, bits 0 to 3
                                                     compression lanes, 4 to 7 decompression
@@ -168,6 +182,8 @@ Offset     Name                Access  Reset    Fields
                                                 0 disables
 ``0x34``   ``IRQ_TIME``        RW      0        ``[23:0]`` cycles, 0 disables
 ``0x38``   ``IRQ_STATUS``      RW1C    0        ``[0]`` interrupt pending, drives ``o_irq[q]``
+``0x3C``   ``PASID``           RW      0        ``[19:0]`` PASID, ``[30]`` PRIV,
+                                                ``[31]`` ENABLE; other bits read 0
 =========  ==================  ======  =======  ============================================
 
 ``STATUS`` bits: ``[0]`` ENABLED, ``[1]`` DRAINING, ``[2]`` ABORTING,
@@ -176,9 +192,9 @@ Offset     Name                Access  Reset    Fields
 held), ``[9:8]`` halt cause (1 descriptor read error, 2 completion write
 error).
 
-Configuration writes. ``SQ_BASE_*``, ``CQ_BASE_*`` and ``RING_SIZE`` can be
-written only while the queue is disabled and not busy; otherwise the write is
-refused. A ``RING_SIZE`` field outside 1 to 12 is refused.
+Configuration writes. ``SQ_BASE_*``, ``CQ_BASE_*``, ``RING_SIZE`` and
+``PASID`` can be written only while the queue is disabled and not busy;
+otherwise the write is refused. A ``RING_SIZE`` field outside 1 to 12 is refused.
 
 Enable. Writing ``CTRL.ENABLE = 1`` to a queue that is disabled and not busy
 sets ``SQ_HEAD``, ``SQ_TAIL``, ``CQ_HEAD`` and ``CQ_TAIL`` to 0, the phase to 1,
@@ -337,8 +353,10 @@ Status                        Code  Detail                                  Size
 ``DESC_ERR``                  3     failed check, 1 to 6                    0, 0, 0
 ``ABORTED``                   4     0                                       0, 0, 0
 ``TIMEOUT``                   5     0                                       0, 0, 0
-``RD_ERR``                    6     AXI response, 2 or 3                    0, 0, 0
-``WR_ERR``                    7     AXI response, 2 or 3                    0, 0, 0
+``RD_ERR``                    6     AXI response, 2 or 3                    0, fault address
+                                                                            bits 31:0, bits 47:32
+``WR_ERR``                    7     AXI response, 2 or 3                    0, fault address
+                                                                            bits 31:0, bits 47:32
 ``ECC_ERR``                   8     0                                       0, 0, 0
 ``DECODE_ERR``                9     cause, 1 to 6                           0, 0, 0
 ``STREAM_CRC_ERR``            10    0                                       page size, both CRCs as
@@ -366,7 +384,18 @@ page for decompression.
 A compression job with the verify flag that ends in ``SUCCESS`` is read back
 by a decompression lane once all its write responses have returned, and ends
 as ``VERIFY_ERR`` if that decompression does not succeed with both CRCs
-matching. Verify requests are served before new decompression jobs.
+matching. A read of the verify pass that gets an error response is the
+exception: the job then ends ``RD_ERR``, as for its other reads. Verify
+requests are served before new decompression jobs.
+
+The fault address of ``RD_ERR`` and ``WR_ERR`` is the address (``AxADDR``,
+as issued, so an I/O virtual address where the queue has a PASID) of the
+job's first burst that got an error response. It lets software make the page
+resident and post the descriptor again. For ``RD_ERR`` it is the first
+failing read burst among the source reads and the verify pass's reads, and
+for ``WR_ERR`` the first failing write burst, so where reads and writes of
+one job both fail, the address belongs to the status reported. Bursts of one
+kind are counted in the order they were issued. Record bits 127:112 are 0.
 
 Order of completions
 --------------------
@@ -457,7 +486,9 @@ Write IDs                 0 completion records, 1 to 4 compression lanes,
                           5 to 8 decompression lanes
 Bursts                    INCR, ``AxSIZE`` 5 (32 bytes), ``AxLEN`` 0 to 7, never
                           crossing a 256-byte boundary, beat-aligned addresses
-AxCACHE, AxPROT           ``0011``, ``010``; ``AxLOCK`` 0, ``AxQOS`` 0
+AxCACHE, AxPROT           ``0011``, ``{0, 1, PRIV}``; ``AxLOCK`` 0, ``AxQOS`` 0
+``AxMMUSSIDV``,           ``ENABLE`` and ``PASID`` of the queue's ``PASID``
+``AxMMUSSID``             register; ``AxMMUSSID`` is 0 while ``AxMMUSSIDV`` is 0
 Outstanding reads         32 in all, at most 8 per ID
 Outstanding writes        32 in all, at most 8 per ID
 ``RREADY``, ``BREADY``    held high outside reset
@@ -475,3 +506,51 @@ An error response on a data read ends the job with ``RD_ERR`` and the
 response; the job's remaining read data is dropped. An error response on a
 data write ends the job with ``WR_ERR``. A job is complete only after every
 B response for it, and its record is written after that.
+
+Address spaces
+--------------
+
+Each queue can be bound to a process address space by its ``PASID``
+register. Every AXI request made for the queue then carries the PASID in
+``AxMMUSSID`` with ``AxMMUSSIDV`` set, and ``AxPROT[0]`` carries ``PRIV``.
+This covers descriptor reads, source reads, destination writes, the verify
+pass's reads and record writes. The system IOMMU translates each such
+request in the context that the PASID selects within the StreamID of the
+instance, which the interconnect attaches and the engine never sees. A queue
+whose ``ENABLE`` is 0 makes untagged requests, translated in the stream's
+default context, and ``PRIV`` still drives ``AxPROT[0]``. The engine holds no
+page tables and no translation cache. Every field is stable while ``AxVALID``
+is high, as the other request fields are.
+
+The register cannot change while the queue is enabled or busy, so a job runs
+in the address space its queue had when the job was given a lane. A record
+burst never mixes queues, so it has exactly one PASID.
+
+The IOMMU must terminate a request that faults, with ``SLVERR`` or
+``DECERR``, and must not stall it for the fault to be served. The descriptor
+fetcher and the record writer each use one AXI ID for all queues, and write
+data follows ``AW`` order, so one stalled request would hold up every queue,
+and an instance asked to serve its own fault (a page in the compressed tier)
+would deadlock. A translation miss only adds the table walk to the request's
+latency. The IOMMU must also accept the write data of a burst whose
+translation is still pending, so that the bursts after it are delayed by at
+most one walk. A compression lane can hold two jobs of different PASIDs on
+one read ID, so a walk for one also delays the other's reads by that walk.
+
+A faulting request has the outcome of any error response:
+
+===============================  ==============================================
+Request                          Outcome
+===============================  ==============================================
+source read, verify read         job ends ``RD_ERR`` with the fault address
+destination write, any beat      job ends ``WR_ERR`` with the fault address
+descriptor read                  queue halts with cause 1
+record write                     queue halts with cause 2, records lost (see
+                                 Record write errors)
+===============================  ==============================================
+
+Data faults are routine: software makes the page resident and posts the
+descriptor again. The rings of a queue with ``ENABLE`` set must stay mapped
+and resident while the queue is enabled. A fault on a ring is a software
+error and has the handling of any ring error response, including the loss of
+records.

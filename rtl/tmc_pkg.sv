@@ -32,6 +32,9 @@ package tmc_pkg;
   localparam int unsigned MAX_RD_OUTSTANDING = 32;
   localparam int unsigned MAX_WR_OUTSTANDING = 32;
   localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned PASID_W = 20;
+  // beat offset of a write burst from the first beat of its job's buffer
+  localparam int unsigned BEAT_IDX_W = 10;
 
   // pages and lengths
   localparam int unsigned PAGE_4K = 4096;
@@ -68,11 +71,19 @@ package tmc_pkg;
   localparam logic [48:0] ADDR_LIMIT = 49'h1_0000_0000_0000;
   localparam logic [31:0] CRC32_POLY_REFLECTED = 32'hEDB8_8320;
   localparam logic [31:0] ID_VALUE = 32'h544D_4345;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [JOB_W-1:0] job_id_t;
   typedef logic [QUEUE_W-1:0] queue_id_t;
+
+  // address space of a queue, carried by every request made for it; the
+  // pasid field is zero while valid is low
+  typedef struct packed {
+    logic               valid;
+    logic               priv;
+    logic [PASID_W-1:0] pasid;
+  } pasid_t;
 
   // axi responses
   typedef enum logic [1:0] {
@@ -168,6 +179,7 @@ package tmc_pkg;
   // job handed to a compression lane
   typedef struct packed {
     job_id_t          job;
+    pasid_t           pasid;
     logic             word_mode;
     logic             page_16k;
     addr_t            src_addr;
@@ -178,6 +190,7 @@ package tmc_pkg;
   // job handed to a decompression lane; verify jobs write nothing
   typedef struct packed {
     job_id_t          job;
+    pasid_t           pasid;
     logic             verify;
     logic             page_16k;
     logic             stream_crc_en;
@@ -188,7 +201,8 @@ package tmc_pkg;
     logic [31:0]      stream_crc;
   } djob_t;
 
-  // lane result when a job leaves its lane
+  // lane result when a job leaves its lane; for RD_ERR, result[47:0] holds
+  // the address of the job's first read burst that failed
   typedef struct packed {
     job_id_t           job;
     status_e           status;
@@ -207,6 +221,7 @@ package tmc_pkg;
   // read burst request: beat-aligned, at most 8 beats, inside one 256-byte block
   typedef struct packed {
     job_id_t                  job;
+    pasid_t                   pasid;
     addr_t                    addr;
     logic [BURST_BEATS_W-1:0] beats_m1;
   } rd_req_t;
@@ -218,11 +233,14 @@ package tmc_pkg;
     logic              last;
   } rd_beat_t;
 
-  // write burst request, same rules as reads
+  // write burst request, same rules as reads; beat_idx comes back with the
+  // burst's response
   typedef struct packed {
     job_id_t                  job;
+    pasid_t                   pasid;
     addr_t                    addr;
     logic [BURST_BEATS_W-1:0] beats_m1;
+    logic [BEAT_IDX_W-1:0]    beat_idx;
   } wr_req_t;
 
   typedef struct packed {
