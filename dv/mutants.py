@@ -2,7 +2,10 @@
 """Deliberate test bugs (mutants): draw them once, then run each on a copy of the RTL.
 
 draw: picks RTL lines with shuf from a fixed seed, half of them control logic, and
-      appends rows to dv/mutants.tsv (never rewrites existing rows).
+      appends rows to dv/mutants.tsv (never rewrites existing rows). With --since REV
+      it picks only lines added or changed since that git revision.
+follow: moves the line number of each row whose text has moved to the nearest line
+      that still holds it; a row whose text is gone is reported and left as it is.
 run:  applies each row whose unit is enabled in dv/mutants_units.txt to a copy of the
       tree, builds it, runs the row's test and reports killed or survived.
 """
@@ -111,10 +114,29 @@ def read_table():
         return [row for row in csv.DictReader((l for l in handle if not l.startswith('#')), delimiter='\t')]
 
 
+def changed_lines(revision):
+    """(file, line) of every RTL line added or changed since the revision."""
+    diff = subprocess.run(['git', 'diff', '-U0', revision, '--', 'rtl'], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    lines = set()
+    path = None
+    for text in diff.split('\n'):
+        if text.startswith('+++ '):
+            path = text[len('+++ b/'):] if text != '+++ /dev/null' else None
+        match = re.match(r'@@ -\S+ \+(\d+)(?:,(\d+))? @@', text)
+        if match and path:
+            first, count = int(match.group(1)), int(match.group(2) or 1)
+            lines.update((path, n) for n in range(first, first + count))
+    return lines
+
+
 def draw(args, tests):
     rows = read_table()
     taken = {(r['file'], r['line']) for r in rows}
     pool = [c for c in candidates() if (c[0], str(c[1])) not in taken]
+    if args.since:
+        changed = changed_lines(args.since)
+        pool = [c for c in pool if (c[0], c[1]) in changed]
     want = {'control': args.count // 2, 'data': args.count - args.count // 2}
     new = []
     for path, number, unit, kind in shuffled(pool, args.seed):
@@ -135,6 +157,35 @@ def draw(args, tests):
         for row in new:
             handle.write('\t'.join(str(row[f]) for f in FIELDS) + '\n')
     print(f'drew {len(new)} rows into {os.path.relpath(TABLE, ROOT)}')
+
+
+def follow():
+    with open(TABLE) as handle:
+        text = handle.read().split('\n')
+    moved = gone = 0
+    for index, line in enumerate(text):
+        if line.startswith('#') or not line.strip() or line.startswith('id\t'):
+            continue
+        fields = line.split('\t')
+        row = dict(zip(FIELDS, fields))
+        source = open(os.path.join(ROOT, row['file'])).read().split('\n')
+        number = int(row['line'])
+        if number <= len(source) and source[number - 1].strip() == row['old']:
+            continue
+        hits = [n for n, s in enumerate(source, 1) if s.strip() == row['old']]
+        if not hits:
+            gone += 1
+            print(f'{row["id"]} {row["file"]}:{number} text gone: {row["old"]}')
+            continue
+        best = min(hits, key=lambda n: abs(n - number))
+        fields[FIELDS.index('line')] = str(best)
+        text[index] = '\t'.join(fields)
+        moved += 1
+        print(f'{row["id"]} {row["file"]}:{number} -> {best}')
+    with open(TABLE, 'w') as handle:
+        handle.write('\n'.join(text))
+    print(f'{moved} rows moved, {gone} rows whose text is gone')
+    return 1 if gone else 0
 
 
 def run_one(row, args, manifest):
@@ -243,6 +294,8 @@ def main():
     d.add_argument('--count', type=int, default=30)
     d.add_argument('--seed', default='tellurite')
     d.add_argument('--test', action='append', default=[], help='UNIT=TEST')
+    d.add_argument('--since', help='git revision: draw only from lines changed since it')
+    sub.add_parser('follow')
     r = sub.add_parser('run')
     r.add_argument('--sim', required=True)
     r.add_argument('--build', default=os.path.join(ROOT, 'build', 'mutants'))
@@ -252,6 +305,8 @@ def main():
     if args.command == 'draw':
         draw(args, dict(t.split('=', 1) for t in args.test))
         return 0
+    if args.command == 'follow':
+        return follow()
     args.build = os.path.abspath(args.build)
     return run(args)
 
