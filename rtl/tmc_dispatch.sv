@@ -8,6 +8,7 @@ module tmc_dispatch
     input logic                 i_cfg_enable,
     input logic [NUM_LANES-1:0] i_cfg_lane_oos,
     input logic [          7:0] i_cfg_weight  [NUM_QUEUES],
+    input pasid_t               i_cfg_pasid   [NUM_QUEUES],
 
     // prefetch slots
     input  logic        [NUM_QUEUES-1:0] i_pf_valid,
@@ -36,6 +37,7 @@ module tmc_dispatch
     output issue_kind_e              o_issue_kind,
     output logic        [LANE_W-1:0] o_issue_lane,
     output desc_err_e                o_issue_detail,
+    output pasid_t                   o_issue_pasid,
 
     // lanes
     output logic  [NUM_CLANES-1:0] o_cjob_valid,
@@ -63,6 +65,8 @@ module tmc_dispatch
   logic        [    LANE_W-1:0] iss_lane_nxt;
   job_id_t                      iss_slot_r;
   job_id_t                      iss_slot_nxt;
+  queue_id_t                    iss_queue_r;
+  pasid_t                       iss_pasid;
   djob_t                        iss_verify_r;
   logic                         iss_load;
   logic                         iss_fire;
@@ -309,13 +313,22 @@ module tmc_dispatch
       iss_kind_r  <= ISSUE_ABORT;
       iss_lane_r  <= '0;
       iss_slot_r  <= '0;
+      iss_queue_r <= '0;
     end else begin
       iss_valid_r <= iss_valid_nxt;
       iss_kind_r  <= iss_kind_nxt;
       iss_lane_r  <= iss_lane_nxt;
       iss_slot_r  <= iss_slot_nxt;
+      if (pop_go) begin
+        iss_queue_r <= grant;
+      end
     end
   end
+
+  // The queue's PASID is looked up behind the issue register, not at the
+  // pop, to keep the mux off the queue search. The register cannot change
+  // while the queue holds the job.
+  assign iss_pasid = i_cfg_pasid[iss_queue_r];
 
   always_ff @(posedge i_clk) begin
     if (verify_go) begin
@@ -349,6 +362,7 @@ module tmc_dispatch
 
   always_comb begin
     o_cjob.job = iss_slot_r;
+    o_cjob.pasid = iss_pasid;
     o_cjob.word_mode = i_pf_desc.word_mode;
     o_cjob.page_16k = i_pf_desc.page_16k;
     o_cjob.src_addr = i_pf_desc.src_addr;
@@ -361,6 +375,7 @@ module tmc_dispatch
       o_djob = iss_verify_r;
     end else begin
       o_djob.job = iss_slot_r;
+      o_djob.pasid = iss_pasid;
       o_djob.verify = 1'b0;
       o_djob.page_16k = i_pf_desc.page_16k;
       o_djob.stream_crc_en = i_pf_desc.stream_crc_en;
@@ -377,6 +392,7 @@ module tmc_dispatch
   assign o_issue_kind = iss_kind_r;
   assign o_issue_lane = iss_lane_r;
   assign o_issue_detail = desc_check(i_pf_desc);
+  assign o_issue_pasid = iss_pasid;
 
   assign o_pf_pop_valid = pop_go;
   assign o_pf_pop_queue = grant;

@@ -20,6 +20,7 @@ module tmc_job_table
     input issue_kind_e              i_issue_kind,
     input logic        [LANE_W-1:0] i_issue_lane,
     input desc_err_e                i_issue_detail,
+    input pasid_t                   i_issue_pasid,
     // only the fields kept for the record and for verify are read here
     // verilator lint_off UNUSEDSIGNAL
     input desc_t                    i_pf_desc,
@@ -51,6 +52,7 @@ module tmc_job_table
     // verilator lint_on UNUSEDSIGNAL
     input job_id_t                  i_wr_b_job,
     input axi_resp_e                i_wr_b_resp,
+    input logic      [BEAT_IDX_W-1:0] i_wr_b_beat_idx,
     input logic      [NUM_JOBS-1:0] i_job_wr_busy,
 
     // watchdog
@@ -93,6 +95,8 @@ module tmc_job_table
   logic                                      wr_b_err_r;
   logic       [  NUM_JOBS-1:0]               wr_b_hit_r;
   axi_resp_e                                 wr_b_resp_r;
+  logic       [    ADDR_W-6:0]               wr_b_line;
+  logic       [    ADDR_W-6:0]               wr_b_line_r;
 
   // completion output register
   logic                                      cpl_valid_r;
@@ -167,7 +171,12 @@ module tmc_job_table
     end
   end
 
+  // The write fault address is formed here, once for the response, so the
+  // slot keeps it in its result field and needs no per-slot adder.
+  assign wr_b_line = info_r[i_wr_b_job].dst_addr[ADDR_W-1:5] + (ADDR_W - 5)'(i_wr_b_beat_idx);
+
   always_ff @(posedge i_clk) begin
+    wr_b_line_r <= wr_b_line;
     cdone_r     <= i_cdone;
     cerr_r      <= i_cerr;
     ddone_r     <= i_ddone;
@@ -189,6 +198,9 @@ module tmc_job_table
     logic       stop_cause;
     logic       on_lane;
     logic       fault_now;
+    logic       fault_new;
+    logic       keep_rd_addr;
+    logic       keep_wr_addr;
     for (int s = 0; s < NUM_JOBS; s++) begin
       ctl_nxt[s] = ctl_r[s];
       info_nxt[s] = info_r[s];
@@ -255,16 +267,22 @@ module tmc_job_table
       // state path.
       fault_now   = ctl_r[s].fault_valid || fault_seen.valid;
 
-      // a verify decompression failing is the verify status, not the job fault
+      // A verify decompression failing is the verify status, not the job
+      // fault, except for a read error, which ends the job as RD_ERR.
       verify_seen = '0;
       if (ctl_r[s].state == SLOT_VRUN) begin
-        verify_seen = lane_fault;
+        if (lane_fault.status == ST_RD_ERR && !ctl_r[s].verify_fault_valid) begin
+          fault_seen = fault_pick(fault_seen, lane_fault);
+        end else begin
+          verify_seen = lane_fault;
+        end
       end else if (ctl_r[s].state == SLOT_RUN) begin
         fault_seen = fault_pick(fault_seen, lane_fault);
       end
 
       // first fault wins
-      if (fault_seen.valid && !ctl_r[s].fault_valid) begin
+      fault_new = fault_seen.valid && !ctl_r[s].fault_valid;
+      if (fault_new) begin
         ctl_nxt[s].fault_valid   = 1'b1;
         info_nxt[s].fault_status = fault_seen.status;
         info_nxt[s].fault_detail = fault_seen.detail;
@@ -272,6 +290,15 @@ module tmc_job_table
       if (verify_seen.valid && !ctl_r[s].verify_fault_valid) begin
         ctl_nxt[s].verify_fault_valid = 1'b1;
         info_nxt[s].verify_status = verify_seen.status;
+      end
+
+      // fault address of the status the record will carry
+      keep_rd_addr = ctl_r[s].fault_valid ? info_r[s].fault_status == ST_RD_ERR :
+                                             fault_new && fault_seen.status == ST_RD_ERR;
+      keep_wr_addr = ctl_r[s].fault_valid ? info_r[s].fault_status == ST_WR_ERR :
+                                             fault_new && fault_seen.status == ST_WR_ERR;
+      if (fault_new && fault_seen.status == ST_WR_ERR) begin
+        info_nxt[s].result = {(64 - ADDR_W)'(0), wr_b_line_r, 5'd0};
       end
 
       // stop the job once if it is on a lane or about to be
@@ -301,6 +328,7 @@ module tmc_job_table
             info_nxt[s].comp = (i_pf_desc.opcode == OP_COMPRESS);
             info_nxt[s].verify = i_pf_desc.verify;
             info_nxt[s].page_16k = i_pf_desc.page_16k;
+            info_nxt[s].pasid = i_issue_pasid;
             info_nxt[s].dst_addr = i_pf_desc.dst_addr;
             info_nxt[s].has_lane = 1'b1;
             ctl_nxt[s].state = SLOT_RUN;
@@ -322,7 +350,9 @@ module tmc_job_table
           if (done_hit) begin
             info_nxt[s].lane_status = done_val.status;
             info_nxt[s].out_size = done_val.out_size;
-            info_nxt[s].result = done_val.result;
+            if (!keep_wr_addr) begin
+              info_nxt[s].result = done_val.result;
+            end
             ctl_nxt[s].state = SLOT_WR_WAIT;
             ctl_nxt[s].stop_pending = 1'b0;
           end
@@ -350,6 +380,9 @@ module tmc_job_table
         end
         SLOT_VRUN: begin
           if (done_hit) begin
+            if (keep_rd_addr) begin
+              info_nxt[s].result = done_val.result;
+            end
             ctl_nxt[s].state = SLOT_DONE;
             ctl_nxt[s].stop_pending = 1'b0;
           end
@@ -397,6 +430,7 @@ module tmc_job_table
     // verilator lint_on UNUSEDSIGNAL
     info = info_r[i_verify_slot];
     o_verify_job.job = i_verify_slot;
+    o_verify_job.pasid = info.pasid;
     o_verify_job.verify = 1'b1;
     o_verify_job.page_16k = info.page_16k;
     o_verify_job.stream_crc_en = 1'b1;
@@ -454,7 +488,11 @@ module tmc_job_table
       end
       ST_PATTERN: cpl_compose.result = info.result;
       ST_INCOMPRESSIBLE: cpl_compose.result = {32'd0, info.result[31:0]};
-      ST_DESC_ERR, ST_RD_ERR, ST_WR_ERR, ST_DECODE_ERR: cpl_compose.detail = info.fault_detail;
+      ST_DESC_ERR, ST_DECODE_ERR: cpl_compose.detail = info.fault_detail;
+      ST_RD_ERR, ST_WR_ERR: begin
+        cpl_compose.detail = info.fault_detail;
+        cpl_compose.result = {(64 - ADDR_W)'(0), info.result[ADDR_W-1:0]};
+      end
       ST_STREAM_CRC_ERR, ST_CRC_ERR: begin
         cpl_compose.out_size = SIZE_W'(page_size);
         cpl_compose.result   = info.result;

@@ -12,6 +12,7 @@ module tmc_sched
     input  logic [         31:0] i_cfg_wdog_limit,
     input  logic [NUM_LANES-1:0] i_cfg_lane_oos,
     input  logic [          7:0] i_cfg_weight          [NUM_QUEUES],
+    input  pasid_t               i_cfg_pasid           [NUM_QUEUES],
     input  logic                 i_ras_err_clear,
     input  logic                 i_ras_cnt_ecc_clear,
     input  logic                 i_ras_cnt_parity_clear,
@@ -86,6 +87,7 @@ module tmc_sched
     input logic      [ NUM_REQ-1:0] i_wr_b_valid,
     input job_id_t                  i_wr_b_job,
     input axi_resp_e                i_wr_b_resp,
+    input logic      [BEAT_IDX_W-1:0] i_wr_b_beat_idx,
     input logic      [NUM_JOBS-1:0] i_job_wr_busy
 );
 
@@ -101,6 +103,7 @@ module tmc_sched
   issue_kind_e                issue_kind;
   logic        [  LANE_W-1:0] issue_lane;
   desc_err_e                  issue_detail;
+  pasid_t                     issue_pasid;
   logic                       dispatch_busy;
 
   // verify
@@ -126,6 +129,7 @@ module tmc_sched
       .i_cfg_enable      (i_cfg_enable),
       .i_cfg_lane_oos    (i_cfg_lane_oos),
       .i_cfg_weight      (i_cfg_weight),
+      .i_cfg_pasid       (i_cfg_pasid),
       .i_pf_valid        (i_pf_valid),
       .i_pf_class        (i_pf_class),
       .o_pf_pop_valid    (o_pf_pop_valid),
@@ -146,6 +150,7 @@ module tmc_sched
       .o_issue_kind      (issue_kind),
       .o_issue_lane      (issue_lane),
       .o_issue_detail    (issue_detail),
+      .o_issue_pasid     (issue_pasid),
       .o_cjob_valid      (o_cjob_valid),
       .o_cjob            (o_cjob),
       .i_cjob_ready      (i_cjob_ready),
@@ -171,6 +176,7 @@ module tmc_sched
       .i_issue_kind       (issue_kind),
       .i_issue_lane       (issue_lane),
       .i_issue_detail     (issue_detail),
+      .i_issue_pasid      (issue_pasid),
       .i_pf_desc          (i_pf_desc),
       .i_pf_sq_index      (i_pf_sq_index),
       .o_verify_wait      (verify_wait),
@@ -191,6 +197,7 @@ module tmc_sched
       .i_wr_b_valid       (i_wr_b_valid),
       .i_wr_b_job         (i_wr_b_job),
       .i_wr_b_resp        (i_wr_b_resp),
+      .i_wr_b_beat_idx    (i_wr_b_beat_idx),
       .i_job_wr_busy      (i_job_wr_busy),
       .i_wdog_expired     (wdog_expired),
       .o_job_active       (job_active),

@@ -49,12 +49,14 @@ package tmc_sched_pkg;
     logic              comp;
     logic              verify;
     logic              page_16k;
+    pasid_t            pasid;
     addr_t             dst_addr;
     status_e           fault_status;
     logic [3:0]        fault_detail;
     status_e           verify_status;
     status_e           lane_status;
     logic [SIZE_W-1:0] out_size;
+    // lane result, or the fault address of RD_ERR and WR_ERR in [47:0]
     logic [63:0]       result;
   } slot_info_t;
 
