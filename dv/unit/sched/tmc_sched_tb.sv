@@ -29,6 +29,11 @@ module tmc_sched_tb;
     int          x_size;
     logic [63:0] x_res;
     bit          may_abort;
+    logic [47:0] rd_addr;
+    int          b_idx;
+    int          v_err_at;
+    logic [3:0]  v_det;
+    logic [47:0] v_addr;
   } plan_t;
 
   typedef struct {
@@ -45,6 +50,7 @@ module tmc_sched_tb;
     int        req;
     int        job;
     axi_resp_e resp;
+    int        beat;
   } b_event_t;
 
   typedef struct {
@@ -63,6 +69,7 @@ module tmc_sched_tb;
   logic        [          31:0] cfg_wdog_limit;
   logic        [ NUM_LANES-1:0] cfg_lane_oos;
   logic        [           7:0] cfg_weight           [NUM_QUEUES];
+  pasid_t                       cfg_pasid            [NUM_QUEUES];
   logic                         ras_err_clear;
   logic                         ras_cnt_ecc_clear;
   logic                         ras_cnt_parity_clear;
@@ -122,6 +129,7 @@ module tmc_sched_tb;
   logic        [   NUM_REQ-1:0] wr_b_valid;
   job_id_t                      wr_b_job;
   axi_resp_e                    wr_b_resp;
+  logic        [BEAT_IDX_W-1:0] wr_b_beat_idx;
   logic        [  NUM_JOBS-1:0] job_wr_busy;
 
   tmc_sched #(
@@ -133,6 +141,7 @@ module tmc_sched_tb;
       .i_cfg_wdog_limit      (cfg_wdog_limit),
       .i_cfg_lane_oos        (cfg_lane_oos),
       .i_cfg_weight          (cfg_weight),
+      .i_cfg_pasid           (cfg_pasid),
       .i_ras_err_clear       (ras_err_clear),
       .i_ras_cnt_ecc_clear   (ras_cnt_ecc_clear),
       .i_ras_cnt_parity_clear(ras_cnt_parity_clear),
@@ -192,6 +201,7 @@ module tmc_sched_tb;
       .i_wr_b_valid          (wr_b_valid),
       .i_wr_b_job            (wr_b_job),
       .i_wr_b_resp           (wr_b_resp),
+      .i_wr_b_beat_idx       (wr_b_beat_idx),
       .i_job_wr_busy         (job_wr_busy)
   );
 
@@ -219,6 +229,7 @@ module tmc_sched_tb;
   int                         accept_lane      [int];
   int                         lane_done_edge   [int];
   int                         verify_edge      [int];
+  pasid_t                     accept_pasid     [int];
   int                         stop_edge        [int];
   int                         stop_count       [int];
   int                         pop_count        [NUM_QUEUES];
@@ -300,6 +311,10 @@ module tmc_sched_tb;
               cjob.word_mode == cur_desc.word_mode,
             "cjob fields differ from the descriptor");
         check(cur_desc.opcode == OP_COMPRESS, "cjob for a non-compression descriptor");
+        check(cjob.pasid == cfg_pasid[plan[tag].queue], $sformatf(
+              "tag %0d cjob PASID %h, queue %0d has %h", tag, cjob.pasid, plan[tag].queue,
+              cfg_pasid[plan[tag].queue]));
+        accept_pasid[tag] = cjob.pasid;
         check(!cfg_lane_oos[c], $sformatf("cjob to out-of-service lane %0d", c));
         check(lanes[c].size() < 2, "cjob to a full compression lane");
         if (cur_desc.page_16k) begin
@@ -318,7 +333,8 @@ module tmc_sched_tb;
         accept_lane[tag] = c;
         lane_accepts[c]++;
         if (plan[tag].b_at >= 0) begin
-          b_events.push_back('{cycle + plan[tag].b_at, REQ_CLANE0 + c, lj.job, plan[tag].b_resp});
+          b_events.push_back('{cycle + plan[tag].b_at, REQ_CLANE0 + c, lj.job, plan[tag].b_resp,
+                               plan[tag].b_idx});
         end
       end
     end
@@ -338,6 +354,8 @@ module tmc_sched_tb;
           check(djob.page_crc == plan[tag].res[31:0] && djob.stream_crc == plan[tag].res[63:32],
                 "verify CRCs differ from the compression result");
           check(djob.stream_crc_en && djob.page_16k == plan[tag].desc.page_16k, "verify flags");
+          check(accept_pasid.exists(tag) && djob.pasid == accept_pasid[tag], $sformatf(
+                "tag %0d verify PASID %h is not the one its compression job got", tag, djob.pasid));
           lj.t_done = cycle + plan[tag].v_dur;
           verify_edge[tag] = cycle;
         end else begin
@@ -348,13 +366,17 @@ module tmc_sched_tb;
                 djob.src_len == cur_desc.length && djob.page_crc == cur_desc.page_crc &&
                 djob.stream_crc == cur_desc.stream_crc,
               "djob fields differ from the descriptor");
+          check(djob.pasid == cfg_pasid[plan[tag].queue], $sformatf(
+                "tag %0d djob PASID %h, queue %0d has %h", tag, djob.pasid, plan[tag].queue,
+                cfg_pasid[plan[tag].queue]));
           lj.t_done = cycle + plan[tag].dur;
           slot_tag[lj.job] = tag;
           accept_edge[tag] = cycle;
           accept_lane[tag] = l;
           lane_accepts[l]++;
           if (plan[tag].b_at >= 0) begin
-            b_events.push_back('{cycle + plan[tag].b_at, REQ_DLANE0 + d, lj.job, plan[tag].b_resp});
+            b_events.push_back('{cycle + plan[tag].b_at, REQ_DLANE0 + d, lj.job, plan[tag].b_resp,
+                                 plan[tag].b_idx});
           end
         end
         lj.tag = tag;
@@ -475,6 +497,10 @@ module tmc_sched_tb;
       for (int i = 0; i < lanes[l].size(); i++) begin
         lj = lanes[l][i];
         p  = plan[lj.tag];
+        if (lj.verify && p.v_err_at >= 0 && cycle == lj.t_acc + p.v_err_at && !lj.stopped) begin
+          derr_valid[l-NUM_CLANES] = 1'b1;
+          derr[l-NUM_CLANES] = '{job: job_id_t'(lj.job), status: p.v_st, detail: p.v_det};
+        end
         if (!lj.verify && p.err_at >= 0 && cycle == lj.t_acc + p.err_at && !lj.stopped) begin
           if (l < NUM_CLANES) begin
             cerr_valid[l] = 1'b1;
@@ -498,6 +524,11 @@ module tmc_sched_tb;
           dv.detail   = '0;
           dv.out_size = SIZE_W'(page_size(p.desc));
           dv.result   = p.res;
+          if (dv.status == ST_RD_ERR) begin
+            dv.detail = p.v_det;
+            dv.out_size = '0;
+            dv.result[47:0] = p.v_addr;
+          end
         end else begin
           dv.status = (p.err_at >= 0 && p.err_at <= lj.t_done - lj.t_acc) ? p.err_st :
                       lj.stopped ? ST_ABORTED : p.st;
@@ -505,6 +536,11 @@ module tmc_sched_tb;
                       lj.stopped ? 4'd0 : p.det;
           dv.out_size = SIZE_W'(p.size);
           dv.result = p.res;
+          // upper result bits left as they were, the table must clear them
+          if (dv.status == ST_RD_ERR) begin
+            dv.out_size = '0;
+            dv.result[47:0] = p.rd_addr;
+          end
           lane_done_edge[lj.tag] = cycle + 1;
           busy_until[lj.job] = cycle + p.wr_tail;
         end
@@ -538,11 +574,13 @@ module tmc_sched_tb;
     wr_b_valid = '0;
     wr_b_job   = '0;
     wr_b_resp  = RESP_OKAY;
+    wr_b_beat_idx = BEAT_IDX_W'($urandom);
     for (int i = 0; i < b_events.size(); i++) begin
       if (b_events[i].cycle <= cycle) begin
         wr_b_valid[b_events[i].req] = 1'b1;
         wr_b_job = job_id_t'(b_events[i].job);
         wr_b_resp = b_events[i].resp;
+        wr_b_beat_idx = BEAT_IDX_W'(b_events[i].beat);
         b_events.delete(i);
         break;
       end
@@ -590,6 +628,7 @@ module tmc_sched_tb;
     cfg_lane_oos = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cfg_weight[q] = 8'd1;
+      cfg_pasid[q] = queue_pasid(q);
       pf_q[q].delete();
       pf_idx_q[q].delete();
       sq_next[q]   = 0;
@@ -616,6 +655,7 @@ module tmc_sched_tb;
     accept_lane.delete();
     lane_done_edge.delete();
     verify_edge.delete();
+    accept_pasid.delete();
     stop_edge.delete();
     stop_count.delete();
     b_events.delete();
@@ -655,6 +695,22 @@ module tmc_sched_tb;
     rst_n = 1'b1;
     step(1);
   endtask
+
+  // every fourth queue untagged, the rest with their own PASID and mixed privilege
+  function automatic pasid_t queue_pasid(input int queue);
+    pasid_t p;
+    p.valid = (queue % 4 != 3);
+    p.priv = (queue % 3 == 1);
+    p.pasid = p.valid ? 20'(32'h8_1000 + queue * 32'h1_0203) : '0;
+    return p;
+  endfunction
+
+  // fault address of a write response: the buffer's first beat plus the beat index
+  function automatic logic [47:0] write_fault_addr(input logic [47:0] dst, input int beat);
+    logic [47:0] first_beat;
+    first_beat = {dst[47:5], 5'd0};
+    return first_beat + 48'(beat) * 48'd32;
+  endfunction
 
   function automatic desc_t make_desc(input int tag, input logic [3:0] opcode, input bit p16,
                                       input bit verify);
@@ -701,6 +757,11 @@ module tmc_sched_tb;
     p.x_size = p.size;
     p.x_res = p.res;
     p.may_abort = 1'b0;
+    p.rd_addr = d.src_addr + 48'h100 * 48'(int'(d.tag) % 13);
+    p.b_idx = (int'(d.tag) * 7) % 128;
+    p.v_err_at = -1;
+    p.v_det = '0;
+    p.v_addr = d.dst_addr + 48'h100 * 48'(int'(d.tag) % 5);
     return p;
   endfunction
 
@@ -713,11 +774,17 @@ module tmc_sched_tb;
     pushed++;
   endtask
 
+  // RD_ERR and WR_ERR carry the fault address, set the plan's addresses before this
   task automatic expect_fault(inout plan_t p, input status_e st, input logic [3:0] det);
     p.x_st   = st;
     p.x_det  = det;
     p.x_size = 0;
     p.x_res  = '0;
+    if (st == ST_RD_ERR) begin
+      p.x_res = {16'd0, p.rd_addr};
+    end else if (st == ST_WR_ERR) begin
+      p.x_res = {16'd0, write_fault_addr(p.desc.dst_addr, p.b_idx)};
+    end
   endtask
 
   // wait until every pushed descriptor has completed and every slot is back
@@ -995,6 +1062,17 @@ module tmc_sched_tb;
             p.x_det = 4'(ST_DECODE_ERR);
           end
         end
+        4: begin
+          if (d.verify) begin
+            p.v_st = ST_RD_ERR;
+            p.v_det = 4'd2;
+            p.v_err_at = ($urandom_range(1, 0) == 0) ? -1 : $urandom_range(p.v_dur - 1, 0);
+            p.x_st = ST_RD_ERR;
+            p.x_det = 4'd2;
+            p.x_size = 0;
+            p.x_res = {16'd0, p.v_addr};
+          end
+        end
         default: ;
       endcase
       push(queue, p);
@@ -1017,7 +1095,8 @@ module tmc_sched_tb;
           $display("tmc_sched_tb: random_faults status %0d: %0d jobs", st, by_status[st]);
         end
       end
-      check(by_status[ST_ABORTED] > 0 && by_status[ST_TIMEOUT] > 0 && by_status[ST_VERIFY_ERR] > 0,
+      check(by_status[ST_ABORTED] > 0 && by_status[ST_TIMEOUT] > 0 && by_status[ST_VERIFY_ERR] > 0 &&
+              by_status[ST_RD_ERR] > 0 && by_status[ST_WR_ERR] > 0,
             "random faults missed a kind of outcome");
     end
   endtask
@@ -1354,6 +1433,189 @@ module tmc_sched_tb;
     check(stop_edge.exists(90), "verify of an aborted queue not stopped");
   endtask
 
+  // every lane job carries its queue's PASID; verify keeps the one of its compression job
+  task automatic test_pasid();
+    desc_t d;
+    plan_t p;
+    pasid_t held;
+    int limit;
+    reset_dut();
+    for (int i = 0; i < 48; i++) begin
+      d = make_desc(200 + i, (i % 3 == 2) ? OP_DECOMPRESS : OP_COMPRESS, (i % 7 == 0),
+                    (i % 5 == 1));
+      if (d.opcode == OP_DECOMPRESS) begin
+        d.verify = 1'b0;
+      end
+      push(i % NUM_QUEUES, make_plan(i % NUM_QUEUES, d, 10 + (i * 13) % 50));
+    end
+    drain(4000, "pasid");
+    check(accept_pasid.num() > 20, "too few compression jobs checked");
+
+    // the register changes after the compression job left the issue stage
+    d = make_desc(260, OP_COMPRESS, 0, 1);
+    p = make_plan(9, d, 30);
+    p.v_dur = 20;
+    push(9, p);
+    limit = cycle + 500;
+    while (!accept_edge.exists(260) && cycle < limit) begin
+      step(1);
+    end
+    held = cfg_pasid[9];
+    cfg_pasid[9] = '{valid: 1'b1, priv: ~held.priv, pasid: ~held.pasid};
+    drain(1000, "pasid verify");
+    check(verify_edge.exists(260), "verify of the PASID job never ran");
+    check(accept_pasid.exists(260) && accept_pasid[260] == held, "compression job PASID");
+    cfg_pasid[9] = held;
+  endtask
+
+  // fault addresses of RD_ERR and WR_ERR, and which one a job with both reports
+  task automatic test_fault_address();
+    desc_t d;
+    plan_t p;
+    reset_dut();
+
+    // read error reported by a compression lane, in the middle of the page
+    d = make_desc(300, OP_COMPRESS, 0, 0);
+    p = make_plan(0, d, 30);
+    p.err_at = 9;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd2;
+    p.rd_addr = d.src_addr + 48'h7E0;
+    expect_fault(p, ST_RD_ERR, 4'd2);
+    push(0, p);
+
+    // read error of a decompression lane, on the last burst of its input
+    d = make_desc(301, OP_DECOMPRESS, 0, 0);
+    p = make_plan(1, d, 40);
+    p.err_at = 30;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd3;
+    p.rd_addr = {d.src_addr[47:5] + 43'(int'(d.length - 1) / 32), 5'd0};
+    expect_fault(p, ST_RD_ERR, 4'd3);
+    push(1, p);
+
+    // write error with a beat index into an unaligned buffer, carrying into bit 32
+    d = make_desc(302, OP_COMPRESS, 0, 0);
+    d.dst_addr = 48'h1234_FFFF_FFE4;
+    p = make_plan(2, d, 20);
+    p.b_at = 8;
+    p.b_idx = 5;
+    p.b_resp = RESP_DECERR;
+    expect_fault(p, ST_WR_ERR, 4'd3);
+    check(p.x_res == 64'h0000_1235_0000_0080, "write fault address of the plan");
+    push(2, p);
+
+    // the largest beat index, after the lane is done
+    d = make_desc(303, OP_COMPRESS, 1, 0);
+    d.dst_addr = 48'h0000_0ABC_D00F;
+    p = make_plan(3, d, 20);
+    p.wr_tail = 30;
+    p.b_at = 25;
+    p.b_idx = 1023;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_WR_ERR, 4'd2);
+    push(3, p);
+
+    // write error first, then a read error with its own address: WR_ERR
+    d = make_desc(304, OP_COMPRESS, 0, 0);
+    d.dst_addr = 48'h0000_5555_0021;
+    p = make_plan(4, d, 40);
+    p.b_at = 5;
+    p.b_idx = 3;
+    p.b_resp = RESP_SLVERR;
+    p.err_at = 6;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd3;
+    expect_fault(p, ST_WR_ERR, 4'd2);
+    push(4, p);
+
+    // read error first, then a write error on the lane: RD_ERR
+    d = make_desc(305, OP_COMPRESS, 0, 0);
+    p = make_plan(5, d, 40);
+    p.err_at = 5;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd2;
+    p.b_at = 7;
+    p.b_resp = RESP_DECERR;
+    expect_fault(p, ST_RD_ERR, 4'd2);
+    push(5, p);
+
+    // read error, lane done, then a write error while its writes drain: RD_ERR
+    d = make_desc(306, OP_DECOMPRESS, 0, 0);
+    p = make_plan(6, d, 12);
+    p.err_at = 4;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd2;
+    p.wr_tail = 30;
+    p.b_at = 25;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_RD_ERR, 4'd2);
+    push(6, p);
+
+    // read error and write error in one cycle: RD_ERR by its code
+    d = make_desc(307, OP_COMPRESS, 0, 0);
+    p = make_plan(7, d, 30);
+    p.err_at = 11;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd3;
+    p.b_at = 11;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_RD_ERR, 4'd3);
+    push(7, p);
+
+    // lane done with a read error and a write error in one cycle: RD_ERR
+    d = make_desc(308, OP_DECOMPRESS, 0, 0);
+    p = make_plan(8, d, 15);
+    p.err_at = 15;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd2;
+    p.b_at = 15;
+    p.b_resp = RESP_DECERR;
+    expect_fault(p, ST_RD_ERR, 4'd2);
+    push(8, p);
+    drain(1500, "fault_address");
+
+    // read error of the verify pass, reported early and again at done
+    d = make_desc(310, OP_COMPRESS, 0, 1);
+    p = make_plan(9, d, 20);
+    p.v_dur = 30;
+    p.v_st = ST_RD_ERR;
+    p.v_err_at = 12;
+    p.v_det = 4'd3;
+    p.v_addr = d.dst_addr + 48'h3A0;
+    p.x_st = ST_RD_ERR;
+    p.x_det = 4'd3;
+    p.x_size = 0;
+    p.x_res = {16'd0, p.v_addr};
+    push(9, p);
+
+    // read error of the verify pass at done only
+    d = make_desc(311, OP_COMPRESS, 1, 1);
+    p = make_plan(10, d, 20);
+    p.v_dur = 25;
+    p.v_st = ST_RD_ERR;
+    p.v_det = 4'd2;
+    p.v_addr = d.dst_addr;
+    p.x_st = ST_RD_ERR;
+    p.x_det = 4'd2;
+    p.x_size = 0;
+    p.x_res = {16'd0, p.v_addr};
+    push(10, p);
+
+    // another verify failure keeps VERIFY_ERR and the compression result
+    d = make_desc(312, OP_COMPRESS, 0, 1);
+    p = make_plan(11, d, 20);
+    p.v_st = ST_DECODE_ERR;
+    p.v_err_at = 3;
+    p.v_det = 4'd1;
+    p.x_st = ST_VERIFY_ERR;
+    p.x_det = 4'(ST_DECODE_ERR);
+    push(11, p);
+    drain(1500, "verify fault_address");
+    check(verify_edge.exists(310) && verify_edge.exists(311) && verify_edge.exists(312),
+          "verify pass did not run");
+  endtask
+
   task automatic test_dr3();
     desc_t d;
     plan_t p;
@@ -1585,6 +1847,8 @@ module tmc_sched_tb;
     test_reservation();
     test_watchdog();
     test_verify();
+    test_pasid();
+    test_fault_address();
     test_dr3();
     test_log();
     test_counters();
