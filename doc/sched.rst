@@ -13,8 +13,8 @@ Its ports are those of ``u_sched`` in ``tmc_top.sv``, and its exchange with
 =================  ======================  ==================================================
 Module             File                    State
 =================  ======================  ==================================================
-``tmc_dispatch``   ``tmc_dispatch.sv``     round-robin pointer and turn count, issue stage,
-                                           16 KB reservation
+``tmc_dispatch``   ``tmc_dispatch.sv``     round-robin pointer and turn count, issue stage
+                                           and its queue, 16 KB reservation
 ``tmc_job_table``  ``tmc_job_table.sv``    32 job slots, completion output register
 ``tmc_ras``        ``tmc_ras.sv``          watchdog deadlines, event capture stage, 16-entry
                                            log, counters, error bit, verify round-robin
@@ -32,6 +32,12 @@ empty or hands its job over in that cycle, so one job is dispatched per cycle
 when lanes accept at once. The lane held by the issue stage is treated as
 unavailable by the next pick, because its ready and idle outputs do not yet
 show the job it is taking.
+
+The issue stage also keeps the queue it popped, and the job it offers carries
+that queue's ``PASID`` register (``i_cfg_pasid``) in ``cjob.pasid`` or
+``djob.pasid``. The register is looked up behind the issue register, not at
+the pick, to keep the 16-way mux out of the queue search. It cannot change
+while the queue holds the job, so the value is the one of the pop.
 
 A queue can be picked when its head slot is valid and either the queue is
 aborting or ``CTRL.ENABLE`` is set and the job can start now:
@@ -88,9 +94,10 @@ Job slots
 ---------
 
 Each of the 32 slots holds the queue, tag, SQ index, lane, kind, verify flag,
-page size and destination of its job, the first fault and its detail, the
-verify status and the lane result (status, output size and the 64-bit result
-word). The control part of a slot is reset and the payload is written before
+page size, PASID and destination of its job, the first fault and its detail,
+the verify status and the lane result (status, output size and the 64-bit
+result word). The PASID is the one handed to the lane, taken in the
+handshake cycle. The control part of a slot is reset and the payload is written before
 it is read.
 
 ============  ==========================================================  =========================
@@ -152,8 +159,22 @@ after that lane's done. The lanes ignore a stop for a job they no longer
 hold.
 
 During VRUN, error reports and the done status of the verify lane are the
-verify status, not job faults. An abort or a watchdog expiry during verify is
+verify status, not job faults. The exception is ``RD_ERR`` as the first
+verify fault, which is a job fault, so the job ends ``RD_ERR`` with the
+verify read's fault address. An abort or a watchdog expiry during verify is
 a job fault, so the job ends as ``ABORTED`` or ``TIMEOUT``.
+
+Fault address. A job that ends ``RD_ERR`` or ``WR_ERR`` reports the address
+of its first failing burst in bits 47:0 of the result word, and the slot
+keeps it in its result field, because neither status uses the lane result.
+For ``RD_ERR`` the lane computes the address and sends it in bits 47:0 of its
+done report, which the slot takes in RUN, and in VRUN only when the job's
+fault is ``RD_ERR``. For ``WR_ERR`` the job table forms
+``{dst_addr[47:5] + i_wr_b_beat_idx, 5'b0}`` from the slot's destination in
+the cycle the response arrives, and the slot takes it with the fault. A lane
+done that follows a kept ``WR_ERR`` leaves the result field alone, and an
+error B that follows an ``RD_ERR`` changes nothing, so the address always
+belongs to the reported status.
 
 Completion record
 -----------------
@@ -171,8 +192,10 @@ Status                        Detail            Size                           R
                                                 page size (decompress)
 ``PATTERN``                   0                 0                              lane result
 ``INCOMPRESSIBLE``            0                 0                              page CRC only
-``DESC_ERR``, ``RD_ERR``,     fault detail      0                              0
-``WR_ERR``, ``DECODE_ERR``
+``DESC_ERR``,                 fault detail      0                              0
+``DECODE_ERR``
+``RD_ERR``, ``WR_ERR``        fault detail      0                              fault address,
+                                                                               bits 63:48 zero
 ``ABORTED``, ``TIMEOUT``,     0                 0                              0
 ``ECC_ERR``
 ``STREAM_CRC_ERR``,           0                 page size                      lane result
@@ -190,8 +213,8 @@ Verify
 The RAS controller picks one waiting slot round-robin and offers it to the
 dispatcher with a verify job built from the slot. Its source is the job's
 destination and its length the compressed size. Both CRCs come from the lane
-result, ``stream_crc_en`` and ``verify`` are set, and the destination is 0,
-because a verify lane writes nothing.
+result, ``stream_crc_en`` and ``verify`` are set, the PASID is the slot's
+copy, and the destination is 0, because a verify lane writes nothing.
 
 Watchdog
 --------
@@ -252,6 +275,7 @@ Same-cycle outcomes
 Case                                                        Outcome
 ==========================================================  ===================================
 two faults for one job                                      lower status code wins
+read error and error B for one job                          ``RD_ERR`` with the read address
 lane done and a stop request for the same job               done is taken, and the lane ignores
                                                             the stop
 release of a slot and a pick                                the released slot can be picked
@@ -288,13 +312,14 @@ Test                         Checks
 ``record_fields``            size and result fields for ``PATTERN``, ``INCOMPRESSIBLE``,
                              decompression ``SUCCESS``, ``CRC_ERR`` and ``DECODE_ERR``
 ``first_error``              earlier lane fault beats a later error B, same-cycle tie gives
-                             ``WR_ERR`` over ``DECODE_ERR``, error B after the lane keeps
-                             ``CRC_ERR`` or turns ``SUCCESS`` into ``WR_ERR``
+                             ``WR_ERR`` over ``DECODE_ERR`` and keeps its address against the
+                             later lane result, error B after the lane keeps ``CRC_ERR`` or
+                             turns ``SUCCESS`` into ``WR_ERR``
 ``timeout_tie``              watchdog expiry and ``RD_ERR`` in one cycle give ``TIMEOUT``
 ``random_once``              300 random jobs over six queues, random durations and release
                              order, exactly one correct record each, no stop
 ``random_faults``            400 random jobs with read errors, write errors, timeouts, verify
-                             failures and random queue aborts
+                             failures, verify read errors and random queue aborts
 ``wrr``                      weights 1, 2, 5 and 0 under load, shares within five pops of
                              20 full turns
 ``abort_three_lanes``        three jobs on lanes end ``ABORTED`` after their lanes are done,
@@ -308,6 +333,15 @@ Test                         Checks
 ``verify``                   success, failure detail, no verify after ``WR_ERR``, verify after
                              the writes, verify ahead of a waiting decompression job, abort
                              during verify, decompression lanes out of service
+``pasid``                    every job of 48 over 16 queues carries its queue's PASID
+                             (untagged and privileged queues among them), a verify job
+                             carries its compression job's PASID after the register changed
+``fault_address``            ``RD_ERR`` addresses from a compression lane, a decompression
+                             lane and the verify pass (early report or done alone),
+                             ``WR_ERR`` addresses from beat indices 5 and 1023 into unaligned
+                             buffers with a carry into bit 32, write before read, read before
+                             write on the lane and after it, both in one cycle, and a verify
+                             decode error that stays ``VERIFY_ERR``
 ``dr3``                      error B on a job's last write while the next job runs on the
                              same lane gives ``WR_ERR`` and sends no stop
 ``log``                      same-cycle order of all five kinds, entry layout, pop on empty,
@@ -332,3 +366,11 @@ The coverage and fault figures above were taken before the input register of
 the job table was added. With that register, the testbench passes with seeds
 1 to 24 in the simulator and seeds 1 to 4 in Verilator, and coverage was not
 measured again.
+
+With the PASID and fault-address changes, the testbench passes with seeds 1
+to 24 in the simulator. It was not run in Verilator, and coverage was not
+measured. Seven one-line faults put into the new logic by hand (a lane result
+overwriting a kept write address, the verify PASID taken from the issue stage,
+the verify read error left as a verify status, the verify done address
+dropped, a 9-bit beat index, the wrong queue behind the issue register, and
+the upper result bits left uncleared) were each caught by a failing check.
