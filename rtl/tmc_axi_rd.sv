@@ -4,7 +4,7 @@ module tmc_axi_rd
     input  logic                    i_clk,
     input  logic                    i_rst_n,
     input  logic     [ NUM_REQ-1:0] i_req_valid,
-    input  rd_req_t                 i_req        [NUM_REQ],
+    input  rd_req_t                 i_req           [NUM_REQ],
     output logic     [ NUM_REQ-1:0] o_req_ready,
     output logic     [ NUM_REQ-1:0] o_beat_valid,
     output rd_beat_t                o_beat,
@@ -20,6 +20,8 @@ module tmc_axi_rd
     output logic     [         3:0] o_axi_arcache,
     output logic     [         2:0] o_axi_arprot,
     output logic     [         3:0] o_axi_arqos,
+    output logic                    o_axi_armmussidv,
+    output logic     [ PASID_W-1:0] o_axi_armmussid,
     input  logic                    i_axi_rvalid,
     output logic                    o_axi_rready,
     input  logic     [AXI_ID_W-1:0] i_axi_rid,
@@ -36,6 +38,7 @@ module tmc_axi_rd
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]      id;
+    pasid_t                   pasid;
     addr_t                    addr;
     logic [BURST_BEATS_W-1:0] beats_m1;
   } ar_t;
@@ -113,6 +116,7 @@ module tmc_axi_rd
   assign o_req_ready = grant;
 
   assign ar_in.id = AXI_ID_W'(grant_idx);
+  assign ar_in.pasid = i_req[grant_idx].pasid;
   assign ar_in.addr = i_req[grant_idx].addr;
   assign ar_in.beats_m1 = i_req[grant_idx].beats_m1;
 
@@ -137,8 +141,10 @@ module tmc_axi_rd
   assign o_axi_arburst = 2'b01;
   assign o_axi_arlock = 1'b0;
   assign o_axi_arcache = 4'b0011;
-  assign o_axi_arprot = 3'b010;
+  assign o_axi_arprot = {2'b01, ar_out.pasid.priv};
   assign o_axi_arqos = 4'd0;
+  assign o_axi_armmussidv = ar_out.pasid.valid;
+  assign o_axi_armmussid = ar_out.pasid.pasid;
 
   // R input register
   always_ff @(posedge i_clk) begin
@@ -298,6 +304,10 @@ module tmc_axi_rd
     a_req_aligned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid[r] |-> i_req[r].addr[BEAT_OFS_W-1:0] == '0);
+
+    a_req_pasid_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid[r] && !i_req[r].pasid.valid |-> i_req[r].pasid.pasid == '0);
 
     a_req_in_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,39 +1,42 @@
 module tmc_axi_wr
   import tmc_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic      [ NUM_REQ-1:0] i_aw_valid,
-    input  wr_req_t                  i_aw         [NUM_REQ],
-    output logic      [ NUM_REQ-1:0] o_aw_ready,
-    input  logic      [ NUM_REQ-1:0] i_w_valid,
-    input  wr_beat_t                 i_w          [NUM_REQ],
-    output logic      [ NUM_REQ-1:0] o_w_ready,
-    output logic      [ NUM_REQ-1:0] o_b_valid,
-    output job_id_t                  o_b_job,
-    output axi_resp_e                o_b_resp,
-    output logic      [NUM_JOBS-1:0] o_job_wr_busy,
-    output logic      [ NUM_REQ-1:0] o_idle,
-    output logic                     o_axi_awvalid,
-    input  logic                     i_axi_awready,
-    output logic      [AXI_ID_W-1:0] o_axi_awid,
-    output logic      [  ADDR_W-1:0] o_axi_awaddr,
-    output logic      [         7:0] o_axi_awlen,
-    output logic      [         2:0] o_axi_awsize,
-    output logic      [         1:0] o_axi_awburst,
-    output logic                     o_axi_awlock,
-    output logic      [         3:0] o_axi_awcache,
-    output logic      [         2:0] o_axi_awprot,
-    output logic      [         3:0] o_axi_awqos,
-    output logic                     o_axi_wvalid,
-    input  logic                     i_axi_wready,
-    output logic      [  DATA_W-1:0] o_axi_wdata,
-    output logic      [  STRB_W-1:0] o_axi_wstrb,
-    output logic                     o_axi_wlast,
-    input  logic                     i_axi_bvalid,
-    output logic                     o_axi_bready,
-    input  logic      [AXI_ID_W-1:0] i_axi_bid,
-    input  logic      [         1:0] i_axi_bresp
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic      [   NUM_REQ-1:0] i_aw_valid,
+    input  wr_req_t                    i_aw            [NUM_REQ],
+    output logic      [   NUM_REQ-1:0] o_aw_ready,
+    input  logic      [   NUM_REQ-1:0] i_w_valid,
+    input  wr_beat_t                   i_w             [NUM_REQ],
+    output logic      [   NUM_REQ-1:0] o_w_ready,
+    output logic      [   NUM_REQ-1:0] o_b_valid,
+    output job_id_t                    o_b_job,
+    output axi_resp_e                  o_b_resp,
+    output logic      [BEAT_IDX_W-1:0] o_b_beat_idx,
+    output logic      [  NUM_JOBS-1:0] o_job_wr_busy,
+    output logic      [   NUM_REQ-1:0] o_idle,
+    output logic                       o_axi_awvalid,
+    input  logic                       i_axi_awready,
+    output logic      [  AXI_ID_W-1:0] o_axi_awid,
+    output logic      [    ADDR_W-1:0] o_axi_awaddr,
+    output logic      [           7:0] o_axi_awlen,
+    output logic      [           2:0] o_axi_awsize,
+    output logic      [           1:0] o_axi_awburst,
+    output logic                       o_axi_awlock,
+    output logic      [           3:0] o_axi_awcache,
+    output logic      [           2:0] o_axi_awprot,
+    output logic      [           3:0] o_axi_awqos,
+    output logic                       o_axi_awmmussidv,
+    output logic      [   PASID_W-1:0] o_axi_awmmussid,
+    output logic                       o_axi_wvalid,
+    input  logic                       i_axi_wready,
+    output logic      [    DATA_W-1:0] o_axi_wdata,
+    output logic      [    STRB_W-1:0] o_axi_wstrb,
+    output logic                       o_axi_wlast,
+    input  logic                       i_axi_bvalid,
+    output logic                       o_axi_bready,
+    input  logic      [  AXI_ID_W-1:0] i_axi_bid,
+    input  logic      [           1:0] i_axi_bresp
 );
 
   localparam int unsigned PER_ID_MAX = 8;
@@ -46,6 +49,7 @@ module tmc_axi_wr
 
   typedef struct packed {
     logic [AXI_ID_W-1:0]      id;
+    pasid_t                   pasid;
     addr_t                    addr;
     logic [BURST_BEATS_W-1:0] beats_m1;
   } aw_t;
@@ -60,6 +64,11 @@ module tmc_axi_wr
     logic [STRB_W-1:0] strb;
     logic              last;
   } w_out_t;
+
+  typedef struct packed {
+    job_id_t               job;
+    logic [BEAT_IDX_W-1:0] beat_idx;
+  } tag_t;
 
   logic                           run_r;
   logic      [       NUM_REQ-1:0] eligible;
@@ -91,12 +100,14 @@ module tmc_axi_wr
   logic      [       NUM_REQ-1:0] tag_pop;
   logic      [       NUM_REQ-1:0] tag_room;
   logic      [       NUM_REQ-1:0] tag_held;
-  job_id_t                        tag_head       [ NUM_REQ];
+  tag_t                           tag_in         [ NUM_REQ];
+  tag_t                           tag_head       [ NUM_REQ];
   logic      [PER_ID_COUNT_W-1:0] tag_count      [ NUM_REQ];
   logic                           b_valid_r;
   logic      [      AXI_ID_W-1:0] b_id_r;
   axi_resp_e                      b_resp_r;
   job_id_t                        b_job;
+  logic      [    BEAT_IDX_W-1:0] b_beat_idx;
   logic                           busy_inc;
   logic                           busy_dec;
   job_id_t                        busy_inc_job;
@@ -142,6 +153,7 @@ module tmc_axi_wr
   assign o_aw_ready = grant;
 
   assign aw_in.id = AXI_ID_W'(grant_idx);
+  assign aw_in.pasid = i_aw[grant_idx].pasid;
   assign aw_in.addr = i_aw[grant_idx].addr;
   assign aw_in.beats_m1 = i_aw[grant_idx].beats_m1;
 
@@ -166,8 +178,10 @@ module tmc_axi_wr
   assign o_axi_awburst = 2'b01;
   assign o_axi_awlock = 1'b0;
   assign o_axi_awcache = 4'b0011;
-  assign o_axi_awprot = 3'b010;
+  assign o_axi_awprot = {2'b01, aw_out.pasid.priv};
   assign o_axi_awqos = 4'd0;
+  assign o_axi_awmmussidv = aw_out.pasid.valid;
+  assign o_axi_awmmussid = aw_out.pasid.pasid;
 
   // W order, one entry per granted burst
   assign order_in.requester = grant_idx;
@@ -263,12 +277,14 @@ module tmc_axi_wr
 
   assign o_axi_bready = run_r;
 
-  // per-ID job tags, pushed at grant and popped by the response
+  // per-ID job and beat index tags, pushed at grant and popped by the response
   for (genvar r = 0; r < NUM_REQ; r++) begin : g_tags
     assign tag_pop[r] = b_valid_r && (b_id_r == AXI_ID_W'(r));
+    assign tag_in[r].job = i_aw[r].job;
+    assign tag_in[r].beat_idx = i_aw[r].beat_idx;
 
     tmc_fifo #(
-        .WIDTH(JOB_W),
+        .WIDTH($bits(tag_t)),
         .DEPTH(PER_ID_MAX)
     ) u_tags (
         .i_clk      (i_clk),
@@ -276,7 +292,7 @@ module tmc_axi_wr
         .i_flush    (1'b0),
         .i_in_valid (grant[r]),
         .o_in_ready (tag_room[r]),
-        .i_in_data  (i_aw[r].job),
+        .i_in_data  (tag_in[r]),
         .o_out_valid(tag_held[r]),
         .i_out_ready(tag_pop[r]),
         .o_out_data (tag_head[r]),
@@ -288,14 +304,17 @@ module tmc_axi_wr
 
   always_comb begin
     b_job = '0;
+    b_beat_idx = '0;
     for (int r = 0; r < NUM_REQ; r++) begin
-      b_job |= tag_head[r] & {JOB_W{tag_pop[r]}};
+      b_job |= tag_head[r].job & {JOB_W{tag_pop[r]}};
+      b_beat_idx |= tag_head[r].beat_idx & {BEAT_IDX_W{tag_pop[r]}};
     end
   end
 
   assign o_b_valid = tag_pop;
-  assign o_b_job   = b_job;
-  assign o_b_resp  = b_resp_r;
+  assign o_b_job = b_job;
+  assign o_b_resp = b_resp_r;
+  assign o_b_beat_idx = b_beat_idx;
 
   // bursts granted and not yet answered
   always_comb begin
@@ -420,6 +439,10 @@ module tmc_axi_wr
     a_aw_aligned :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_aw_valid[r] |-> i_aw[r].addr[BEAT_OFS_W-1:0] == '0);
+
+    a_aw_pasid_clear :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_aw_valid[r] && !i_aw[r].pasid.valid |-> i_aw[r].pasid.pasid == '0);
 
     a_aw_in_block :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

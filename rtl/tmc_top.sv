@@ -28,6 +28,8 @@ module tmc_top
   output logic [3:0]            o_axi_arcache,
   output logic [2:0]            o_axi_arprot,
   output logic [3:0]            o_axi_arqos,
+  output logic                  o_axi_armmussidv,
+  output logic [PASID_W-1:0]    o_axi_armmussid,
   input  logic                  i_axi_rvalid,
   output logic                  o_axi_rready,
   input  logic [AXI_ID_W-1:0]   i_axi_rid,
@@ -47,6 +49,8 @@ module tmc_top
   output logic [3:0]            o_axi_awcache,
   output logic [2:0]            o_axi_awprot,
   output logic [3:0]            o_axi_awqos,
+  output logic                  o_axi_awmmussidv,
+  output logic [PASID_W-1:0]    o_axi_awmmussid,
   output logic                  o_axi_wvalid,
   input  logic                  i_axi_wready,
   output logic [DATA_W-1:0]     o_axi_wdata,
@@ -80,6 +84,7 @@ module tmc_top
   logic [NUM_REQ-1:0]  wr_b_valid;
   job_id_t             wr_b_job;
   axi_resp_e           wr_b_resp;
+  logic [BEAT_IDX_W-1:0] wr_b_beat_idx;
   logic [NUM_JOBS-1:0] job_wr_busy;
   logic [NUM_REQ-1:0]  wr_idle;
   logic                axi_idle;
@@ -107,6 +112,7 @@ module tmc_top
   logic [31:0]           cfg_wdog_limit;
   logic [NUM_LANES-1:0]  cfg_lane_oos;
   logic [7:0]            cfg_weight [NUM_QUEUES];
+  pasid_t                cfg_pasid [NUM_QUEUES];
   logic                  ras_err_clear;
   logic                  ras_cnt_ecc_clear;
   logic                  ras_cnt_parity_clear;
@@ -186,7 +192,11 @@ module tmc_top
   logic                  stop_valid;
   job_id_t               stop_job;
 
-  assign axi_idle = (&rd_idle) & (&wr_idle) & (&border_idle) & (&ar_border_idle);
+  // The controller's requests are not yet counted by the engines while they
+  // wait for a grant, so they are added here. The lanes' requests wait in the
+  // border registers.
+  assign axi_idle = (&rd_idle) & (&wr_idle) & (&border_idle) & (&ar_border_idle)
+                  & !rd_req_valid[REQ_CTL] & !wr_aw_valid[REQ_CTL];
 
   // Border registers between the lanes and the write engine. Each holds one
   // request or beat for a cycle, so the engine's arbitration and beat select
@@ -358,6 +368,7 @@ module tmc_top
     .o_cfg_wdog_limit       (cfg_wdog_limit),
     .o_cfg_lane_oos         (cfg_lane_oos),
     .o_cfg_weight           (cfg_weight),
+    .o_cfg_pasid            (cfg_pasid),
     .o_ras_err_clear        (ras_err_clear),
     .o_ras_cnt_ecc_clear    (ras_cnt_ecc_clear),
     .o_ras_cnt_parity_clear (ras_cnt_parity_clear),
@@ -416,6 +427,7 @@ module tmc_top
     .i_cfg_wdog_limit       (cfg_wdog_limit),
     .i_cfg_lane_oos         (cfg_lane_oos),
     .i_cfg_weight           (cfg_weight),
+    .i_cfg_pasid            (cfg_pasid),
     .i_ras_err_clear        (ras_err_clear),
     .i_ras_cnt_ecc_clear    (ras_cnt_ecc_clear),
     .i_ras_cnt_parity_clear (ras_cnt_parity_clear),
@@ -475,6 +487,7 @@ module tmc_top
     .i_wr_b_valid           (wr_b_valid),
     .i_wr_b_job             (wr_b_job),
     .i_wr_b_resp            (wr_b_resp),
+    .i_wr_b_beat_idx        (wr_b_beat_idx),
     .i_job_wr_busy          (job_busy)
   );
 
@@ -561,6 +574,8 @@ module tmc_top
     .o_axi_arcache  (o_axi_arcache),
     .o_axi_arprot   (o_axi_arprot),
     .o_axi_arqos    (o_axi_arqos),
+    .o_axi_armmussidv (o_axi_armmussidv),
+    .o_axi_armmussid  (o_axi_armmussid),
     .i_axi_rvalid   (i_axi_rvalid),
     .o_axi_rready   (o_axi_rready),
     .i_axi_rid      (i_axi_rid),
@@ -581,6 +596,7 @@ module tmc_top
     .o_b_valid      (wr_b_valid),
     .o_b_job        (wr_b_job),
     .o_b_resp       (wr_b_resp),
+    .o_b_beat_idx   (wr_b_beat_idx),
     .o_job_wr_busy  (job_wr_busy),
     .o_idle         (wr_idle),
     .o_axi_awvalid  (o_axi_awvalid),
@@ -594,6 +610,8 @@ module tmc_top
     .o_axi_awcache  (o_axi_awcache),
     .o_axi_awprot   (o_axi_awprot),
     .o_axi_awqos    (o_axi_awqos),
+    .o_axi_awmmussidv (o_axi_awmmussidv),
+    .o_axi_awmmussid  (o_axi_awmmussid),
     .o_axi_wvalid   (o_axi_wvalid),
     .i_axi_wready   (i_axi_wready),
     .o_axi_wdata    (o_axi_wdata),
@@ -692,13 +710,32 @@ module tmc_top
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_arvalid && !i_axi_arready |=> o_axi_arvalid && $stable({
       o_axi_arid, o_axi_araddr, o_axi_arlen, o_axi_arsize, o_axi_arburst,
-      o_axi_arlock, o_axi_arcache, o_axi_arprot, o_axi_arqos}));
+      o_axi_arlock, o_axi_arcache, o_axi_arprot, o_axi_arqos,
+      o_axi_armmussidv, o_axi_armmussid}));
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_axi_awvalid && !i_axi_awready |=> o_axi_awvalid && $stable({
       o_axi_awid, o_axi_awaddr, o_axi_awlen, o_axi_awsize, o_axi_awburst,
-      o_axi_awlock, o_axi_awcache, o_axi_awprot, o_axi_awqos}));
+      o_axi_awlock, o_axi_awcache, o_axi_awprot, o_axi_awqos,
+      o_axi_awmmussidv, o_axi_awmmussid}));
+
+  // address space
+  a_ar_ssid_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_axi_armmussidv |-> o_axi_armmussid == '0);
+
+  a_aw_ssid_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !o_axi_awmmussidv |-> o_axi_awmmussid == '0);
+
+  a_ar_prot_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_arvalid |-> o_axi_arprot[2:1] == 2'b01);
+
+  a_aw_prot_fixed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_axi_awvalid |-> o_axi_awprot[2:1] == 2'b01);
 
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -740,6 +777,12 @@ module tmc_top
 
   a_r_last_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_last_fire |-> rd_open_r != '0);
+
+  // axi idle only with nothing in flight at the port and no W beat owed
+  a_axi_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    axi_idle |-> rd_open_r == '0 && wr_open_r == '0 && aw_count_r == '0 && w_count_r == '0
+                 && w_beat_r == '0 && !o_axi_arvalid && !o_axi_awvalid && !o_axi_wvalid);
 `endif
 
 endmodule

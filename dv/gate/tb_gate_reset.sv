@@ -30,6 +30,8 @@ module tb_gate_reset;
   logic [           3:0] arcache;
   logic [           2:0] arprot;
   logic [           3:0] arqos;
+  logic                  armmussidv;
+  logic [   PASID_W-1:0] armmussid;
   logic                  rvalid;
   logic                  rready;
   logic [  AXI_ID_W-1:0] rid;
@@ -48,6 +50,8 @@ module tb_gate_reset;
   logic [           3:0] awcache;
   logic [           2:0] awprot;
   logic [           3:0] awqos;
+  logic                  awmmussidv;
+  logic [   PASID_W-1:0] awmmussid;
   logic                  wvalid;
   logic                  wready;
   logic [    DATA_W-1:0] wdata;
@@ -72,57 +76,61 @@ module tb_gate_reset;
   end
 
   tmc_top u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_psel       (psel),
-      .i_penable    (penable),
-      .i_pwrite     (pwrite),
-      .i_paddr      (paddr),
-      .i_pwdata     (pwdata),
-      .i_pstrb      (pstrb),
-      .i_pprot      (pprot),
-      .o_prdata     (prdata),
-      .o_pready     (pready),
-      .o_pslverr    (pslverr),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(arready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (arsize),
-      .o_axi_arburst(arburst),
-      .o_axi_arlock (arlock),
-      .o_axi_arcache(arcache),
-      .o_axi_arprot (arprot),
-      .o_axi_arqos  (arqos),
-      .i_axi_rvalid (rvalid),
-      .o_axi_rready (rready),
-      .i_axi_rid    (rid),
-      .i_axi_rdata  (rdata),
-      .i_axi_rresp  (rresp),
-      .i_axi_rlast  (rlast),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(awready),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awlock (awlock),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot (awprot),
-      .o_axi_awqos  (awqos),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (wready),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .i_axi_bvalid (bvalid),
-      .o_axi_bready (bready),
-      .i_axi_bid    (bid),
-      .i_axi_bresp  (bresp),
-      .o_irq        (irq),
-      .o_irq_err    (irq_err)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_psel          (psel),
+      .i_penable       (penable),
+      .i_pwrite        (pwrite),
+      .i_paddr         (paddr),
+      .i_pwdata        (pwdata),
+      .i_pstrb         (pstrb),
+      .i_pprot         (pprot),
+      .o_prdata        (prdata),
+      .o_pready        (pready),
+      .o_pslverr       (pslverr),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (arready),
+      .o_axi_arid      (arid),
+      .o_axi_araddr    (araddr),
+      .o_axi_arlen     (arlen),
+      .o_axi_arsize    (arsize),
+      .o_axi_arburst   (arburst),
+      .o_axi_arlock    (arlock),
+      .o_axi_arcache   (arcache),
+      .o_axi_arprot    (arprot),
+      .o_axi_arqos     (arqos),
+      .o_axi_armmussidv(armmussidv),
+      .o_axi_armmussid (armmussid),
+      .i_axi_rvalid    (rvalid),
+      .o_axi_rready    (rready),
+      .i_axi_rid       (rid),
+      .i_axi_rdata     (rdata),
+      .i_axi_rresp     (rresp),
+      .i_axi_rlast     (rlast),
+      .o_axi_awvalid   (awvalid),
+      .i_axi_awready   (awready),
+      .o_axi_awid      (awid),
+      .o_axi_awaddr    (awaddr),
+      .o_axi_awlen     (awlen),
+      .o_axi_awsize    (awsize),
+      .o_axi_awburst   (awburst),
+      .o_axi_awlock    (awlock),
+      .o_axi_awcache   (awcache),
+      .o_axi_awprot    (awprot),
+      .o_axi_awqos     (awqos),
+      .o_axi_awmmussidv(awmmussidv),
+      .o_axi_awmmussid (awmmussid),
+      .o_axi_wvalid    (wvalid),
+      .i_axi_wready    (wready),
+      .o_axi_wdata     (wdata),
+      .o_axi_wstrb     (wstrb),
+      .o_axi_wlast     (wlast),
+      .i_axi_bvalid    (bvalid),
+      .o_axi_bready    (bready),
+      .i_axi_bid       (bid),
+      .i_axi_bresp     (bresp),
+      .o_irq           (irq),
+      .o_irq_err       (irq_err)
   );
 
   // control outputs, one bit each
