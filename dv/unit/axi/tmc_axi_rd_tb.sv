@@ -8,9 +8,11 @@ module tmc_axi_rd_tb;
   localparam int unsigned SEED = 11;
   localparam int unsigned PER_ID_MAX = 8;
   localparam int unsigned BEAT_LATENCY = 2;
+  localparam int unsigned AR_FIELDS_W = AXI_ID_W + ADDR_W + 8 + 3 + 1 + PASID_W;
 
   typedef struct {
     job_id_t                  job;
+    pasid_t                   pasid;
     addr_t                    addr;
     logic [BURST_BEATS_W-1:0] beats_m1;
   } burst_t;
@@ -22,88 +24,96 @@ module tmc_axi_rd_tb;
     int unsigned ready_at;
   } mem_burst_t;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic        [ NUM_REQ-1:0] req_valid;
-  rd_req_t                    req               [NUM_REQ];
-  logic        [ NUM_REQ-1:0] req_ready;
-  logic        [ NUM_REQ-1:0] beat_valid;
-  rd_beat_t                   beat;
-  logic        [ NUM_REQ-1:0] idle;
-  logic                       arvalid;
-  logic                       arready;
-  logic        [AXI_ID_W-1:0] arid;
-  logic        [  ADDR_W-1:0] araddr;
-  logic        [         7:0] arlen;
-  logic        [         2:0] arsize;
-  logic        [         1:0] arburst;
-  logic                       arlock;
-  logic        [         3:0] arcache;
-  logic        [         2:0] arprot;
-  logic        [         3:0] arqos;
-  logic                       rvalid;
-  logic                       rready;
-  logic        [AXI_ID_W-1:0] rid;
-  logic        [  DATA_W-1:0] rdata;
-  logic        [         1:0] rresp;
-  logic                       rlast;
+  logic                          clk;
+  logic                          rst_n;
+  logic        [    NUM_REQ-1:0] req_valid;
+  rd_req_t                       req               [NUM_REQ];
+  logic        [    NUM_REQ-1:0] req_ready;
+  logic        [    NUM_REQ-1:0] beat_valid;
+  rd_beat_t                      beat;
+  logic        [    NUM_REQ-1:0] idle;
+  logic                          arvalid;
+  logic                          arready;
+  logic        [   AXI_ID_W-1:0] arid;
+  logic        [     ADDR_W-1:0] araddr;
+  logic        [            7:0] arlen;
+  logic        [            2:0] arsize;
+  logic        [            1:0] arburst;
+  logic                          arlock;
+  logic        [            3:0] arcache;
+  logic        [            2:0] arprot;
+  logic        [            3:0] arqos;
+  logic                          armmussidv;
+  logic        [    PASID_W-1:0] armmussid;
+  logic                          rvalid;
+  logic                          rready;
+  logic        [   AXI_ID_W-1:0] rid;
+  logic        [     DATA_W-1:0] rdata;
+  logic        [            1:0] rresp;
+  logic                          rlast;
 
   // testbench state
-  int unsigned                seed;
-  int unsigned                cycle;
-  int unsigned                errors;
-  burst_t                     accepted          [NUM_REQ] [$];
-  burst_t                     not_on_bus        [NUM_REQ] [$];
-  axi_resp_e                  resp_sent         [NUM_REQ] [$];
-  int unsigned                sent_cycle        [NUM_REQ] [$];
-  int unsigned                beat_index        [NUM_REQ];
-  mem_burst_t                 mem_q             [NUM_REQ] [$];
-  int unsigned                bus_outstanding   [NUM_REQ];
-  int unsigned                engine_outstanding[NUM_REQ];
-  int unsigned                gap               [NUM_REQ];
-  int unsigned                grants            [NUM_REQ];
-  int unsigned                max_per_id;
-  int unsigned                max_total;
-  int unsigned                beats_seen;
-  int unsigned                error_beats       [      4];
-  int unsigned                interleaves;
-  int                         open_rid;
-  int unsigned                request_rate;
-  int unsigned                arready_rate;
-  int unsigned                rvalid_rate;
-  logic                       in_reset;
-  int unsigned                ar_streak;
-  int unsigned                max_ar_streak;
-  int unsigned                reset_edges;
-  logic        [ NUM_REQ-1:0] taken;
-  logic                       rready_sampled;
+  int unsigned                   seed;
+  int unsigned                   cycle;
+  int unsigned                   errors;
+  burst_t                        accepted          [NUM_REQ] [$];
+  burst_t                        not_on_bus        [NUM_REQ] [$];
+  axi_resp_e                     resp_sent         [NUM_REQ] [$];
+  int unsigned                   sent_cycle        [NUM_REQ] [$];
+  int unsigned                   beat_index        [NUM_REQ];
+  mem_burst_t                    mem_q             [NUM_REQ] [$];
+  int unsigned                   bus_outstanding   [NUM_REQ];
+  int unsigned                   engine_outstanding[NUM_REQ];
+  int unsigned                   gap               [NUM_REQ];
+  int unsigned                   grants            [NUM_REQ];
+  int unsigned                   max_per_id;
+  int unsigned                   max_total;
+  int unsigned                   beats_seen;
+  int unsigned                   error_beats       [      4];
+  int unsigned                   interleaves;
+  int                            open_rid;
+  int unsigned                   request_rate;
+  int unsigned                   arready_rate;
+  int unsigned                   rvalid_rate;
+  logic                          in_reset;
+  int unsigned                   ar_streak;
+  int unsigned                   max_ar_streak;
+  int unsigned                   reset_edges;
+  logic        [    NUM_REQ-1:0] taken;
+  logic                          rready_sampled;
+  logic                          ar_held;
+  logic        [AR_FIELDS_W-1:0] ar_held_fields;
+  int unsigned                   pasid_kinds       [      4];
+  int unsigned                   held_tagged;
 
   tmc_axi_rd u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_req_valid  (req_valid),
-      .i_req        (req),
-      .o_req_ready  (req_ready),
-      .o_beat_valid (beat_valid),
-      .o_beat       (beat),
-      .o_idle       (idle),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(arready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (araddr),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (arsize),
-      .o_axi_arburst(arburst),
-      .o_axi_arlock (arlock),
-      .o_axi_arcache(arcache),
-      .o_axi_arprot (arprot),
-      .o_axi_arqos  (arqos),
-      .i_axi_rvalid (rvalid),
-      .o_axi_rready (rready),
-      .i_axi_rid    (rid),
-      .i_axi_rdata  (rdata),
-      .i_axi_rresp  (rresp),
-      .i_axi_rlast  (rlast)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_req_valid     (req_valid),
+      .i_req           (req),
+      .o_req_ready     (req_ready),
+      .o_beat_valid    (beat_valid),
+      .o_beat          (beat),
+      .o_idle          (idle),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (arready),
+      .o_axi_arid      (arid),
+      .o_axi_araddr    (araddr),
+      .o_axi_arlen     (arlen),
+      .o_axi_arsize    (arsize),
+      .o_axi_arburst   (arburst),
+      .o_axi_arlock    (arlock),
+      .o_axi_arcache   (arcache),
+      .o_axi_arprot    (arprot),
+      .o_axi_arqos     (arqos),
+      .o_axi_armmussidv(armmussidv),
+      .o_axi_armmussid (armmussid),
+      .i_axi_rvalid    (rvalid),
+      .o_axi_rready    (rready),
+      .i_axi_rid       (rid),
+      .i_axi_rdata     (rdata),
+      .i_axi_rresp     (rresp),
+      .i_axi_rlast     (rlast)
   );
 
   initial begin
@@ -130,6 +140,9 @@ module tmc_axi_rd_tb;
     if ($urandom_range(1) == 0) begin
       r.beats_m1 = BURST_BEATS_W'(MAX_BURST_BEATS - 1 - first);
     end
+    r.pasid.valid = 1'($urandom());
+    r.pasid.priv  = 1'($urandom());
+    r.pasid.pasid = r.pasid.valid ? PASID_W'($urandom()) : '0;
     return r;
   endfunction
 
@@ -160,10 +173,12 @@ module tmc_axi_rd_tb;
     burst_t b;
     mem_burst_t m;
     int unsigned r;
+    logic was_held;
 
     taken = req_valid & req_ready;
     rready_sampled = rready;
     if (in_reset) begin
+      ar_held = 1'b0;
       // the first edge with reset low is the one that applies it
       if (reset_edges != 0 && (arvalid || rready || beat_valid != '0 || req_ready != '0)) begin
         fail("valid or ready output high in reset");
@@ -238,6 +253,7 @@ module tmc_axi_rd_tb;
     for (int k = 0; k < NUM_REQ; k++) begin
       if (taken[k]) begin
         b.job = req[k].job;
+        b.pasid = req[k].pasid;
         b.addr = req[k].addr;
         b.beats_m1 = req[k].beats_m1;
         accepted[k].push_back(b);
@@ -262,6 +278,18 @@ module tmc_axi_rd_tb;
     end
     max_total = (total > max_total) ? total : max_total;
 
+    // AR fields held while the memory stalls, address space included
+    if (ar_held && (!arvalid || ar_held_fields != {arid, araddr, arlen, arprot, armmussidv,
+                                                   armmussid})) begin
+      fail("AR request changed while stalled");
+    end
+    was_held = ar_held;
+    ar_held = arvalid && !arready;
+    ar_held_fields = {arid, araddr, arlen, arprot, armmussidv, armmussid};
+    if (!armmussidv && armmussid != '0) begin
+      fail("AR substream ID without its valid");
+    end
+
     // AR channel into the memory
     if (arvalid && arready) begin
       r = 32'(arid);
@@ -274,8 +302,22 @@ module tmc_axi_rd_tb;
                "AR %0d addr %h len %0d, expected %h %0d", r, araddr, arlen, b.addr, b.beats_m1));
         end
         if (arsize != 3'd5 || arburst != 2'b01 || arlock || arcache != 4'b0011
-            || arprot != 3'b010 || arqos != 4'd0) begin
+            || arprot != {2'b01, b.pasid.priv} || arqos != 4'd0) begin
           fail("AR attributes");
+        end
+        if (armmussidv != b.pasid.valid || armmussid != b.pasid.pasid) begin
+          fail($sformatf(
+               "AR %0d substream %0b %h, expected %0b %h",
+               r,
+               armmussidv,
+               armmussid,
+               b.pasid.valid,
+               b.pasid.pasid
+               ));
+        end
+        pasid_kinds[{b.pasid.valid, b.pasid.priv}]++;
+        if (was_held && armmussidv) begin
+          held_tagged++;
         end
         m.addr = araddr;
         m.beats = 32'(arlen) + 1;
@@ -372,7 +414,10 @@ module tmc_axi_rd_tb;
     max_ar_streak = 0;
     for (int k = 0; k < 4; k++) begin
       error_beats[k] = 0;
+      pasid_kinds[k] = 0;
     end
+    held_tagged = 0;
+    ar_held = 1'b0;
     for (int k = 0; k < NUM_REQ; k++) begin
       grants[k] = 0;
       req[k] = '0;
@@ -447,6 +492,12 @@ module tmc_axi_rd_tb;
              beats_seen, error_beats[RESP_SLVERR], error_beats[RESP_DECERR], interleaves,
              max_per_id, max_total);
     $display("longest run of AR %0d", max_ar_streak);
+    $display("AR by substream valid and priv: %0d %0d %0d %0d, %0d tagged after a stall",
+             pasid_kinds[0], pasid_kinds[1], pasid_kinds[2], pasid_kinds[3], held_tagged);
+    if (pasid_kinds[0] == 0 || pasid_kinds[1] == 0 || pasid_kinds[2] == 0
+        || pasid_kinds[3] == 0 || held_tagged == 0) begin
+      fail("stimulus missed an address space kind or a stalled tagged request");
+    end
     if (max_total != MAX_RD_OUTSTANDING || max_per_id != PER_ID_MAX || interleaves == 0
         || max_ar_streak < 16
         || error_beats[RESP_SLVERR] == 0 || error_beats[RESP_DECERR] == 0) begin

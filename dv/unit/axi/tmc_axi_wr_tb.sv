@@ -7,12 +7,16 @@ module tmc_axi_wr_tb;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned SEED = 12;
   localparam int unsigned PER_ID_MAX = 8;
+  localparam int unsigned AW_FIELDS_W = AXI_ID_W + ADDR_W + 8 + 3 + 1 + PASID_W;
 
   typedef struct {
-    job_id_t     job;
-    addr_t       addr;
-    int unsigned beats;
-    wr_beat_t    data[MAX_BURST_BEATS];
+    job_id_t               job;
+    pasid_t                pasid;
+    logic [BEAT_IDX_W-1:0] beat_idx;
+    int unsigned           order;
+    addr_t                 addr;
+    int unsigned           beats;
+    wr_beat_t              data[MAX_BURST_BEATS];
   } burst_t;
 
   typedef struct {
@@ -25,113 +29,126 @@ module tmc_axi_wr_tb;
     int unsigned ready_at;
   } mem_b_t;
 
-  logic                       clk;
-  logic                       rst_n;
-  logic        [ NUM_REQ-1:0] aw_valid;
-  wr_req_t                    aw                [ NUM_REQ];
-  logic        [ NUM_REQ-1:0] aw_ready;
-  logic        [ NUM_REQ-1:0] w_valid;
-  wr_beat_t                   w                 [ NUM_REQ];
-  logic        [ NUM_REQ-1:0] w_ready;
-  logic        [ NUM_REQ-1:0] b_valid;
-  job_id_t                    b_job;
-  axi_resp_e                  b_resp;
-  logic        [NUM_JOBS-1:0] job_wr_busy;
-  logic        [ NUM_REQ-1:0] idle;
-  logic                       awvalid;
-  logic                       awready;
-  logic        [AXI_ID_W-1:0] awid;
-  logic        [  ADDR_W-1:0] awaddr;
-  logic        [         7:0] awlen;
-  logic        [         2:0] awsize;
-  logic        [         1:0] awburst;
-  logic                       awlock;
-  logic        [         3:0] awcache;
-  logic        [         2:0] awprot;
-  logic        [         3:0] awqos;
-  logic                       wvalid;
-  logic                       wready;
-  logic        [  DATA_W-1:0] wdata;
-  logic        [  STRB_W-1:0] wstrb;
-  logic                       wlast;
-  logic                       bvalid;
-  logic                       bready;
-  logic        [AXI_ID_W-1:0] bid;
-  logic        [         1:0] bresp;
+  logic                          clk;
+  logic                          rst_n;
+  logic        [    NUM_REQ-1:0] aw_valid;
+  wr_req_t                       aw                [ NUM_REQ];
+  logic        [    NUM_REQ-1:0] aw_ready;
+  logic        [    NUM_REQ-1:0] w_valid;
+  wr_beat_t                      w                 [ NUM_REQ];
+  logic        [    NUM_REQ-1:0] w_ready;
+  logic        [    NUM_REQ-1:0] b_valid;
+  job_id_t                       b_job;
+  axi_resp_e                     b_resp;
+  logic        [ BEAT_IDX_W-1:0] b_beat_idx;
+  logic        [   NUM_JOBS-1:0] job_wr_busy;
+  logic        [    NUM_REQ-1:0] idle;
+  logic                          awvalid;
+  logic                          awready;
+  logic        [   AXI_ID_W-1:0] awid;
+  logic        [     ADDR_W-1:0] awaddr;
+  logic        [            7:0] awlen;
+  logic        [            2:0] awsize;
+  logic        [            1:0] awburst;
+  logic                          awlock;
+  logic        [            3:0] awcache;
+  logic        [            2:0] awprot;
+  logic        [            3:0] awqos;
+  logic                          awmmussidv;
+  logic        [    PASID_W-1:0] awmmussid;
+  logic                          wvalid;
+  logic                          wready;
+  logic        [     DATA_W-1:0] wdata;
+  logic        [     STRB_W-1:0] wstrb;
+  logic                          wlast;
+  logic                          bvalid;
+  logic                          bready;
+  logic        [   AXI_ID_W-1:0] bid;
+  logic        [            1:0] bresp;
 
   // testbench state
-  int unsigned                seed;
-  int unsigned                cycle;
-  int unsigned                errors;
-  burst_t                     offer             [ NUM_REQ];
-  burst_t                     accepted          [ NUM_REQ] [$];
-  burst_t                     not_on_bus        [ NUM_REQ] [$];
-  wr_beat_t                   w_stream          [ NUM_REQ] [$];
-  bus_aw_t                    bus_aw_q          [       $];
-  wr_beat_t                   bus_w_beats       [       $];
-  wr_beat_t                   bus_w_bursts      [       $] [$];
-  mem_b_t                     mem_b             [ NUM_REQ] [$];
-  axi_resp_e                  resp_sent         [ NUM_REQ] [$];
-  int unsigned                engine_outstanding[ NUM_REQ];
-  int unsigned                job_count         [NUM_JOBS];
-  int unsigned                gap               [ NUM_REQ];
-  int unsigned                grants            [ NUM_REQ];
-  int unsigned                max_per_id;
-  int unsigned                max_total;
-  int unsigned                bursts_checked;
-  int unsigned                beats_checked;
-  int unsigned                error_resps       [       4];
-  int unsigned                w_streak;
-  int unsigned                max_w_streak;
-  int unsigned                busy_checks;
-  int unsigned                aw_streak;
-  int unsigned                max_aw_streak;
-  logic                       w_after_aw;
-  int unsigned                request_rate;
-  int unsigned                awready_rate;
-  int unsigned                wready_rate;
-  int unsigned                bvalid_rate;
-  int unsigned                max_beats;
-  logic                       in_reset;
-  int unsigned                reset_edges;
-  logic        [ NUM_REQ-1:0] aw_taken;
-  logic        [ NUM_REQ-1:0] w_taken;
-  logic                       b_taken;
+  int unsigned                   seed;
+  int unsigned                   cycle;
+  int unsigned                   errors;
+  burst_t                        offer             [ NUM_REQ];
+  burst_t                        accepted          [ NUM_REQ] [$];
+  burst_t                        not_on_bus        [ NUM_REQ] [$];
+  wr_beat_t                      w_stream          [ NUM_REQ] [$];
+  bus_aw_t                       bus_aw_q          [       $];
+  wr_beat_t                      bus_w_beats       [       $];
+  wr_beat_t                      bus_w_bursts      [       $] [$];
+  mem_b_t                        mem_b             [ NUM_REQ] [$];
+  axi_resp_e                     resp_sent         [ NUM_REQ] [$];
+  int unsigned                   engine_outstanding[ NUM_REQ];
+  int unsigned                   job_count         [NUM_JOBS];
+  int unsigned                   gap               [ NUM_REQ];
+  int unsigned                   grants            [ NUM_REQ];
+  int unsigned                   max_per_id;
+  int unsigned                   max_total;
+  int unsigned                   bursts_checked;
+  int unsigned                   beats_checked;
+  int unsigned                   error_resps       [       4];
+  int unsigned                   w_streak;
+  int unsigned                   max_w_streak;
+  int unsigned                   busy_checks;
+  int unsigned                   aw_streak;
+  int unsigned                   max_aw_streak;
+  logic                          w_after_aw;
+  int unsigned                   request_rate;
+  int unsigned                   awready_rate;
+  int unsigned                   wready_rate;
+  int unsigned                   bvalid_rate;
+  int unsigned                   max_beats;
+  logic                          in_reset;
+  int unsigned                   reset_edges;
+  logic        [    NUM_REQ-1:0] aw_taken;
+  logic        [    NUM_REQ-1:0] w_taken;
+  logic                          b_taken;
+  logic                          aw_held;
+  logic        [AW_FIELDS_W-1:0] aw_held_fields;
+  int unsigned                   pasid_kinds       [       4];
+  int unsigned                   held_tagged;
+  int unsigned                   aw_order;
+  int unsigned                   overtakes;
+  int unsigned                   error_indices;
 
   tmc_axi_wr u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_aw_valid   (aw_valid),
-      .i_aw         (aw),
-      .o_aw_ready   (aw_ready),
-      .i_w_valid    (w_valid),
-      .i_w          (w),
-      .o_w_ready    (w_ready),
-      .o_b_valid    (b_valid),
-      .o_b_job      (b_job),
-      .o_b_resp     (b_resp),
-      .o_job_wr_busy(job_wr_busy),
-      .o_idle       (idle),
-      .o_axi_awvalid(awvalid),
-      .i_axi_awready(awready),
-      .o_axi_awid   (awid),
-      .o_axi_awaddr (awaddr),
-      .o_axi_awlen  (awlen),
-      .o_axi_awsize (awsize),
-      .o_axi_awburst(awburst),
-      .o_axi_awlock (awlock),
-      .o_axi_awcache(awcache),
-      .o_axi_awprot (awprot),
-      .o_axi_awqos  (awqos),
-      .o_axi_wvalid (wvalid),
-      .i_axi_wready (wready),
-      .o_axi_wdata  (wdata),
-      .o_axi_wstrb  (wstrb),
-      .o_axi_wlast  (wlast),
-      .i_axi_bvalid (bvalid),
-      .o_axi_bready (bready),
-      .i_axi_bid    (bid),
-      .i_axi_bresp  (bresp)
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_aw_valid      (aw_valid),
+      .i_aw            (aw),
+      .o_aw_ready      (aw_ready),
+      .i_w_valid       (w_valid),
+      .i_w             (w),
+      .o_w_ready       (w_ready),
+      .o_b_valid       (b_valid),
+      .o_b_job         (b_job),
+      .o_b_resp        (b_resp),
+      .o_b_beat_idx    (b_beat_idx),
+      .o_job_wr_busy   (job_wr_busy),
+      .o_idle          (idle),
+      .o_axi_awvalid   (awvalid),
+      .i_axi_awready   (awready),
+      .o_axi_awid      (awid),
+      .o_axi_awaddr    (awaddr),
+      .o_axi_awlen     (awlen),
+      .o_axi_awsize    (awsize),
+      .o_axi_awburst   (awburst),
+      .o_axi_awlock    (awlock),
+      .o_axi_awcache   (awcache),
+      .o_axi_awprot    (awprot),
+      .o_axi_awqos     (awqos),
+      .o_axi_awmmussidv(awmmussidv),
+      .o_axi_awmmussid (awmmussid),
+      .o_axi_wvalid    (wvalid),
+      .i_axi_wready    (wready),
+      .o_axi_wdata     (wdata),
+      .o_axi_wstrb     (wstrb),
+      .o_axi_wlast     (wlast),
+      .i_axi_bvalid    (bvalid),
+      .o_axi_bready    (bready),
+      .i_axi_bid       (bid),
+      .i_axi_bresp     (bresp)
   );
 
   initial begin
@@ -165,6 +182,11 @@ module tmc_axi_wr_tb;
     if (b.beats > max_beats) begin
       b.beats = max_beats;
     end
+    b.pasid.valid = 1'($urandom());
+    b.pasid.priv = 1'($urandom());
+    b.pasid.pasid = b.pasid.valid ? PASID_W'($urandom()) : '0;
+    b.beat_idx = (requester == REQ_CTL) ? '0 : BEAT_IDX_W'($urandom());
+    b.order = 0;
     for (int k = 0; k < MAX_BURST_BEATS; k++) begin
       for (int d = 0; d < DATA_W / 32; d++) begin
         b.data[k].data[d*32+:32] = $urandom();
@@ -233,14 +255,17 @@ module tmc_axi_wr_tb;
   task automatic sample ();
     int unsigned total;
     int unsigned r;
+    int unsigned oldest;
     burst_t b;
     bus_aw_t a;
+    logic was_held;
 
     aw_taken = aw_valid & aw_ready;
     w_taken  = w_valid & w_ready;
     b_taken  = bvalid && bready;
     if (in_reset) begin
       // the first edge with reset low is the one that applies it
+      aw_held = 1'b0;
       if (reset_edges != 0 && (awvalid || wvalid || bready || b_valid != '0 || aw_ready != '0
                                || w_ready != '0)) begin
         fail("valid or ready output high in reset");
@@ -280,9 +305,15 @@ module tmc_axi_wr_tb;
     end
     busy_checks++;
 
-    // responses routed back
+    // responses routed back, each with the beat index of its own burst
     if (!$onehot0(b_valid)) begin
       fail($sformatf("b_valid %b not one-hot", b_valid));
+    end
+    oldest = '1;
+    for (int k = 0; k < NUM_REQ; k++) begin
+      if (accepted[k].size() != 0 && accepted[k][0].order < oldest) begin
+        oldest = accepted[k][0].order;
+      end
     end
     for (int k = 0; k < NUM_REQ; k++) begin
       if (b_valid[k]) begin
@@ -295,6 +326,16 @@ module tmc_axi_wr_tb;
           end
           if (b_resp != resp_sent[k][0]) begin
             fail($sformatf("requester %0d resp %0d, expected %0d", k, b_resp, resp_sent[k][0]));
+          end
+          if (b_beat_idx != b.beat_idx) begin
+            fail($sformatf(
+                 "requester %0d response beat index %0d, expected %0d", k, b_beat_idx, b.beat_idx));
+          end
+          if (b.order != oldest) begin
+            overtakes++;
+          end
+          if (b_resp != RESP_OKAY && b.beat_idx != '0) begin
+            error_indices++;
           end
           void'(resp_sent[k].pop_front());
           engine_outstanding[k]--;
@@ -309,6 +350,8 @@ module tmc_axi_wr_tb;
     for (int k = 0; k < NUM_REQ; k++) begin
       if (aw_taken[k]) begin
         b = offer[k];
+        b.order = aw_order;
+        aw_order++;
         accepted[k].push_back(b);
         not_on_bus[k].push_back(b);
         for (int i = 0; i < b.beats; i++) begin
@@ -344,6 +387,18 @@ module tmc_axi_wr_tb;
     end
     max_total = (total > max_total) ? total : max_total;
 
+    // AW fields held while the memory stalls, address space included
+    if (aw_held && (!awvalid || aw_held_fields != {awid, awaddr, awlen, awprot, awmmussidv,
+                                                   awmmussid})) begin
+      fail("AW request changed while stalled");
+    end
+    was_held = aw_held;
+    aw_held = awvalid && !awready;
+    aw_held_fields = {awid, awaddr, awlen, awprot, awmmussidv, awmmussid};
+    if (!awmmussidv && awmmussid != '0) begin
+      fail("AW substream ID without its valid");
+    end
+
     // AW into the memory
     if (awvalid && awready) begin
       r = 32'(awid);
@@ -356,8 +411,22 @@ module tmc_axi_wr_tb;
                "AW %0d addr %h len %0d, expected %h %0d", r, awaddr, awlen, b.addr, b.beats - 1));
         end
         if (awsize != 3'd5 || awburst != 2'b01 || awlock || awcache != 4'b0011
-            || awprot != 3'b010 || awqos != 4'd0) begin
+            || awprot != {2'b01, b.pasid.priv} || awqos != 4'd0) begin
           fail("AW attributes");
+        end
+        if (awmmussidv != b.pasid.valid || awmmussid != b.pasid.pasid) begin
+          fail($sformatf(
+               "AW %0d substream %0b %h, expected %0b %h",
+               r,
+               awmmussidv,
+               awmmussid,
+               b.pasid.valid,
+               b.pasid.pasid
+               ));
+        end
+        pasid_kinds[{b.pasid.valid, b.pasid.priv}]++;
+        if (was_held && awmmussidv) begin
+          held_tagged++;
         end
         a.id = r;
         a.burst = b;
@@ -408,6 +477,8 @@ module tmc_axi_wr_tb;
           offer[k] = new_burst(k);
           aw_valid[k] = 1'b1;
           aw[k].job = offer[k].job;
+          aw[k].pasid = offer[k].pasid;
+          aw[k].beat_idx = offer[k].beat_idx;
           aw[k].addr = offer[k].addr;
           aw[k].beats_m1 = BURST_BEATS_W'(offer[k].beats - 1);
         end
@@ -457,7 +528,13 @@ module tmc_axi_wr_tb;
     w_after_aw = 1'b0;
     for (int k = 0; k < 4; k++) begin
       error_resps[k] = 0;
+      pasid_kinds[k] = 0;
     end
+    aw_held = 1'b0;
+    held_tagged = 0;
+    aw_order = 0;
+    overtakes = 0;
+    error_indices = 0;
     for (int k = 0; k < NUM_REQ; k++) begin
       grants[k] = 0;
       aw[k] = '0;
@@ -542,6 +619,16 @@ module tmc_axi_wr_tb;
              max_per_id, max_total);
     $display("longest runs: %0d W beats, %0d AW; busy checked %0d cycles", max_w_streak,
              max_aw_streak, busy_checks);
+    $display("AW by substream valid and priv: %0d %0d %0d %0d, %0d tagged after a stall",
+             pasid_kinds[0], pasid_kinds[1], pasid_kinds[2], pasid_kinds[3], held_tagged);
+    $display(
+        "responses ahead of an older burst of another ID %0d, error responses with a beat index %0d",
+        overtakes, error_indices);
+    if (pasid_kinds[0] == 0 || pasid_kinds[1] == 0 || pasid_kinds[2] == 0
+        || pasid_kinds[3] == 0 || held_tagged == 0 || overtakes == 0 || error_indices == 0) begin
+      fail(
+          "stimulus missed an address space kind, a stalled tagged request or reordered responses");
+    end
     if (max_total != MAX_WR_OUTSTANDING || max_per_id != PER_ID_MAX || max_w_streak < 64
         || max_aw_streak < 16        || error_resps[RESP_SLVERR] == 0 || error_resps[RESP_DECERR] == 0) begin
       fail("stimulus missed a limit, an error response or a full-rate run");
