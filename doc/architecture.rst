@@ -60,6 +60,41 @@ The register block, queue manager, fetcher and completion writer sit in
 except read data into a requester, which cannot be stalled because every
 requester reserves room before it issues a read.
 
+Address spaces
+--------------
+
+Every read and write request carries the address space of its queue as a
+``pasid_t``: a valid bit, the privileged bit and the 20-bit PASID, which is
+zero while the valid bit is low. The fetcher and the completion writer take it
+from the queue's ``PASID`` register. The dispatcher copies it into the job
+when it gives the job a lane, and the lane puts that copy on every request of
+the job. The register cannot change while its queue has work, so each job
+keeps the address space it started with. The lanes' border registers and the
+request slices of both AXI engines carry the field with the rest of the
+request. ``AxMMUSSIDV``, ``AxMMUSSID`` and ``AxPROT[0]`` therefore leave the
+same register as ``AxADDR`` and are stable while ``AxVALID`` is high.
+
+A lane that ends a job with ``RD_ERR`` forms the fault address itself. The
+read responses of one ID return in order, and the lane counts the beats of its
+job's reads as they return. The address of the first burst whose data came
+back with an error is the start of the job's read buffer plus the beats before
+that burst. A compression lane holds two jobs and counts for each.
+
+A write request carries ``beat_idx``, the offset in beats of its first beat
+from the first beat of the job's write buffer (0 for record writes). The
+write engine keeps it beside the job tag of every outstanding burst, ten bits
+a burst in the per-ID tag FIFOs, and returns it with the burst's B response on
+``o_b_beat_idx``. The job table records the first failing response of a job
+and forms the ``WR_ERR`` address from the slot's destination address. No
+address is held for a burst in flight.
+
+``STATUS.AXI_IDLE`` is high when both engines report every requester idle,
+every border register is empty and the controller has no read or write
+request waiting. An engine counts a burst from its grant, through the request
+slice, the bus and its W beats, until its last R beat or its B response has
+been taken, so the bit is low whenever a transaction is outstanding at the
+port.
+
 Clock and reset
 ---------------
 
