@@ -52,6 +52,7 @@ module tmc_queue_mgr
     output logic [NUM_QUEUES-1:0] o_cq_phase,
     output logic [  RING_IDX_W:0] o_credits        [NUM_QUEUES],
     output logic [           7:0] o_weight         [NUM_QUEUES],
+    output pasid_t                o_pasid          [NUM_QUEUES],
     output logic [NUM_QUEUES-1:0] o_irq
 );
 
@@ -74,7 +75,7 @@ module tmc_queue_mgr
     REG_IRQ_COUNT  = 4'd12,
     REG_IRQ_TIME   = 4'd13,
     REG_IRQ_STATUS = 4'd14,
-    REG_UNMAPPED   = 4'd15
+    REG_PASID      = 4'd15
   } qreg_e;
 
   localparam logic [1:0] CAUSE_DESC_RD = 2'd1;
@@ -88,6 +89,7 @@ module tmc_queue_mgr
   logic      [           7:0] weight_r        [NUM_QUEUES];
   logic      [           7:0] irq_count_r     [NUM_QUEUES];
   logic      [          23:0] irq_time_r      [NUM_QUEUES];
+  pasid_t                     pasid_r         [NUM_QUEUES];
 
   // ring pointers
   logic      [RING_IDX_W-1:0] sq_tail_r       [NUM_QUEUES];
@@ -115,6 +117,7 @@ module tmc_queue_mgr
   logic      [           7:0] weight_nxt      [NUM_QUEUES];
   logic      [           7:0] irq_count_nxt   [NUM_QUEUES];
   logic      [          23:0] irq_time_nxt    [NUM_QUEUES];
+  pasid_t                     pasid_nxt       [NUM_QUEUES];
   logic      [RING_IDX_W-1:0] sq_tail_nxt     [NUM_QUEUES];
   logic      [RING_IDX_W-1:0] sq_head_nxt     [NUM_QUEUES];
   logic      [RING_IDX_W-1:0] cq_head_nxt     [NUM_QUEUES];
@@ -212,6 +215,9 @@ module tmc_queue_mgr
       REG_IRQ_COUNT:  value = {24'h0, irq_count_r[queue]};
       REG_IRQ_TIME:   value = {8'h0, irq_time_r[queue]};
       REG_IRQ_STATUS: value = {31'h0, o_irq[queue]};
+      REG_PASID: begin
+        value = {pasid_r[queue].valid, pasid_r[queue].priv, 10'h000, pasid_r[queue].pasid};
+      end
       default:        value = '0;
     endcase
     return value;
@@ -293,19 +299,19 @@ module tmc_queue_mgr
   always_comb begin
     wr_refused = 1'b0;
     unique case (qreg_e'(i_reg_index))
-      REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI: begin
+      REG_SQ_BASE_LO, REG_SQ_BASE_HI, REG_CQ_BASE_LO, REG_CQ_BASE_HI, REG_PASID: begin
         wr_refused = config_refused[i_reg_queue];
       end
       REG_RING_SIZE: wr_refused = ring_refused[i_reg_queue];
       REG_CTRL: wr_refused = ctrl_refused[i_reg_queue];
-      REG_STATUS, REG_SQ_HEAD, REG_CQ_TAIL, REG_UNMAPPED: wr_refused = 1'b1;
+      REG_STATUS, REG_SQ_HEAD, REG_CQ_TAIL: wr_refused = 1'b1;
       REG_SQ_TAIL: wr_refused = sq_tail_refused[i_reg_queue];
       REG_CQ_HEAD: wr_refused = cq_head_refused[i_reg_queue];
       default: wr_refused = 1'b0;
     endcase
   end
 
-  assign chk_err = i_reg_write ? wr_refused : (qreg_e'(i_reg_index) == REG_UNMAPPED);
+  assign chk_err = i_reg_write && wr_refused;
 
   // The capture ignores reset, because an access may start its setup phase in
   // the last reset cycle, and it is used only in the access that follows.
@@ -345,6 +351,7 @@ module tmc_queue_mgr
       weight_nxt[q]     = weight_r[q];
       irq_count_nxt[q]  = irq_count_r[q];
       irq_time_nxt[q]   = irq_time_r[q];
+      pasid_nxt[q]      = pasid_r[q];
       sq_tail_nxt[q]    = sq_tail_r[q];
       sq_head_nxt[q]    = sq_head_r[q];
       cq_head_nxt[q]    = cq_head_r[q];
@@ -380,6 +387,11 @@ module tmc_queue_mgr
           REG_IRQ_COUNT:  irq_count_nxt[q] = wr_value[7:0];
           REG_IRQ_TIME:   irq_time_nxt[q] = wr_value[23:0];
           REG_IRQ_STATUS: irq_clear[q] = wr_clear;
+          REG_PASID: begin
+            pasid_nxt[q].valid = wr_value[31];
+            pasid_nxt[q].priv  = wr_value[30];
+            pasid_nxt[q].pasid = wr_value[PASID_W-1:0];
+          end
           default:        ;
         endcase
       end
@@ -494,6 +506,7 @@ module tmc_queue_mgr
         weight_r[q]    <= 8'd1;
         irq_count_r[q] <= '0;
         irq_time_r[q]  <= '0;
+        pasid_r[q]     <= '0;
         sq_tail_r[q]   <= '0;
         sq_head_r[q]   <= '0;
         cq_head_r[q]   <= '0;
@@ -519,6 +532,7 @@ module tmc_queue_mgr
         weight_r[q]    <= weight_nxt[q];
         irq_count_r[q] <= irq_count_nxt[q];
         irq_time_r[q]  <= irq_time_nxt[q];
+        pasid_r[q]     <= pasid_nxt[q];
         sq_tail_r[q]   <= sq_tail_nxt[q];
         sq_head_r[q]   <= sq_head_nxt[q];
         cq_head_r[q]   <= cq_head_nxt[q];
@@ -570,6 +584,10 @@ module tmc_queue_mgr
       o_cq_tail[q] = cq_tail_r[q];
       o_credits[q] = credits_r[q];
       o_weight[q]  = weight_r[q];
+      o_pasid[q]   = pasid_r[q];
+      if (!pasid_r[q].valid) begin
+        o_pasid[q].pasid = '0;
+      end
     end
   end
 
@@ -610,6 +628,10 @@ module tmc_queue_mgr
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_accept_valid && i_accept_queue == queue_id_t'(q)) |->
         enabled_r[q] && !aborting_r[q] && !halting_r[q]);
+
+    a_pasid_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      enabled_r[q] || busy[q] |-> pasid_nxt[q] == pasid_r[q]);
 
     a_publish_enabled :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -56,8 +56,9 @@ module tmc_regs
 
   localparam logic [APB_ADDR_W-1:0] QUEUE_BASE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] QUEUE_END = 12'h500;
+  localparam logic CAP_PASID = 1'b1;
   localparam logic [31:0] CAPABILITY_VALUE = {
-    8'h00, 8'(NUM_JOBS), 4'(NUM_DLANES), 4'(NUM_CLANES), 8'(NUM_QUEUES)
+    7'h00, CAP_PASID, 8'(NUM_JOBS), 4'(NUM_DLANES), 4'(NUM_CLANES), 8'(NUM_QUEUES)
   };
 
   typedef enum logic [APB_ADDR_W-1:0] {
@@ -157,7 +158,7 @@ module tmc_regs
       end
       ADDR_CTRL:         global_rdata = {31'h0, enable_r};
       ADDR_STATUS: begin
-        global_rdata = {31'h0, i_sched_idle && i_axi_idle && i_fetch_idle};
+        global_rdata = {30'h0, i_axi_idle, i_sched_idle && i_axi_idle && i_fetch_idle};
         global_read_only = 1'b1;
       end
       ADDR_WDOG_LIMIT:   global_rdata = wdog_limit_r;
