@@ -20,6 +20,7 @@ module tmc_cpl_writer
     input  logic      [RING_IDX_W-1:0] i_cq_tail      [NUM_QUEUES],
     input  logic      [NUM_QUEUES-1:0] i_cq_phase,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  pasid_t                     i_cfg_pasid    [NUM_QUEUES],
     output logic                       o_publish_valid,
     output queue_id_t                  o_publish_queue,
     output logic                       o_cpl_err_valid,
@@ -83,6 +84,7 @@ module tmc_cpl_writer
   typedef struct packed {
     queue_id_t              queue_id;
     job_id_t                job;
+    pasid_t                 pasid;
     cpl_t                   record;
     logic                   odd;
     logic [BEAT_ADDR_W-1:0] beat_addr;
@@ -118,6 +120,7 @@ module tmc_cpl_writer
   logic                                  open_r;
   logic         [       BEAT_ADDR_W-1:0] group_addr_r;
   job_id_t                               group_job_r;
+  pasid_t                                group_pasid_r;
   logic         [           GROUP_W-1:0] group_count_m1_r;
   logic         [     BURST_BEATS_W-1:0] group_pushed_r;
   logic         [          RECORD_W-1:0] lower_r;
@@ -216,6 +219,7 @@ module tmc_cpl_writer
 
   assign staged_in.queue_id = cpl_r.queue;
   assign staged_in.job = cpl_r.job;
+  assign staged_in.pasid = i_cfg_pasid[cpl_r.queue];
   assign staged_in.record = record;
   assign staged_in.odd = slot[0];
   assign staged_in.beat_addr = {record_page, slot[7:1]};
@@ -289,6 +293,7 @@ module tmc_cpl_writer
     w_in           = '0;
     w_in.last      = 1'b1;
     aw_in.job      = open_r ? group_job_r : staged_r.job;
+    aw_in.pasid    = open_r ? group_pasid_r : staged_r.pasid;
     aw_in.addr     = {(open_r ? group_addr_r : staged_r.beat_addr), BEAT_OFS_W'(0)};
     aw_in.beats_m1 = open_r ? group_pushed_r : '0;
     burst_in.job   = aw_in.job;
@@ -343,6 +348,7 @@ module tmc_cpl_writer
       if (!open_r) begin
         group_addr_r     <= staged_r.beat_addr;
         group_job_r      <= staged_r.job;
+        group_pasid_r    <= staged_r.pasid;
         group_count_m1_r <= '0;
         group_pushed_r   <= '0;
       end else begin
@@ -584,6 +590,10 @@ module tmc_cpl_writer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     consume && open_r |-> staged_r.queue_id == open_queue_r && staged_r.beat_addr ==
       group_addr_r + BEAT_ADDR_W'(group_pushed_r) + BEAT_ADDR_W'(push_previous));
+
+  a_burst_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_push |-> aw_in.pasid == i_cfg_pasid[open_r ? open_queue_r : staged_r.queue_id]);
 
   a_half_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,15 +6,16 @@ module tmc_desc_fetch
     input logic i_cfg_enable,
 
     // queue state
-    input logic [NUM_QUEUES-1:0] i_q_restart,
-    input logic [NUM_QUEUES-1:0] i_q_fetch_allowed,
-    input logic [NUM_QUEUES-1:0] i_q_aborting,
-    input logic [NUM_QUEUES-1:0] i_q_halting,
-    input logic [   ADDR_W-13:0] i_sq_base        [NUM_QUEUES],
-    input logic [           3:0] i_sq_log2        [NUM_QUEUES],
-    input logic [RING_IDX_W-1:0] i_sq_tail        [NUM_QUEUES],
-    input logic [RING_IDX_W-1:0] i_sq_head        [NUM_QUEUES],
-    input logic [  RING_IDX_W:0] i_credits        [NUM_QUEUES],
+    input logic   [NUM_QUEUES-1:0] i_q_restart,
+    input logic   [NUM_QUEUES-1:0] i_q_fetch_allowed,
+    input logic   [NUM_QUEUES-1:0] i_q_aborting,
+    input logic   [NUM_QUEUES-1:0] i_q_halting,
+    input logic   [   ADDR_W-13:0] i_sq_base        [NUM_QUEUES],
+    input logic   [           3:0] i_sq_log2        [NUM_QUEUES],
+    input logic   [RING_IDX_W-1:0] i_sq_tail        [NUM_QUEUES],
+    input logic   [RING_IDX_W-1:0] i_sq_head        [NUM_QUEUES],
+    input logic   [  RING_IDX_W:0] i_credits        [NUM_QUEUES],
+    input pasid_t                  i_cfg_pasid      [NUM_QUEUES],
 
     // events to the queue manager
     output logic                       o_reserve_valid,
@@ -100,6 +101,7 @@ module tmc_desc_fetch
   queue_id_t                             issue_queue_r;
   logic        [                    2:0] issue_len_r;
   logic        [             ADDR_W-1:0] issue_addr_r;
+  pasid_t                                issue_pasid_r;
   logic                                  issue;
 
   // request and burst queues
@@ -245,8 +247,9 @@ module tmc_desc_fetch
     end
   end
 
-  // The base is read a cycle after the pick, off the arbiter's path. It cannot
-  // change in between, because a base write needs the queue disabled first.
+  // The base and the PASID are read a cycle after the pick, off the arbiter's
+  // path. They cannot change in between, because writing either needs the
+  // queue disabled first.
   assign pick_base  = i_sq_base[pick_queue_r];
 
   // the length taken at the pick still fits at the issue, because no other burst of the
@@ -260,17 +263,20 @@ module tmc_desc_fetch
       issue_queue_r <= '0;
       issue_len_r   <= '0;
       issue_addr_r  <= '0;
+      issue_pasid_r <= '0;
     end else begin
       issue_valid_r <= pick_valid_r;
       issue_queue_r <= pick_queue_r;
       issue_len_r   <= pick_len_r;
       issue_addr_r  <= burst_addr;
+      issue_pasid_r <= i_cfg_pasid[pick_queue_r];
     end
   end
 
   assign issue = issue_valid_r && i_cfg_enable && i_q_fetch_allowed[issue_queue_r];
 
   assign req_in.job = '0;
+  assign req_in.pasid = issue_pasid_r;
   assign req_in.addr = issue_addr_r;
   assign req_in.beats_m1 = BURST_BEATS_W'(issue_len_r - 3'd1);
 
@@ -515,6 +521,10 @@ module tmc_desc_fetch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue |-> issue_addr_r == {i_sq_base[issue_queue_r], 12'h000} +
       ADDR_W'({fetch_idx_r[issue_queue_r], DESC_LOG2'(0)}));
+
+  a_issue_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> req_in.pasid == i_cfg_pasid[issue_queue_r]);
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
