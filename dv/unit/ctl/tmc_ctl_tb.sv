@@ -20,6 +20,7 @@ module tmc_ctl_tb;
   localparam int unsigned Q_IRQ_COUNT = 'h30;
   localparam int unsigned Q_IRQ_TIME = 'h34;
   localparam int unsigned Q_IRQ_STATUS = 'h38;
+  localparam int unsigned Q_PASID = 'h3C;
 
   // queue status bits
   localparam int unsigned ST_ENABLED = 0;
@@ -61,6 +62,7 @@ module tmc_ctl_tb;
   logic            [          31:0] cfg_wdog_limit;
   logic            [ NUM_LANES-1:0] cfg_lane_oos;
   logic            [           7:0] cfg_weight           [NUM_QUEUES];
+  pasid_t                           cfg_pasid            [NUM_QUEUES];
   logic                             ras_err_clear;
   logic                             ras_cnt_ecc_clear;
   logic                             ras_cnt_parity_clear;
@@ -130,6 +132,7 @@ module tmc_ctl_tb;
       .o_cfg_wdog_limit      (cfg_wdog_limit),
       .o_cfg_lane_oos        (cfg_lane_oos),
       .o_cfg_weight          (cfg_weight),
+      .o_cfg_pasid           (cfg_pasid),
       .o_ras_err_clear       (ras_err_clear),
       .o_ras_cnt_ecc_clear   (ras_cnt_ecc_clear),
       .o_ras_cnt_parity_clear(ras_cnt_parity_clear),
@@ -250,6 +253,9 @@ module tmc_ctl_tb;
   int              inject_list         [         $];
   longint unsigned first_b_cycle       [NUM_QUEUES];
   longint unsigned last_write_cycle    [NUM_QUEUES];
+  pasid_t          sw_pasid            [NUM_QUEUES];
+  int unsigned     pasid_reads         [NUM_QUEUES];
+  int unsigned     pasid_bursts        [NUM_QUEUES];
 
   // responder settings
   int unsigned     rd_latency;
@@ -280,6 +286,20 @@ module tmc_ctl_tb;
       end
     end
     return -1;
+  endfunction
+
+  // address space of a queue's requests: PASID cleared while not enabled
+  function automatic pasid_t pasid_expect(input int q);
+    pasid_t value;
+    value = sw_pasid[q];
+    if (!value.valid) begin
+      value.pasid = '0;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [31:0] pasid_word(input pasid_t value);
+    return {value.valid, value.priv, 10'h000, value.pasid};
   endfunction
 
   // read responder for id 0
@@ -330,6 +350,10 @@ module tmc_ctl_tb;
                 "q%0d read of unposted entries", q));
           fetch_model[q] = (first + beats) % sq_size[q];
           ar_descs[q] += beats;
+          check(rd_req.pasid == pasid_expect(q), $sformatf(
+                "q%0d descriptor read with pasid %h, expected %h", q, rd_req.pasid,
+                pasid_expect(q)));
+          pasid_reads[q]++;
         end
         rd_pending.push_back(burst);
       end
@@ -522,6 +546,14 @@ module tmc_ctl_tb;
         aw.job   = wr_aw.job;
         aw.addr  = longint'(wr_aw.addr);
         aw.beats = int'(wr_aw.beats_m1) + 1;
+        if (queue_of_cq_addr(aw.addr) >= 0) begin
+          int q;
+          q = queue_of_cq_addr(aw.addr);
+          check(wr_aw.pasid == pasid_expect(q), $sformatf(
+                "q%0d record burst with pasid %h, expected %h", q, wr_aw.pasid, pasid_expect(q)));
+          pasid_bursts[q]++;
+        end
+        check(wr_aw.beat_idx == '0, "record burst with a beat index");
         aw_pending.push_back(aw);
         aw_beats += aw.beats;
       end
@@ -827,6 +859,27 @@ module tmc_ctl_tb;
     return 'h100 + 'h40 * q + offset;
   endfunction
 
+  // a PASID write, merged by its strobes into the modelled register when it is
+  // expected to be taken, then read back along with every queue's output
+  task automatic write_pasid(input int q, input logic [31:0] data, input bit exp_err = 0,
+                             input logic [3:0] strb = 4'hF);
+    logic [31:0] mask;
+    logic [31:0] value;
+    wr(qa(q, Q_PASID), data, exp_err, strb);
+    if (!exp_err) begin
+      mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+      value = (pasid_word(sw_pasid[q]) & ~mask) | (data & mask);
+      sw_pasid[q].valid = value[31];
+      sw_pasid[q].priv = value[30];
+      sw_pasid[q].pasid = value[PASID_W-1:0];
+    end
+    expect_rd(qa(q, Q_PASID), pasid_word(sw_pasid[q]));
+    for (int k = 0; k < NUM_QUEUES; k++) begin
+      check(cfg_pasid[k] == pasid_expect(k), $sformatf(
+            "q%0d pasid output %h, expected %h", k, cfg_pasid[k], pasid_expect(k)));
+    end
+  endtask
+
   task automatic wait_cycles(input int n);
     repeat (n) @(posedge clk);
   endtask
@@ -872,7 +925,12 @@ module tmc_ctl_tb;
     endcase
   endfunction
 
-  task automatic setup_queue(input int q, input int sq_log2, input int cq_log2);
+  // every queue gets an address space, a random one unless given
+  task automatic setup_queue(input int q, input int sq_log2, input int cq_log2,
+                             input longint pasid = -1);
+    logic [31:0] pasid_data;
+    pasid_data = (pasid < 0) ? {$urandom_range(3) != 0, 1'($urandom), 30'($urandom)} : 32'(pasid);
+    write_pasid(q, pasid_data);
     sq_base[q] = 64'h0000_0100_0000 + 64'(q) * 64'h10_0000;
     cq_base[q] = 64'h0000_0800_0000 + 64'(q) * 64'h10_0000;
     wr(qa(q, Q_SQ_BASE_LO), 32'(sq_base[q]));
@@ -969,6 +1027,9 @@ module tmc_ctl_tb;
       last_write_cycle[q] = 0;
       bursts[q] = 0;
       wr_abs[q] = 0;
+      sw_pasid[q] = '0;
+      pasid_reads[q] = 0;
+      pasid_bursts[q] = 0;
       q_failed[q] = 1'b0;
       cpl_order[q].delete();
       lost_order[q].delete();

@@ -137,13 +137,18 @@ task automatic t_reset_values();
   expect_rd('h014, 32'hCAFE_0001);
   first_cycle_access(1'b1, qa(3, Q_WEIGHT), 32'h0000_0042, 32'h0);
   expect_rd(qa(3, Q_WEIGHT), 32'h42);
+  first_cycle_access(1'b1, qa(9, Q_PASID), 32'hC001_2345, 32'h0);
+  expect_rd(qa(9, Q_PASID), 32'hC001_2345);
+  check(cfg_pasid[9] == 22'h31_2345, "pasid output after a first-cycle write");
+  first_cycle_access(1'b0, qa(9, Q_PASID), 32'h0, 32'h0);
+  first_cycle_access(1'b0, 'h010, 32'h0, 32'h3);
   first_cycle_access(1'b0, 'h014, 32'h0, 32'h0);
 
   expect_rd('h000, 32'h544D_4345);
-  expect_rd('h004, 32'h0001_0000);
-  expect_rd('h008, 32'h0020_4410);
+  expect_rd('h004, 32'h0001_0100);
+  expect_rd('h008, 32'h0120_4410);
   expect_rd('h00C, 32'h0);
-  expect_rd('h010, 32'h1);
+  expect_rd('h010, 32'h3);
   expect_rd('h014, 32'h0);
   expect_rd('h018, 32'h0);
   expect_rd('h01C, 32'h0);
@@ -170,8 +175,9 @@ task automatic t_reset_values();
     expect_rd(qa(q, Q_IRQ_COUNT), 32'h0);
     expect_rd(qa(q, Q_IRQ_TIME), 32'h0);
     expect_rd(qa(q, Q_IRQ_STATUS), 32'h0);
-    expect_rd(qa(q, 'h3C), 32'h0, 1);
+    expect_rd(qa(q, Q_PASID), 32'h0);
     check(cfg_weight[q] == 8'd1, "weight output after reset");
+    check(cfg_pasid[q] == '0, "pasid output after reset");
   end
   check(!cfg_enable && cfg_wdog_limit == 0 && cfg_lane_oos == 0,
         "configuration outputs after reset");
@@ -182,10 +188,10 @@ task automatic t_access_rules();
   logic [31:0] data;
   int unsigned read_only[7];
   int unsigned queue_read_only[3];
-  int unsigned unmapped[11];
+  int unsigned unmapped[10];
   read_only = '{'h000, 'h004, 'h008, 'h010, 'h01C, 'h020, 'h044};
   queue_read_only = '{Q_STATUS, Q_SQ_HEAD, Q_CQ_TAIL};
-  unmapped = '{'h028, 'h02C, 'h038, 'h03C, 'h04C, 'h0FC, 'h13C, 'h4FC, 'h500, 'h7F0, 'hFFC};
+  unmapped = '{'h028, 'h02C, 'h038, 'h03C, 'h04C, 'h0FC, 'h500, 'h504, 'h7F0, 'hFFC};
   $display("-- access rules");
 
   // read-only globals
@@ -365,12 +371,12 @@ task automatic t_access_rules();
   expect_rd('h044, 32'hDEAD_BEEF);
   expect_rd('h01C, 32'h0000_800F);
   expect_rd('h020, 32'h0001_0000);
-  expect_rd('h010, 32'h0);
+  expect_rd('h010, 32'h2);
   sched_idle = 1'b1;
   axi_idle   = 1'b0;
   expect_rd('h010, 32'h0);
   axi_idle = 1'b1;
-  expect_rd('h010, 32'h1);
+  expect_rd('h010, 32'h3);
   ras_cnt_ecc = '0;
   ras_cnt_parity = '0;
   ras_log_count = '0;
@@ -1097,7 +1103,161 @@ task automatic t_short_reset();
   wait_cycles(100);
   short_reset_write(qa(2, Q_CQ_HEAD), 32'h1, 1'b1);
   expect_rd(qa(2, Q_CQ_HEAD), 32'h0);
+
+  // the reset state is disabled and idle, so a PASID write is taken
   wr('h00C, 32'h1);
+  setup_queue(2, 3, 3, 32'h8000_0055);
+  pop_enable[2] = 1'b0;
+  post(2, 2);
+  wait_status(2, ST_BUSY, 1'b1);
+  // The reset comes with no read in flight, because a reset of one cycle
+  // does not disable the assertions sampled at its last edge.
+  while (rd_pending.size() != 0 || pf_valid[2] == 1'b0) begin
+    wait_cycles(1);
+  end
+  wait_cycles(4);
+  short_reset_write(qa(2, Q_PASID), 32'h4000_0077, 1'b0);
+  pop_enable[2] = 1'b1;
+  expect_rd(qa(2, Q_PASID), 32'h4000_0077);
+  check(cfg_pasid[2] == 22'h10_0000, "pasid output after a one-cycle reset");
+  wr('h00C, 32'h1);
+endtask
+
+task automatic t_pasid_rules();
+  logic [31:0] kept;
+  $display("-- pasid register rules");
+
+  // disabled and idle: taken, reserved bits read 0
+  write_pasid(7, 32'hFFFF_FFFF);
+  expect_rd(qa(7, Q_PASID), 32'hC00F_FFFF);
+  check(cfg_pasid[7] == 22'h3F_FFFF, "pasid output, all fields set");
+
+  // byte strobes
+  write_pasid(7, 32'h0000_0000, 0, 4'b1000);
+  expect_rd(qa(7, Q_PASID), 32'h000F_FFFF);
+  check(cfg_pasid[7] == 22'h00_0000, "pasid output cleared while not enabled");
+  write_pasid(7, 32'h4000_0000, 0, 4'b1000);
+  check(cfg_pasid[7] == 22'h10_0000, "privileged bit without a PASID");
+  write_pasid(7, 32'h8000_5A00, 0, 4'b1010);
+  expect_rd(qa(7, Q_PASID), 32'h800F_5AFF);
+  check(cfg_pasid[7] == 22'h2F_5AFF, "pasid output after strobed writes");
+  write_pasid(7, 32'h00F3_0000, 0, 4'b0100);
+  expect_rd(qa(7, Q_PASID), 32'h8003_5AFF);
+  write_pasid(7, 32'h0000_0000, 0, 4'b0000);
+  expect_rd(qa(7, Q_PASID), 32'h8003_5AFF);
+
+  // enabled and idle: refused
+  wr('h00C, 32'h1);
+  setup_queue(7, 3, 3, 32'h8000_0321);
+  write_pasid(7, 32'h8000_0001, 1);
+  write_pasid(7, 32'h0000_0000, 1, 4'b1000);
+  expect_rd(qa(7, Q_PASID), 32'h8000_0321);
+
+  // enabled and busy, then draining and busy: refused
+  pop_enable[7] = 1'b0;
+  post(7, 2);
+  wait_status(7, ST_BUSY, 1'b1);
+  write_pasid(7, 32'h0000_0000, 1);
+  wr(qa(7, Q_CTRL), 32'h0);
+  expect_rd(qa(7, Q_STATUS), 32'h0000_0083);
+  write_pasid(7, 32'h0000_0000, 1);
+  pop_enable[7] = 1'b1;
+  run_until_records(7, 2);
+  wait_status(7, ST_DRAINED, 1'b1);
+  write_pasid(7, 32'h4001_2345);
+
+  // a record write in flight keeps the queue busy until its response
+  wr_latency = 400;
+  setup_queue(7, 3, 3, 32'hC00A_BCDE);
+  clear_queue_counts(7);
+  post(7, 1);
+  while (bursts[7] == 0) begin
+    wait_cycles(1);
+  end
+  wr(qa(7, Q_CTRL), 32'h0);
+  kept = pasid_word(sw_pasid[7]);
+  while (records_ok[7] == 0) begin
+    check(rec_inflight[7] != 0, "record in flight while waiting for its response");
+    write_pasid(7, 32'h0000_0000, 1);
+    wait_cycles(20);
+  end
+  expect_rd(qa(7, Q_PASID), kept);
+  wait_status(7, ST_DRAINED, 1'b1);
+  write_pasid(7, 32'h0000_0000);
+  wr_latency = 20;
+  consume(7);
+  clear_queue_counts(7);
+endtask
+
+// requests of four queues, each in its own address space
+task automatic t_pasid_traffic();
+  int unsigned queues[4];
+  logic [31:0] words[4];
+  $display("-- pasid on descriptor reads and record bursts");
+  queues = '{1, 6, 11, 14};
+  words = '{32'h8001_1111, 32'hC00A_BCDE, 32'h400F_FFFF, 32'h8000_0000};
+  wr('h00C, 32'h1);
+  foreach (queues[i]) begin
+    setup_queue(queues[i], 4, 4, words[i]);
+    clear_queue_counts(queues[i]);
+    pasid_reads[queues[i]]  = 0;
+    pasid_bursts[queues[i]] = 0;
+  end
+  check(cfg_pasid[11] == 22'h10_0000 && cfg_pasid[6] == 22'h3A_BCDE, "pasid outputs");
+
+  // slow record responses, so that bursts wait for room while records of
+  // other queues queue up behind them
+  wr_latency = 150;
+  wr_ready_pct = 40;
+  job_delay_min = 1;
+  job_delay_max = 4;
+  for (int round = 0; round < 6; round++) begin
+    foreach (queues[i]) begin
+      post(queues[i], 2);
+    end
+    wait_cycles($urandom_range(30));
+  end
+  foreach (queues[i]) begin
+    run_until_records(queues[i], 12);
+    check(pasid_reads[queues[i]] != 0 && pasid_bursts[queues[i]] != 0, $sformatf(
+          "q%0d made %0d reads and %0d record bursts", queues[i], pasid_reads[queues[i]],
+          pasid_bursts[queues[i]]));
+    consume(queues[i]);
+    wr(qa(queues[i], Q_CTRL), 32'h0);
+    wait_status(queues[i], ST_DRAINED, 1'b1);
+    clear_queue_counts(queues[i]);
+  end
+  default_settings();
+endtask
+
+// global STATUS: IDLE and AXI_IDLE
+task automatic t_axi_idle();
+  $display("-- global status idle bits");
+  expect_rd('h010, 32'h3);
+  axi_idle = 1'b0;
+  expect_rd('h010, 32'h0);
+  axi_idle = 1'b1;
+  sched_idle = 1'b0;
+  expect_rd('h010, 32'h2);
+  sched_idle = 1'b1;
+
+  // a descriptor read in flight clears IDLE alone
+  rd_latency = 300;
+  wr('h00C, 32'h1);
+  setup_queue(5, 3, 3);
+  clear_queue_counts(5);
+  post(5, 1);
+  while (rd_pending.size() == 0) begin
+    wait_cycles(1);
+  end
+  expect_rd('h010, 32'h2);
+  rd_latency = 20;
+  run_until_records(5, 1);
+  wr(qa(5, Q_CTRL), 32'h0);
+  wait_status(5, ST_DRAINED, 1'b1);
+  expect_rd('h010, 32'h3);
+  consume(5);
+  clear_queue_counts(5);
 endtask
 
 // the timer of a queue starts only with a published record
@@ -1117,6 +1277,9 @@ task automatic run_tests();
   t_reset_values();
   t_time_without_record();
   t_access_rules();
+  t_pasid_rules();
+  t_pasid_traffic();
+  t_axi_idle();
   t_basic();
   t_doorbell_race();
   t_dr1();
