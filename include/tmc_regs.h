@@ -21,11 +21,13 @@
 #define TMC_LOG_POP            0x048u
 
 #define TMC_ID_VALUE           0x544D4345u
-#define TMC_VERSION_VALUE      0x00010000u
-#define TMC_CAPABILITY_VALUE   0x00204410u
+#define TMC_VERSION_VALUE      0x00010100u
+#define TMC_CAPABILITY_VALUE   0x01204410u
 
+#define TMC_CAPABILITY_PASID   (1u << 24)
 #define TMC_CTRL_ENABLE        (1u << 0)
 #define TMC_STATUS_IDLE        (1u << 0)
+#define TMC_STATUS_AXI_IDLE    (1u << 1)
 #define TMC_ERR_STATUS_PENDING (1u << 0)
 #define TMC_LOG_STATUS_COUNT(v)   ((v) & 0x1Fu)
 #define TMC_LOG_STATUS_OVERFLOW   (1u << 8)
@@ -48,6 +50,7 @@
 #define TMC_Q_IRQ_COUNT        0x30u
 #define TMC_Q_IRQ_TIME         0x34u
 #define TMC_Q_IRQ_STATUS       0x38u
+#define TMC_Q_PASID            0x3Cu
 
 #define TMC_Q_RING_SIZE_SQ(log2)  ((uint32_t)(log2) & 0xFu)
 #define TMC_Q_RING_SIZE_CQ(log2)  (((uint32_t)(log2) & 0xFu) << 8)
@@ -67,6 +70,10 @@
 #define TMC_Q_STATUS_HALT_CAUSE(v) (((v) >> 8) & 0x3u)
 
 #define TMC_Q_CQ_TAIL_PHASE    (1u << 16)
+
+#define TMC_Q_PASID_ID(v)      ((uint32_t)(v) & 0xFFFFFu)
+#define TMC_Q_PASID_PRIV       (1u << 30)
+#define TMC_Q_PASID_ENABLE     (1u << 31)
 
 /* descriptor, 32 bytes */
 enum tmc_opcode {
@@ -117,8 +124,8 @@ enum tmc_cause {
 struct tmc_cpl {
   uint32_t word0;        /* tag [15:0], SQ index [27:16], status [31:28] */
   uint32_t word1;        /* detail [3:0], size [30:16], phase [31] */
-  uint32_t page_crc;     /* or pattern bits 31:0 */
-  uint32_t stream_crc;   /* or pattern bits 63:32 */
+  uint32_t page_crc;     /* or pattern bits 31:0, or fault address bits 31:0 */
+  uint32_t stream_crc;   /* or pattern bits 63:32, or fault address bits 47:32 */
 };
 
 #define TMC_CPL_TAG(c)       ((c)->word0 & 0xFFFFu)
@@ -127,5 +134,8 @@ struct tmc_cpl {
 #define TMC_CPL_DETAIL(c)    ((c)->word1 & 0xFu)
 #define TMC_CPL_SIZE(c)      (((c)->word1 >> 16) & 0x7FFFu)
 #define TMC_CPL_PHASE(c)     (((c)->word1 >> 31) & 0x1u)
+/* RD_ERR and WR_ERR only */
+#define TMC_CPL_FAULT_ADDR(c) \
+  ((((uint64_t)(c)->stream_crc & 0xFFFFu) << 32) | (uint64_t)(c)->page_crc)
 
 #endif

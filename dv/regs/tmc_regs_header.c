@@ -13,7 +13,7 @@ static const struct header_entry entries[] = {
   {TMC_VERSION, TMC_VERSION_VALUE, 0xFFFFFFFFu},
   {TMC_CAPABILITY, TMC_CAPABILITY_VALUE, 0xFFFFFFFFu},
   {TMC_CTRL, 0, 0xFFFFFFFFu},
-  {TMC_STATUS, TMC_STATUS_IDLE, TMC_STATUS_IDLE},
+  {TMC_STATUS, TMC_STATUS_IDLE | TMC_STATUS_AXI_IDLE, TMC_STATUS_IDLE | TMC_STATUS_AXI_IDLE},
   {TMC_WDOG_LIMIT, 0, 0xFFFFFFFFu},
   {TMC_LANE_CTRL, 0, 0xFFFFFFFFu},
   {TMC_LANE_STATUS, 0, 0xFFFFFFFFu},
@@ -38,6 +38,24 @@ static const struct header_entry entries[] = {
   {TMC_Q_BASE(12) + TMC_Q_IRQ_COUNT, 0, 0xFFFFFFFFu},
   {TMC_Q_BASE(13) + TMC_Q_IRQ_TIME, 0, 0xFFFFFFFFu},
   {TMC_Q_BASE(15) + TMC_Q_IRQ_STATUS, 0, 0xFFFFFFFFu},
+  {TMC_Q_BASE(0) + TMC_Q_PASID, 0, 0xFFFFFFFFu},
+  {TMC_Q_BASE(15) + TMC_Q_PASID, 0, 0xFFFFFFFFu},
+};
+
+/* writes to registers that reset leaves writable, and what reads back */
+struct header_write {
+  unsigned offset;
+  unsigned value;
+  unsigned readback;
+};
+
+static const struct header_write writes[] = {
+  {TMC_Q_BASE(3) + TMC_Q_PASID, TMC_Q_PASID_ENABLE | TMC_Q_PASID_ID(0x5A5A5u),
+   TMC_Q_PASID_ENABLE | TMC_Q_PASID_ID(0x5A5A5u)},
+  {TMC_Q_BASE(3) + TMC_Q_PASID, 0xFFFFFFFFu,
+   TMC_Q_PASID_ENABLE | TMC_Q_PASID_PRIV | TMC_Q_PASID_ID(0xFFFFFFFFu)},
+  {TMC_Q_BASE(12) + TMC_Q_PASID, TMC_Q_PASID_PRIV | TMC_Q_PASID_ID(0xABCDEu),
+   TMC_Q_PASID_PRIV | TMC_Q_PASID_ID(0xABCDEu)},
 };
 
 int tmc_header_entries(void) {
@@ -48,4 +66,19 @@ void tmc_header_entry(int index, int *offset, int *reset, int *mask) {
   *offset = (int)entries[index].offset;
   *reset = (int)entries[index].reset;
   *mask = (int)entries[index].mask;
+}
+
+int tmc_header_writes(void) {
+  return (int)(sizeof(writes) / sizeof(writes[0]));
+}
+
+void tmc_header_write(int index, int *offset, int *value, int *readback) {
+  *offset = (int)writes[index].offset;
+  *value = (int)writes[index].value;
+  *readback = (int)writes[index].readback;
+}
+
+long long tmc_header_fault_addr(int page_crc, int stream_crc) {
+  struct tmc_cpl record = {0, 0, (uint32_t)page_crc, (uint32_t)stream_crc};
+  return (long long)TMC_CPL_FAULT_ADDR(&record);
 }

@@ -8,6 +8,17 @@ module tmc_regs_header_tb;
     output int reset_value,
     output int mask
   );
+  import "DPI-C" function int tmc_header_writes();
+  import "DPI-C" function void tmc_header_write(
+    input  int index,
+    output int offset,
+    output int value,
+    output int readback
+  );
+  import "DPI-C" function longint tmc_header_fault_addr(
+    input int page_crc,
+    input int stream_crc
+  );
 
   logic                  clk;
   logic                  rst_n;
@@ -108,12 +119,39 @@ module tmc_regs_header_tb;
     penable = 1'b0;
   endtask
 
+  task automatic apb_write(input int address, input logic [31:0] data, output logic error);
+    int waited;
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = APB_ADDR_W'(address);
+    pwdata  = data;
+    @(negedge clk);
+    penable = 1'b1;
+    waited  = 0;
+    #(SAMPLE_DELAY);
+    while (pready !== 1'b1 && waited < MAX_WAIT) begin
+      @(negedge clk);
+      #(SAMPLE_DELAY);
+      waited++;
+    end
+    error = pslverr !== 1'b0 || pready !== 1'b1;
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+  endtask
+
   initial begin
     logic [31:0] data;
     logic        error;
     int          offset;
     int          reset_value;
     int          mask;
+    int          value;
+    int          readback;
+    logic [47:0] fault_addr;
     errors  = 0;
     rst_n   = 1'b0;
     psel    = 1'b0;
@@ -134,8 +172,32 @@ module tmc_regs_header_tb;
         errors++;
       end
     end
-    if (errors == 0 && tmc_header_entries() > 0) begin
-      $display("TEST PASSED tmc_regs_header_tb, %0d registers", tmc_header_entries());
+    for (int index = 0; index < tmc_header_writes(); index++) begin
+      tmc_header_write(index, offset, value, readback);
+      apb_write(offset, value, error);
+      apb_read(offset, data, error);
+      if (error || data != readback) begin
+        $display(
+          "header field mismatch at 0x%03x: wrote 0x%08x, read 0x%08x error %0d, expected 0x%08x",
+          offset, value, data, error, readback);
+        errors++;
+      end
+    end
+
+    // the fault address of a record: bits 31:0 in the page CRC word, bits
+    // 47:32 in the low half of the stream CRC word
+    fault_addr = 48'hBEEF_1234_5678;
+    if (tmc_header_fault_addr(int'(fault_addr[31:0]), int'({16'h0, fault_addr[47:32]}))
+        != longint'(fault_addr)) begin
+      $display("header fault address 0x%012x, expected 0x%012x",
+               tmc_header_fault_addr(int'(fault_addr[31:0]), int'({16'h0, fault_addr[47:32]})),
+               fault_addr);
+      errors++;
+    end
+
+    if (errors == 0 && tmc_header_entries() > 0 && tmc_header_writes() > 0) begin
+      $display("TEST PASSED tmc_regs_header_tb, %0d registers, %0d field writes",
+               tmc_header_entries(), tmc_header_writes());
     end else begin
       $display("TEST FAILED tmc_regs_header_tb, %0d mismatches", errors);
     end
