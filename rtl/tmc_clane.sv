@@ -47,16 +47,16 @@ module tmc_clane
 );
 
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned BEAT_IDX_W = 9;
+  localparam int unsigned BUF_BEAT_W = 9;
   localparam int unsigned BEAT_CNT_W = 10;
   localparam int unsigned BURST_IDX_W = 7;
   localparam int unsigned RD_OUT_W = 7;
   localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 4);
-  localparam logic [BEAT_IDX_W-1:0] SLOT_BEATS = BEAT_IDX_W'(PAGE_4K / BEAT_BYTES);
+  localparam logic [BUF_BEAT_W-1:0] SLOT_BEATS = BUF_BEAT_W'(PAGE_4K / BEAT_BYTES);
 
   typedef struct packed {
     logic                  slot;
-    logic [BEAT_IDX_W-1:0] beat;
+    logic [BUF_BEAT_W-1:0] beat;
     logic [DATA_W-1:0]     data;
   } fill_t;
 
@@ -76,6 +76,8 @@ module tmc_clane
   logic    [      SLOTS-1:0] err_sent_r;
   status_e                   err_status_r  [SLOTS];
   logic    [            3:0] err_detail_r  [SLOTS];
+  logic    [      SLOTS-1:0] rd_fault_r;
+  logic    [BURST_IDX_W-1:0] fault_burst_r [SLOTS];
   logic    [      SLOTS-1:0] differ_r;
   logic    [      SLOTS-1:0] class_done_r;
   logic    [      SLOTS-1:0] pattern_r;
@@ -91,7 +93,7 @@ module tmc_clane
   logic    [      SLOTS-1:0] halt;
   logic    [BURST_IDX_W-1:0] page_bursts   [SLOTS];
   logic    [ BEAT_CNT_W-1:0] page_beats    [SLOTS];
-  logic    [ BEAT_IDX_W-1:0] slot_base     [SLOTS];
+  logic    [ BUF_BEAT_W-1:0] slot_base     [SLOTS];
 
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
@@ -163,6 +165,7 @@ module tmc_clane
       rdq_valid_r <= 1'b1;
       rdq_slot_r <= rd_pick;
       rdq_r.job <= job_r[rd_pick].job;
+      rdq_r.pasid <= job_r[rd_pick].pasid;
       rdq_r.addr <= job_r[rd_pick].src_addr | (ADDR_W'(rd_next_r[rd_pick]) << 8);
       rdq_r.beats_m1 <= BURST_BEATS_W'(MAX_BURST_BEATS - 1);
     end else if (i_rd_req_ready) begin
@@ -265,7 +268,7 @@ module tmc_clane
   logic  cmf_fill_ready;
 
   assign fill_in.slot = beat_slot_r;
-  assign fill_in.beat = slot_base[beat_slot_r] + BEAT_IDX_W'(rx_r[beat_slot_r]);
+  assign fill_in.beat = slot_base[beat_slot_r] + BUF_BEAT_W'(rx_r[beat_slot_r]);
   assign fill_in.data = beat_data_r;
   // the same pairing on the way out, and a beat once offered stays offered
   logic fill_offered_r;
@@ -351,7 +354,7 @@ module tmc_clane
   // literal port
   logic                  lit_valid;
   logic                  lit_ready;
-  logic [BEAT_IDX_W-1:0] lit_beat;
+  logic [BUF_BEAT_W-1:0] lit_beat;
   logic                  lit_rsp_valid;
   logic [    DATA_W-1:0] lit_rsp_data;
   logic                  lit_rsp_ecc_err;
@@ -448,6 +451,7 @@ module tmc_clane
       .i_rst_n      (i_rst_n),
       .i_start      (pack_start),
       .i_job        (job_r[enc_slot_r].job),
+      .i_pasid      (job_r[enc_slot_r].pasid),
       .i_dst        (job_r[enc_slot_r].dst_addr),
       .i_limit      (job_r[enc_slot_r].limit),
       .i_release    (differ_r[pack_slot_r]),
@@ -546,6 +550,17 @@ module tmc_clane
     end
   end
 
+  // Reads are whole 8-beat bursts from an aligned source, so a burst starts
+  // where the job's beat count has its low three bits clear. The fault
+  // address is rebuilt from that count and needs no per-burst store.
+  addr_t fault_addr[SLOTS];
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      fault_addr[slot] = job_r[slot].src_addr | (ADDR_W'(fault_burst_r[slot]) << 8);
+    end
+  end
+
   // completion
   logic       [SLOTS-1:0] slot_done;
   logic                   done_pick;
@@ -581,6 +596,9 @@ module tmc_clane
     if (err_r[done_pick]) begin
       done_nxt.status = err_status_r[done_pick];
       done_nxt.detail = err_detail_r[done_pick];
+      if (rd_fault_r[done_pick]) begin
+        done_nxt.result = 64'(fault_addr[done_pick]);
+      end
     end else if (stop_r[done_pick]) begin
       done_nxt.status = ST_ABORTED;
     end else if (pattern_r[done_pick]) begin
@@ -645,6 +663,7 @@ module tmc_clane
       over_r <= '0;
       err_r <= '0;
       err_sent_r <= '0;
+      rd_fault_r <= '0;
       differ_r <= '0;
       class_done_r <= '0;
       pattern_r <= '0;
@@ -660,6 +679,7 @@ module tmc_clane
         in_fill_r[slot] <= '0;
         err_status_r[slot] <= ST_SUCCESS;
         err_detail_r[slot] <= '0;
+        fault_burst_r[slot] <= '0;
         word_r[slot] <= '0;
         page_crc_r[slot] <= '0;
         out_size_r[slot] <= '0;
@@ -706,6 +726,8 @@ module tmc_clane
             err_r[slot] <= 1'b1;
             err_status_r[slot] <= ST_RD_ERR;
             err_detail_r[slot] <= 4'(beat_resp_r);
+            rd_fault_r[slot] <= 1'b1;
+            fault_burst_r[slot] <= rx_r[slot][BEAT_CNT_W-1:BURST_BEATS_W];
           end else if (ecc_err_now[slot]) begin
             err_r[slot] <= 1'b1;
             err_status_r[slot] <= ST_ECC_ERR;
@@ -745,6 +767,7 @@ module tmc_clane
           over_r[slot] <= 1'b0;
           err_r[slot] <= 1'b0;
           err_sent_r[slot] <= 1'b0;
+          rd_fault_r[slot] <= 1'b0;
           differ_r[slot] <= 1'b0;
           class_done_r[slot] <= 1'b0;
           pattern_r[slot] <= 1'b0;
@@ -824,6 +847,39 @@ module tmc_clane
 
   a_err_port_twin :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) err_port_r == err_out_r);
+
+  a_rd_req_job_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid |-> used_r[rdq_slot_r] && o_rd_req.job == job_r[rdq_slot_r].job &&
+    o_rd_req.pasid == job_r[rdq_slot_r].pasid);
+
+  a_wr_aw_job_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_aw_valid |-> pack_active_r && used_r[pack_slot_r] &&
+    o_wr_aw.job == job_r[pack_slot_r].job && o_wr_aw.pasid == job_r[pack_slot_r].pasid);
+
+  logic [ADDR_W-BEAT_OFS_W-1:0] check_aw_beat;
+  logic [ADDR_W-BEAT_OFS_W-1:0] check_dst_beat;
+
+  assign check_aw_beat  = o_wr_aw.addr[ADDR_W-1:BEAT_OFS_W];
+  assign check_dst_beat = job_r[pack_slot_r].dst_addr[ADDR_W-1:BEAT_OFS_W];
+
+  a_wr_aw_beat_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_aw_valid |-> o_wr_aw.beat_idx == BEAT_IDX_W'(check_aw_beat - check_dst_beat));
+
+  // the fault address takes the burst start from the beat count
+  logic check_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_beat_valid) begin
+      check_last_r <= i_rd_beat.last;
+    end
+  end
+
+  a_burst_ends_on_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> check_last_r == (rx_r[beat_slot_r][BURST_BEATS_W-1:0] == '1));
 
   a_handover_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

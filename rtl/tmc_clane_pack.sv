@@ -9,6 +9,7 @@ module tmc_clane_pack
     // job control
     input logic                i_start,
     input job_id_t             i_job,
+    input pasid_t              i_pasid,
     input addr_t               i_dst,
     input logic    [LEN_W-1:0] i_limit,
     input logic                i_release,
@@ -40,7 +41,6 @@ module tmc_clane_pack
   localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned BEAT_ADDR_W = ADDR_W - BEAT_OFS_W;
   localparam int unsigned FILL_W = BEAT_OFS_W + 1;
-  localparam int unsigned BURST_W = 10;
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
   typedef struct packed {
@@ -58,6 +58,7 @@ module tmc_clane_pack
   logic                         final_pushed_r;
   logic                         stream_done_r;
   job_id_t                      job_r;
+  pasid_t                       pasid_r;
   logic     [        LEN_W-1:0] limit_r;
   logic     [          LEN_W:0] size_r;
   logic     [        LEN_W-1:0] room_r;
@@ -104,7 +105,8 @@ module tmc_clane_pack
   logic     [BURST_BEATS_W-1:0] aw_beats_m1_r;
   logic     [          PTR_W:0] aw_beats_r;
   logic     [  BEAT_ADDR_W-1:0] dst_beat_r;
-  logic     [      BURST_W-1:0] aw_offset_r;
+  logic     [   BEAT_IDX_W-1:0] aw_offset_r;
+  logic     [   BEAT_IDX_W-1:0] aw_beat_idx_r;
   logic                         w_valid_r;
   (* keep *)
   wr_beat_t                     w_r;
@@ -217,6 +219,7 @@ module tmc_clane_pack
       flush_pending_r <= 1'b0;
       final_pushed_r <= 1'b0;
       job_r <= '0;
+      pasid_r <= '0;
       limit_r <= '0;
       size_r <= '0;
       room_r <= '0;
@@ -234,6 +237,7 @@ module tmc_clane_pack
       flush_pending_r <= 1'b0;
       final_pushed_r <= 1'b0;
       job_r <= i_job;
+      pasid_r <= i_pasid;
       limit_r <= i_limit;
       size_r <= '0;
       room_r <= i_limit;
@@ -456,6 +460,7 @@ module tmc_clane_pack
       aw_beats_r <= '0;
       dst_beat_r <= '0;
       aw_offset_r <= '0;
+      aw_beat_idx_r <= '0;
       commit_ptr_r <= '0;
     end else begin
       if (i_start) begin
@@ -465,9 +470,10 @@ module tmc_clane_pack
       if (aw_valid_r && i_wr_aw_ready) begin
         aw_valid_r   <= 1'b0;
         commit_ptr_r <= commit_ptr_r + aw_beats_r;
-        aw_offset_r  <= aw_offset_r + BURST_W'(aw_beats_r);
+        aw_offset_r  <= aw_offset_r + BEAT_IDX_W'(aw_beats_r);
       end else if (offer && !i_start && !i_kill) begin
         aw_valid_r <= 1'b1;
+        aw_beat_idx_r <= aw_offset_r;
         aw_beats_r <= burst_beats;
         aw_beats_m1_r <= BURST_BEATS_W'(burst_beats - 1'b1);
       end
@@ -568,8 +574,10 @@ module tmc_clane_pack
   end
 
   assign o_wr_aw.job = job_r;
+  assign o_wr_aw.pasid = pasid_r;
   assign o_wr_aw.addr = {aw_addr_r, BEAT_OFS_W'(0)};
   assign o_wr_aw.beats_m1 = aw_beats_m1_r;
+  assign o_wr_aw.beat_idx = aw_beat_idx_r;
   assign o_wr_w_valid = w_committed;
   assign o_wr_w = w_port_r;
 
@@ -634,6 +642,11 @@ module tmc_clane_pack
   a_aw_addr_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_wr_aw_valid |-> aw_addr_r == dst_beat_r + BEAT_ADDR_W'(aw_offset_r));
+
+  a_aw_beat_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_aw_valid |-> aw_beat_idx_r == aw_offset_r &&
+    BEAT_ADDR_W'(aw_beat_idx_r) == aw_addr_r - dst_beat_r);
 
   a_aw_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
