@@ -27,7 +27,11 @@ module tmc_clane_tb;
     int      page_crc;
     int      stream_crc;
     longint  pattern;
-    int      rd_err_burst;
+    pasid_t  pasid;
+    longint  rd_err_bursts;
+    int      rd_err_beat;
+    int      rd_err_resp;
+    int      aw_beats;
     int      stop_delay;
     longint  accepted_at;
     longint  stopped_at;
@@ -130,6 +134,7 @@ module tmc_clane_tb;
   int success_seen = 0;
   int on_limit_seen = 0;
   int stops_seen = 0;
+  int rd_faults_seen = 0;
 
   function automatic void fail(string msg);
     errors++;
@@ -216,6 +221,33 @@ module tmc_clane_tb;
     end
   endfunction
 
+  // a quarter of the jobs are untagged, which carry a zero pasid
+  function automatic pasid_t random_pasid();
+    pasid_t pasid;
+    pasid.valid = ($urandom_range(3) != 0);
+    pasid.priv  = 1'($urandom);
+    pasid.pasid = pasid.valid ? PASID_W'($urandom) : '0;
+    return pasid;
+  endfunction
+
+  // read errors on a set of bursts, on every beat or on one beat of each
+  function automatic void read_errors(int id, longint bursts, int beat, axi_resp_e resp);
+    jobs[id].kind = EXP_RD_ERR;
+    jobs[id].rd_err_bursts = bursts;
+    jobs[id].rd_err_beat = beat;
+    jobs[id].rd_err_resp = int'(resp);
+  endfunction
+
+  // the lane reads its bursts in page order, so the lowest failing one is the first
+  function automatic longint fault_address(int id);
+    for (int burst = 0; burst < 64; burst++) begin
+      if (jobs[id].rd_err_bursts[burst]) begin
+        return SRC_BASE + longint'(id) * JOB_SPAN + 256 * longint'(burst);
+      end
+    end
+    return -1;
+  endfunction
+
   // job setup: model expectations come from the reference model
   function automatic void job_setup(int id, string name, bit word, bit big, int dst_ofs, int limit);
     int size;
@@ -229,7 +261,11 @@ module tmc_clane_tb;
     jobs[id].size = size;
     jobs[id].dst = DST_BASE + longint'(id) * JOB_SPAN + longint'(dst_ofs);
     jobs[id].kind = EXP_MODEL;
-    jobs[id].rd_err_burst = -1;
+    jobs[id].pasid = random_pasid();
+    jobs[id].rd_err_bursts = 0;
+    jobs[id].rd_err_beat = -1;
+    jobs[id].rd_err_resp = int'(RESP_SLVERR);
+    jobs[id].aw_beats = 0;
     jobs[id].stop_delay = -1;
     jobs[id].stopped_at = -1;
     jobs[id].err_seen = 1'b0;
@@ -377,6 +413,7 @@ module tmc_clane_tb;
   task automatic load_job(int id);
     job_valid <= 1'b1;
     job_in.job <= job_id_t'(id);
+    job_in.pasid <= jobs[id].pasid;
     job_in.word_mode <= jobs[id].word;
     job_in.page_16k <= jobs[id].big;
     job_in.src_addr <= addr_t'(SRC_BASE + longint'(id) * JOB_SPAN);
@@ -428,6 +465,14 @@ module tmc_clane_tb;
             SRC_BASE + longint'(rd_req.job) * JOB_SPAN + jobs[int'(rd_req.job)].size) begin
           fail($sformatf("read outside the page of job %0d at %h", rd_req.job, rd_req.addr));
         end
+        if (rd_req.pasid != jobs[int'(rd_req.job)].pasid) begin
+          fail($sformatf(
+               "read of job %0d carries pasid %h, job has %h",
+               rd_req.job,
+               rd_req.pasid,
+               jobs[int'(rd_req.job)].pasid
+               ));
+        end
       end
       rd_req_ready  <= ($urandom_range(99) < rd_ready_pct);
       rd_beat_valid <= 1'b0;
@@ -436,12 +481,15 @@ module tmc_clane_tb;
           ) >= rd_gap_pct) begin
         int id;
         int offset;
+        bit bad;
         id = rd_queue[0].job;
         offset = int'(rd_queue[0].addr - SRC_BASE - longint'(id) * JOB_SPAN) + 32 * rd_beat_index;
+        bad = jobs[id].rd_err_bursts[offset/256] &&
+            (jobs[id].rd_err_beat < 0 || jobs[id].rd_err_beat == rd_beat_index);
         rd_beat_valid <= 1'b1;
         rd_beat.job   <= job_id_t'(id);
         rd_beat.last  <= (rd_beat_index == rd_queue[0].beats - 1);
-        rd_beat.resp  <= (jobs[id].rd_err_burst == offset / 256) ? RESP_SLVERR : RESP_OKAY;
+        rd_beat.resp  <= bad ? axi_resp_e'(jobs[id].rd_err_resp) : RESP_OKAY;
         for (int b = 0; b < 32; b++) begin
           rd_beat.data[8*b+:8] <= pages[id][offset+b];
         end
@@ -479,6 +527,30 @@ module tmc_clane_tb;
         if (aw.addr[4:0] != 0 || int'(aw.addr[7:5]) + burst.beats > 8) begin
           fail($sformatf("burst at %h of %0d beats breaks the burst rules", aw.addr, burst.beats));
         end
+        if (aw.pasid != jobs[burst.job].pasid) begin
+          fail($sformatf(
+               "write of job %0d carries pasid %h, job has %h",
+               burst.job,
+               aw.pasid,
+               jobs[burst.job].pasid
+               ));
+        end
+        // bursts follow each other from the job's first beat
+        if ((burst.addr >> 5) != (jobs[burst.job].dst >> 5) + jobs[burst.job].aw_beats) begin
+          fail($sformatf("write of job %0d at %h does not follow its last burst", burst.job, aw.addr
+               ));
+        end
+        if (int'(aw.beat_idx) != (((burst.addr >> 5) - (jobs[burst.job].dst >> 5)) & 1023) ||
+            int'(aw.beat_idx) != jobs[burst.job].aw_beats) begin
+          fail($sformatf(
+               "write of job %0d at %h has beat index %0d, expected %0d",
+               burst.job,
+               aw.addr,
+               aw.beat_idx,
+               jobs[burst.job].aw_beats
+               ));
+        end
+        jobs[burst.job].aw_beats += burst.beats;
         // one burst may have been offered before the stop reached the lane
         if (jobs[burst.job].stopped_at >= 0 && cycle > jobs[burst.job].stopped_at) begin
           if (!jobs[burst.job].aw_open_at_stop) begin
@@ -534,6 +606,22 @@ module tmc_clane_tb;
     end
   end
 
+  // jobs of different pasids held by the lane in the same cycle
+  longint two_pasid_cycles = 0;
+
+  always @(posedge i_clk) begin
+    pasid_t held[$];
+    held.delete();
+    for (int id = 0; id < NUM_JOBS; id++) begin
+      if (jobs[id].busy && jobs[id].accepted_at >= 0 && jobs[id].accepted_at < cycle) begin
+        held.push_back(jobs[id].pasid);
+      end
+    end
+    if (held.size() == 2 && held[0] != held[1]) begin
+      two_pasid_cycles++;
+    end
+  end
+
   // errors and results
   always @(posedge i_clk) begin
     if (i_rst_n && err_valid) begin
@@ -563,18 +651,27 @@ module tmc_clane_tb;
     checked++;
     case (jobs[id].kind)
       EXP_RD_ERR: begin
-        if (done.status != ST_RD_ERR || done.detail != 4'(RESP_SLVERR)) begin
+        if (done.status != ST_RD_ERR || int'(done.detail) != jobs[id].rd_err_resp) begin
           fail($sformatf("%s: status %0d detail %0d, expected RD_ERR", tag, done.status, done.detail
                ));
         end
+        if (done.result != 64'(fault_address(id))) begin
+          fail($sformatf("%s: fault address %h, expected %h", tag, done.result, fault_address(id)));
+        end
+        rd_faults_seen++;
         if (!jobs[id].err_seen || jobs[id].err_status != int'(ST_RD_ERR)) begin
           fail($sformatf("%s: no RD_ERR report before done", tag));
         end
       end
       EXP_ECC: begin
         if (done.status != ST_ECC_ERR || !jobs[id].err_seen ||
-            jobs[id].err_status != int'(ST_ECC_ERR)) begin
-          fail($sformatf("%s: status %0d, expected ECC_ERR with a report", tag, done.status));
+            jobs[id].err_status != int'(ST_ECC_ERR) || done.result != '0) begin
+          fail($sformatf(
+               "%s: status %0d result %h, expected ECC_ERR with a report",
+               tag,
+               done.status,
+               done.result
+               ));
         end
       end
       EXP_STOP: begin
@@ -582,8 +679,9 @@ module tmc_clane_tb;
         if (jobs[id].stopped_at < 0 || cycle <= jobs[id].stopped_at + 1) begin
           check_model_result(id, tag);
         end else begin
-          if (done.status != ST_ABORTED) begin
-            fail($sformatf("%s: status %0d, expected ABORTED", tag, done.status));
+          if (done.status != ST_ABORTED || done.result != '0) begin
+            fail($sformatf(
+                 "%s: status %0d result %h, expected ABORTED", tag, done.status, done.result));
           end
           if (jobs[id].err_seen) begin
             fail($sformatf("%s: error reported for a stopped job", tag));
@@ -835,8 +933,7 @@ module tmc_clane_tb;
     id = new_id();
     page_pointers(id, PAGE_4K);
     job_setup(id, "read error", 1'b0, 1'b0, 5, 0);
-    jobs[id].kind = EXP_RD_ERR;
-    jobs[id].rd_err_burst = 9;
+    read_errors(id, 64'h200, -1, RESP_SLVERR);
     submit(id);
     id = new_id();
     page_ints(id, PAGE_4K);
@@ -892,8 +989,7 @@ module tmc_clane_tb;
     id = new_id();
     page_text(id, PAGE_4K);
     job_setup(id, "read error while encoding", 1'b0, 1'b0, 21, 0);
-    jobs[id].kind = EXP_RD_ERR;
-    jobs[id].rd_err_burst = 15;
+    read_errors(id, 64'h8000, -1, RESP_SLVERR);
     submit(id);
     id = new_id();
     page_ints(id, PAGE_4K);
@@ -902,6 +998,57 @@ module tmc_clane_tb;
     run_jobs(100000);
     rd_lat_min = 10;
     rd_lat_max = 60;
+
+    // fault addresses of two jobs of different pasids held together, with
+    // errors on the first, a middle and the last burst of each
+    for (int pair = 0; pair < 4; pair++) begin
+      int older;
+      int younger;
+      older = new_id();
+      page_text(older, PAGE_4K);
+      job_setup(older, "fault, older of two", 1'b0, 1'b0, 3 + pair, 0);
+      younger = new_id();
+      page_pointers(younger, PAGE_4K);
+      job_setup(younger, "fault, younger of two", 1'b1, 1'b0, 17 + 5 * pair, 0);
+      jobs[older].pasid   = '{valid: 1'b1, priv: 1'b0, pasid: PASID_W'(20'h1_2345 + pair)};
+      jobs[younger].pasid = '{valid: 1'b1, priv: 1'b1, pasid: PASID_W'(20'hA_BCDE + pair)};
+      case (pair)
+        0: begin
+          read_errors(older, 64'h1, -1, RESP_SLVERR);
+          read_errors(younger, 64'h8000, -1, RESP_DECERR);
+        end
+        1: begin
+          read_errors(older, 64'h180, 3, RESP_DECERR);
+          read_errors(younger, 64'h80, 5, RESP_SLVERR);
+        end
+        2: begin
+          read_errors(older, 64'h8000, 7, RESP_SLVERR);
+          read_errors(younger, 64'h3, 0, RESP_SLVERR);
+        end
+        default: begin
+          // the younger job's failing bursts arrive while the older's are in flight
+          read_errors(older, 64'h8000, -1, RESP_DECERR);
+          read_errors(younger, 64'hC001, 1, RESP_DECERR);
+        end
+      endcase
+      submit(older);
+      submit(younger);
+      run_jobs(100000);
+    end
+
+    // one beat of the last burst of a 16 KB page, and an untagged job after it
+    id = new_id();
+    page_ints(id, PAGE_16K);
+    job_setup(id, "fault on the last beat of 16 KB", 1'b1, 1'b1, 9, 0);
+    read_errors(id, 64'h8000_0000_0000_0000, 7, RESP_DECERR);
+    submit(id);
+    id = new_id();
+    page_text(id, PAGE_4K);
+    job_setup(id, "untagged after a fault", 1'b0, 1'b0, 14, 0);
+    jobs[id].pasid = '0;
+    submit(id);
+    run_jobs(100000);
+    $display("phase fault addresses done, %0d jobs checked, %0d faults", checked, rd_faults_seen);
 
     // stops at random points of both slots and of a 16 KB page
     for (int i = 0; i < 8; i++) begin
@@ -988,6 +1135,11 @@ module tmc_clane_tb;
     end
     if (on_limit_seen == 0 || pattern_seen == 0 || incompressible_seen == 0 || stops_seen == 0) begin
       fail("a result kind was never seen");
+    end
+    $display("read faults: %0d, cycles with two pasids in the lane: %0d", rd_faults_seen,
+             two_pasid_cycles);
+    if (rd_faults_seen < 11 || two_pasid_cycles == 0) begin
+      fail("too few read faults, or never two pasids in the lane at once");
     end
     if (errors == 0) begin
       $display("TEST PASSED: %0d jobs checked in %0d cycles", checked, cycle);
