@@ -7,6 +7,7 @@ module tmc_dibuf
 
     input logic                i_start,
     input job_id_t             i_job,
+    input pasid_t              i_pasid,
     input addr_t               i_src_addr,
     input logic    [LEN_W-1:0] i_src_len,
     input logic                i_drain,
@@ -21,6 +22,7 @@ module tmc_dibuf
     output logic      [DATA_W-1:0] o_arrive_data,
     output logic                   o_rd_err_valid,
     output axi_resp_e              o_rd_err_resp,
+    output addr_t                  o_rd_err_addr,
 
     output logic              o_out_valid,
     output logic [DATA_W-1:0] o_out_data,
@@ -43,6 +45,9 @@ module tmc_dibuf
   logic    [IBUF_COUNT_W-1:0] stored_r;
   logic                       ram_rd_pending_r;
   job_id_t                    job_r;
+  pasid_t                     pasid_r;
+  logic    [  RD_BEATS_W-1:0] returned_r;
+  logic    [  RD_BEATS_W-1:0] burst_start_r;
   logic                       err_seen_r;
   logic                       req_hold_r;
   logic                       drained_r;
@@ -80,6 +85,7 @@ module tmc_dibuf
                            && (32'(reserved_r) + 32'(burst_beats) <= IBUF_BEATS)
                            && (32'(bursts_r) < MAX_RD_BURSTS));
   assign o_rd_req.job = job_r;
+  assign o_rd_req.pasid = pasid_r;
   assign o_rd_req.addr = next_addr_r;
   assign o_rd_req.beats_m1 = BURST_BEATS_W'(burst_beats - 1'b1);
   assign issue = o_rd_req_valid && i_rd_req_ready;
@@ -94,6 +100,12 @@ module tmc_dibuf
   assign o_arrive_data = i_rd_beat.data;
   assign o_rd_err_valid = beat_bad && !err_seen_r;
   assign o_rd_err_resp = i_rd_beat.resp;
+
+  // Beats of one ID return in issue order, so the beats counted before a
+  // burst's first beat give its address. The count stops at the first error.
+  assign o_rd_err_addr = {
+    i_src_addr[ADDR_W-1:BEAT_OFS_W] + (ADDR_W - BEAT_OFS_W)'(burst_start_r), {BEAT_OFS_W{1'b0}}
+  };
 
   // read out in arrival order
   assign ram_rd = (stored_r != '0) && !halt && (32'(out_count) + 32'(ram_rd_pending_r) < OUT_DEPTH);
@@ -112,6 +124,9 @@ module tmc_dibuf
       stored_r <= '0;
       ram_rd_pending_r <= 1'b0;
       job_r <= '0;
+      pasid_r <= '0;
+      returned_r <= '0;
+      burst_start_r <= '0;
       err_seen_r <= 1'b0;
       req_hold_r <= 1'b0;
       drained_r <= 1'b0;
@@ -127,6 +142,9 @@ module tmc_dibuf
       stored_r <= '0;
       ram_rd_pending_r <= 1'b0;
       job_r <= i_job;
+      pasid_r <= i_pasid;
+      returned_r <= '0;
+      burst_start_r <= '0;
       err_seen_r <= 1'b0;
       req_hold_r <= 1'b0;
       drained_r <= 1'b0;
@@ -145,6 +163,14 @@ module tmc_dibuf
       bursts_r <= bursts_r + 4'(issue) - 4'(burst_done);
       if (beat_bad) begin
         err_seen_r <= 1'b1;
+      end
+
+      // fault address count
+      if (beat_ours) begin
+        returned_r <= returned_r + 1'b1;
+      end
+      if (burst_done && !beat_bad && !err_seen_r) begin
+        burst_start_r <= returned_r + 1'b1;
       end
       if (beat_store) begin
         wr_slot_r <= wr_slot_r + 1'b1;
@@ -230,6 +256,14 @@ module tmc_dibuf
 
   a_bursts_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(bursts_r) <= MAX_RD_BURSTS);
+
+  a_burst_start_in_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start)
+    beat_ours && !err_seen_r && returned_r == burst_start_r && burst_start_r != '0
+    |-> o_rd_err_addr[7:0] == '0);
+
+  a_burst_start_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_start) burst_start_r <= returned_r);
 `endif
 
 endmodule

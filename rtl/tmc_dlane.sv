@@ -67,6 +67,7 @@ module tmc_dlane
   logic       [        DATA_W-1:0] arrive_data;
   logic                            rd_err_valid;
   axi_resp_e                       rd_err_resp;
+  addr_t                           rd_err_addr;
   logic                            ibuf_valid;
   logic       [        DATA_W-1:0] ibuf_data;
   logic                            ibuf_ready;
@@ -212,7 +213,7 @@ module tmc_dlane
             done_r.status <= err_seen_r ? err_status_r : ST_ABORTED;
             done_r.detail <= err_seen_r ? err_detail_r : '0;
             done_r.out_size <= '0;
-            done_r.result <= '0;
+            done_r.result <= (err_seen_r && err_status_r == ST_RD_ERR) ? 64'(rd_err_addr) : '0;
             done_valid_r <= 1'b1;
             state_r <= LS_DONE;
           end
@@ -269,6 +270,7 @@ module tmc_dlane
       .i_rst_n         (i_rst_n),
       .i_start         (start),
       .i_job           (job_r.job),
+      .i_pasid         (job_r.pasid),
       .i_src_addr      (job_r.src_addr),
       .i_src_len       (job_r.src_len),
       .i_drain         (drain),
@@ -281,6 +283,7 @@ module tmc_dlane
       .o_arrive_data   (arrive_data),
       .o_rd_err_valid  (rd_err_valid),
       .o_rd_err_resp   (rd_err_resp),
+      .o_rd_err_addr   (rd_err_addr),
       .o_out_valid     (ibuf_valid),
       .o_out_data      (ibuf_data),
       .i_out_ready     (ibuf_ready),
@@ -372,6 +375,7 @@ module tmc_dlane
       .i_rst_n     (i_rst_n),
       .i_start     (start),
       .i_job       (job_r.job),
+      .i_pasid     (job_r.pasid),
       .i_dst_addr  (job_r.dst_addr),
       .i_drain     (drain),
       .i_line_valid(line_valid && !job_r.verify),
@@ -452,6 +456,26 @@ module tmc_dlane
 
   a_error_before_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_err_valid |-> !o_done_valid);
+
+  a_rd_req_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_req_valid |-> o_rd_req.pasid == job_r.pasid);
+
+  a_wr_aw_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_aw_valid |-> o_wr_aw.pasid == job_r.pasid);
+
+  a_wr_aw_beat_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_wr_aw_valid |-> (ADDR_W - BEAT_OFS_W)'(o_wr_aw.beat_idx)
+                      == o_wr_aw.addr[ADDR_W-1:BEAT_OFS_W] - page_base[ADDR_W-1:BEAT_OFS_W]);
+
+  a_rd_err_addr_in_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_done_valid && o_done.status == ST_RD_ERR
+    |-> o_done.result[63:ADDR_W] == '0
+        && o_done.result[ADDR_W-1:0] >= {job_r.src_addr[ADDR_W-1:BEAT_OFS_W], {BEAT_OFS_W{1'b0}}}
+        && 49'(o_done.result[ADDR_W-1:0]) < 49'(job_r.src_addr) + 49'(job_r.src_len));
 
   a_job_only_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ module tmc_dwrite
 
     input logic    i_start,
     input job_id_t i_job,
+    input pasid_t  i_pasid,
     input addr_t   i_dst_addr,
     input logic    i_drain,
 
@@ -27,6 +28,7 @@ module tmc_dwrite
   localparam logic [WLINES_COUNT_W-1:0] WLINES_FULL = WLINES_COUNT_W'(WLINES);
 
   job_id_t                      job_r;
+  pasid_t                       pasid_r;
   addr_t                        dst_r;
   logic    [      LINE_IDX_W:0] lines_in_r;
   logic    [      LINE_IDX_W:0] lines_offered_r;
@@ -49,8 +51,10 @@ module tmc_dwrite
   // a burst is offered once its four lines are held, and stays offered
   assign o_aw_valid = aw_valid_r;
   assign o_aw.job = job_r;
+  assign o_aw.pasid = pasid_r;
   assign o_aw.addr = dst_r + (ADDR_W'(lines_offered_r) << 6);
   assign o_aw.beats_m1 = BURST_BEATS_W'(MAX_BURST_BEATS - 1);
+  assign o_aw.beat_idx = BEAT_IDX_W'(lines_offered_r) << 1;
   assign aw_take = aw_valid_r && i_aw_ready;
 
   // beats only for bursts whose address has been taken
@@ -85,6 +89,7 @@ module tmc_dwrite
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       job_r <= '0;
+      pasid_r <= '0;
       dst_r <= '0;
       lines_in_r <= '0;
       lines_offered_r <= '0;
@@ -96,6 +101,7 @@ module tmc_dwrite
       drained_r <= 1'b0;
     end else if (i_start) begin
       job_r <= i_job;
+      pasid_r <= i_pasid;
       dst_r <= i_dst_addr;
       lines_in_r <= '0;
       lines_offered_r <= '0;
