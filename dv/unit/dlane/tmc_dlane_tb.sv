@@ -119,7 +119,10 @@ module tmc_dlane_tb;
   int unsigned            aw_ready_pct;
   int unsigned            w_ready_pct;
   int                     err_beat;
+  int                     err_burst;
+  bit                     err_last_burst;
   axi_resp_e              err_resp;
+  int                     src_align;
 
   // current job window
   logic            [47:0] cur_src;
@@ -127,6 +130,11 @@ module tmc_dlane_tb;
   logic            [47:0] cur_dst;
   int unsigned            cur_page;
   int unsigned            beats_seen;
+  int unsigned            bursts_seen;
+  pasid_t                 cur_pasid;
+  bit                     fault_seen;
+  logic            [47:0] fault_addr;
+  logic            [47:0] last_burst_addr;
   longint unsigned        first_data_cycle;
   longint unsigned        last_w_cycle;
   int unsigned            ecc_corr_count;
@@ -143,7 +151,9 @@ module tmc_dlane_tb;
   typedef struct {
     longint unsigned due;
     logic [47:0]     addr;
+    logic [47:0]     burst_addr;
     logic            last;
+    logic            bad;
     job_id_t         job;
   } rbeat_t;
 
@@ -160,9 +170,20 @@ module tmc_dlane_tb;
         logic [47:0] first_beat;
         logic [47:0] last_beat;
         longint unsigned due;
+        bit burst_bad;
         first_beat = {cur_src[47:5], 5'd0};
         last_beat  = {(cur_src + 48'(cur_len) - 1) >> 5, 5'd0};
         checks++;
+        if (rd_req.pasid != cur_pasid) begin
+          errors++;
+          $error("read request with pasid %h, job has %h", rd_req.pasid, cur_pasid);
+        end
+        burst_bad = (err_burst == int'(bursts_seen))
+                 || (err_last_burst && rd_req.addr + (48'(rd_req.beats_m1) << 5) == last_beat);
+        if (rd_req.addr + (48'(rd_req.beats_m1) << 5) == last_beat) begin
+          last_burst_addr = rd_req.addr;
+        end
+        bursts_seen++;
         if (rd_req.addr[4:0] != 0 || rd_req.addr < first_beat
             || rd_req.addr + (48'(rd_req.beats_m1) << 5) > last_beat
             || (rd_req.addr[7:5] + 4'(rd_req.beats_m1)) > 4'd7) begin
@@ -181,19 +202,27 @@ module tmc_dlane_tb;
             beat.due = rq[$].due + 1;
           end
           beat.addr = rd_req.addr + 48'(32 * b);
+          beat.burst_addr = rd_req.addr;
+          beat.bad = burst_bad;
           beat.last = (b == int'(rd_req.beats_m1));
-          beat.job  = rd_req.job;
+          beat.job = rd_req.job;
           rq.push_back(beat);
         end
       end
       rd_beat_valid <= 1'b0;
       if (rq.size() != 0 && rq[0].due <= cycle) begin
         rbeat_t beat;
+        bit     bad;
         beat = rq.pop_front();
+        bad  = beat.bad || (err_beat >= 0 && beats_seen == err_beat);
+        if (bad && !fault_seen) begin
+          fault_seen = 1'b1;
+          fault_addr = beat.burst_addr;
+        end
         rd_beat_valid <= 1'b1;
         rd_beat.job   <= beat.job;
         rd_beat.last  <= beat.last;
-        rd_beat.resp  <= (err_beat >= 0 && beats_seen == err_beat) ? err_resp : RESP_OKAY;
+        rd_beat.resp  <= bad ? err_resp : RESP_OKAY;
         for (int i = 0; i < 32; i++) begin
           rd_beat.data[8*i+:8] <= src_mem[int'(beat.addr-SRC_BASE)+i];
         end
@@ -226,6 +255,11 @@ module tmc_dlane_tb;
             || aw.beats_m1 != 3'd7) begin
           errors++;
           $error("write burst outside the page: %h", aw.addr);
+        end
+        if (aw.pasid != cur_pasid || 48'(aw.beat_idx) != (aw.addr - cur_dst) >> 5) begin
+          errors++;
+          $error("write burst at %h with pasid %h and beat index %0d, job has pasid %h", aw.addr,
+                 aw.pasid, aw.beat_idx, cur_pasid);
         end
         burst.addr = aw.addr;
         burst.beat = 0;
@@ -476,7 +510,7 @@ module tmc_dlane_tb;
                          model_stream_crc);
 
     // place the stream and clear the destination
-    align = $urandom_range(31) + 32 * $urandom_range(3);
+    align = (src_align >= 0) ? src_align : $urandom_range(31) + 32 * $urandom_range(3);
     cur_src = SRC_BASE + 48'(align);
     cur_len = len;
     cur_page = size;
@@ -485,6 +519,11 @@ module tmc_dlane_tb;
     for (int i = 0; i < int'(len); i++) src_mem[align+i] = stream[i];
     for (int i = 0; i < DST_SPAN; i++) dst_mem[i] = 8'hA5;
     beats_seen = 0;
+    bursts_seen = 0;
+    fault_seen = 1'b0;
+    fault_addr = '0;
+    last_burst_addr = '0;
+    cur_pasid = next_pasid(cur_pasid);
     ecc_corr_count = 0;
     err_pulses = 0;
     first_data_cycle = 0;
@@ -497,6 +536,7 @@ module tmc_dlane_tb;
     @(negedge clk);
     job_valid = 1'b1;
     job.job = job_id_t'(jobs_run);
+    job.pasid = cur_pasid;
     job.verify = verify;
     job.page_16k = (size == PAGE_16K);
     job.stream_crc_en = crc_en;
@@ -541,21 +581,23 @@ module tmc_dlane_tb;
 
     // status, detail, size and crcs
     if (stopped) begin
-      if (!(result.status inside {ST_ABORTED, ST_DECODE_ERR})) begin
+      if (!(result.status inside {ST_ABORTED, ST_DECODE_ERR}) || result.result != '0) begin
         errors++;
-        $error("%s: stopped job ended as %s", name, result.status.name());
+        $error("%s: stopped job ended as %s, result %h", name, result.status.name(), result.result);
       end
-    end else if (err_beat >= 0 && err_beat < int'(beats_seen) && status != ST_DECODE_ERR) begin
-      if (result.status != ST_RD_ERR || result.detail != 4'(err_resp)) begin
+    end else if (fault_seen && status != ST_DECODE_ERR) begin
+      if (result.status != ST_RD_ERR || result.detail != 4'(err_resp)
+          || result.result != 64'(fault_addr) || result.out_size != '0) begin
         errors++;
-        $error("%s: expected RD_ERR, got %s", name, result.status.name());
+        $error("%s: expected RD_ERR at %h, got %s at %h", name, fault_addr, result.status.name(),
+               result.result);
       end
     end else if (int'(result.status) != status) begin
       errors++;
       $error("%s: status %s, model %0d cause %0d", name, result.status.name(), status, cause);
     end else if (status == ST_DECODE_ERR) begin
       if (int'(result.detail) != cause || err_pulses != 1 || err_seen.status != ST_DECODE_ERR
-          || int'(err_seen.detail) != cause) begin
+          || int'(err_seen.detail) != cause || result.result != '0) begin
         errors++;
         $error("%s: cause %0d, model %0d, %0d error reports", name, result.detail, cause,
                err_pulses);
@@ -661,7 +703,10 @@ module tmc_dlane_tb;
     aw_ready_pct = 100;
     w_ready_pct = 100;
     err_beat = -1;
+    err_burst = -1;
+    err_last_burst = 1'b0;
     err_resp = RESP_SLVERR;
+    src_align = -1;
   endtask
 
   task automatic memory_random();
@@ -670,6 +715,62 @@ module tmc_dlane_tb;
     rd_ready_pct = $urandom_range(30, 100);
     aw_ready_pct = $urandom_range(20, 100);
     w_ready_pct = $urandom_range(20, 100);
+    err_beat = -1;
+    err_burst = -1;
+    err_last_burst = 1'b0;
+  endtask
+
+  // a new address space for every job, now and then untagged
+  function automatic pasid_t next_pasid(input pasid_t previous);
+    pasid_t value;
+    do begin
+      value.valid = ($urandom_range(3) != 0);
+      value.priv  = 1'($urandom_range(1));
+      value.pasid = value.valid ? PASID_W'($urandom) : '0;
+    end while (value == previous);
+    return value;
+  endfunction
+
+  // read fault on a chosen burst or beat of a compressed 4 KB page
+  task automatic fault_job(input string name, input bit verify, input int burst,
+                           input bit last_burst, input int beat, input axi_resp_e resp);
+    int          length;
+    logic [47:0] first_beat;
+    logic [47:0] last_beat;
+    memory_random();
+    make_page(4, PAGE_4K);
+    length = compress_page(PAGE_4K);
+    err_burst = burst;
+    err_last_burst = last_burst;
+    err_beat = beat;
+    err_resp = resp;
+    run_job(name, length, PAGE_4K, verify, 1'b1, dpi_stream_crc32(length), dpi_page_crc32(PAGE_4K),
+            -1, 1'b0, 1'b0);
+    first_beat = {cur_src[47:5], 5'd0};
+    last_beat  = {(cur_src + 48'(cur_len) - 1) >> 5, 5'd0};
+    checks++;
+    if (!fault_seen || done.status != ST_RD_ERR) begin
+      errors++;
+      $error("%s: fault injected %0d, job ended as %s", name, fault_seen, done.status.name());
+    end
+    if (burst == 0 && fault_addr != first_beat) begin
+      errors++;
+      $error("%s: first burst at %h, source starts in beat %h", name, fault_addr, first_beat);
+    end
+    if (burst > 0 && !(fault_addr > first_beat && fault_addr[47:8] < last_beat[47:8])) begin
+      errors++;
+      $error("%s: burst at %h is not a middle burst", name, fault_addr);
+    end
+    if (last_burst && (fault_addr != last_burst_addr || fault_addr[47:8] != last_beat[47:8])) begin
+      errors++;
+      $error("%s: failing burst at %h, last burst at %h", name, fault_addr, last_burst_addr);
+    end
+    if (beat >= 0 && fault_addr[47:8] != (first_beat + 48'(32 * beat)) >> 8) begin
+      errors++;
+      $error("%s: failing burst at %h does not hold beat %0d", name, fault_addr, beat);
+    end
+    err_burst = -1;
+    err_last_burst = 1'b0;
     err_beat = -1;
   endtask
 
@@ -685,6 +786,7 @@ module tmc_dlane_tb;
     cycle = 0;
     job_valid = 1'b0;
     job = '0;
+    cur_pasid = '0;
     stop_valid = 1'b0;
     stop_job = '0;
     memory_defaults();
@@ -856,7 +958,26 @@ module tmc_dlane_tb;
     err_beat = 5;
     err_resp = RESP_DECERR;
     lz4_job_expect_fail("decerr on beat 5");
-    err_beat = -1;
+    err_beat  = -1;
+
+    // fault address with the source at byte 13 of its third beat, and with
+    // the source in the last byte of a beat
+    src_align = 77;
+    fault_job("fault on the first burst", 1'b0, 0, 1'b0, -1, RESP_SLVERR);
+    fault_job("fault on a middle burst", 1'b0, 4, 1'b0, -1, RESP_DECERR);
+    fault_job("fault on the last burst", 1'b0, -1, 1'b1, -1, RESP_SLVERR);
+    fault_job("fault on a middle beat of a burst", 1'b0, -1, 1'b0, 9, RESP_DECERR);
+    fault_job("fault on the last beat of a burst", 1'b0, -1, 1'b0, 13, RESP_SLVERR);
+    fault_job("faults on two bursts", 1'b0, 6, 1'b0, 20, RESP_SLVERR);
+    fault_job("verify fault on the first burst", 1'b1, 0, 1'b0, -1, RESP_DECERR);
+    fault_job("verify fault on a middle burst", 1'b1, 3, 1'b0, -1, RESP_SLVERR);
+    fault_job("verify fault on the last burst", 1'b1, -1, 1'b1, -1, RESP_SLVERR);
+    src_align = 31;
+    fault_job("fault on the first burst, source at byte 31", 1'b0, 0, 1'b0, -1, RESP_DECERR);
+    fault_job("fault on the last burst, source at byte 31", 1'b0, -1, 1'b1, -1, RESP_SLVERR);
+    src_align = -1;
+    lz4_job("good page after faults", 4, PAGE_4K, 1'b0, 1'b1, 1'b0);
+    lz4_job("verify after faults", 2, PAGE_4K, 1'b1, 1'b1, 1'b0);
     for (int n = 0; n < 6; n++) begin
       int length;
       memory_random();
