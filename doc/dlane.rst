@@ -49,7 +49,8 @@ Port                   Dir  Type             Use
 ``o_err_valid``        out  1                first error of the job, one cycle
 ``o_err``              out  ``job_err_t``    ``RD_ERR``, ``ECC_ERR`` or ``DECODE_ERR``
 ``o_done_valid``       out  1                job has left the lane, one cycle
-``o_done``             out  ``lane_done_t``  status, detail, size and CRCs
+``o_done``             out  ``lane_done_t``  status, detail, size, and CRCs or fault
+                                                address
 ``o_rd_req_*``         out  ``rd_req_t``     read bursts, valid and ready
 ``i_rd_beat_*``        in   ``rd_beat_t``    read data, never stalled
 ``o_wr_aw_*``          out  ``wr_req_t``     write bursts, valid and ready
@@ -67,6 +68,11 @@ issued only when its beats fit in the 64-beat buffer, so every returned beat
 is written in the cycle it arrives. A 2 KB source is therefore requested at
 once. At most eight bursts are outstanding. A request that has been offered
 stays offered until it is taken, also during a drain.
+
+Every read request carries the ``pasid`` of the job's ``djob_t``, which the
+input buffer takes with the job and holds until the next one. A verify job
+reads the same way, so its reads carry the PASID that the scheduler gave the
+verify job.
 
 Beats are stored in arrival order and read out to the parser through a
 two-entry FIFO. Room is given back when the parser takes a beat. The parser
@@ -212,6 +218,12 @@ after its address has been taken. Destination pages are page-aligned, so
 every burst is a whole aligned block inside the page. A verify job sends no
 lines to the write side.
 
+Every burst carries the job's ``pasid`` and its ``beat_idx``, the beat offset
+of its first beat from the first beat of the page. Bursts are whole aligned
+blocks, so ``beat_idx`` is eight times the burst number. It is the count of
+lines already offered shifted left by one, taken straight from that register,
+so the AW request gains no logic.
+
 CRC
 ---
 
@@ -239,6 +251,16 @@ drain the lane issues no new request, drops the job's read data, flushes the
 parser, the queue and the copy engine, and sends the remaining beats of every
 burst already offered with ``WSTRB`` zero. It reports done once no read is
 outstanding and no burst is left, with size and CRCs zero.
+
+Read fault address. For ``RD_ERR`` the done report carries in ``result[47:0]``
+the address of the job's first read burst that returned an error response
+(bits 63:48 are zero). The lane keeps no address per burst. Beats of the
+lane's read ID return in the order of their bursts, so the input buffer
+counts the job's returned beats and, whenever a burst ends without error,
+notes the count as the start of the next burst. The first error response
+freezes that note, and the address is then ``{src_addr[47:5] + start, 5'b0}``
+(the first burst starts at the beat that holds ``src_addr``). The same holds
+for the reads of a verify job. Every other result is as before.
 
 Every cycle that does not wait on memory either consumes an input byte or
 writes an output byte, so the job takes at most ``src_len`` plus the page
@@ -297,6 +319,13 @@ once, and the parser forms its next window, fill, input position, room and
 output position for every kind of step beside the decoding and only picks
 one.
 
+With the PASID fields and the fault address count the lane was synthesized
+again the same way, with the setup margin of the constraint file. It came to
+153,911 cells and met the clock by the estimate with 0.2 ps to spare after
+the margin. The worst paths are the parser's window and the history read into
+``state_r`` as before, and none of the paths that the estimate lists passes
+through the new registers.
+
 Verification
 ------------
 
@@ -318,11 +347,19 @@ Testbench          Checks
                    every cause at its boundary, causes on the second sequence of a pair,
                    bit flips, truncations and splices against the model, a decode error
                    with all reads outstanding followed by a good page, read errors,
-                   stops, verify jobs, the latency pages
+                   stops, verify jobs, the latency pages, read faults on the first, a
+                   middle and the last burst of an unaligned source and of a verify job,
+                   on the last beat of a burst and on two bursts
 =================  ======================================================================
 
 The lane testbench checks that no request reads past the beat of the last
-source byte and that no byte is written outside the page. Every testbench
+source byte and that no byte is written outside the page. Every job gets a
+PASID other than that of the job before it (now and then untagged), and the
+testbench checks it on every read and write request, and ``beat_idx`` against
+the address on every write burst. The expected fault address is the address
+of the failing burst as the lane issued it. Assertions in the lane check the
+same PASID and ``beat_idx`` rules and that a fault address lies within the
+source. Every testbench
 passed in the simulator with ``+seed`` 1 to 5 (the lane testbench 1 to 8)
 and in Verilator on seeds 1 to 3. The testbenches take their seed from the
 ``+seed`` plusarg, not from the simulator's own seed option.
