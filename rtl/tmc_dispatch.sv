@@ -5,10 +5,10 @@ module tmc_dispatch
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                 i_cfg_enable,
-    input logic [NUM_LANES-1:0] i_cfg_lane_oos,
-    input logic [          7:0] i_cfg_weight  [NUM_QUEUES],
-    input pasid_t               i_cfg_pasid   [NUM_QUEUES],
+    input logic                   i_cfg_enable,
+    input logic   [NUM_LANES-1:0] i_cfg_lane_oos,
+    input logic   [          7:0] i_cfg_weight  [NUM_QUEUES],
+    input pasid_t                 i_cfg_pasid   [NUM_QUEUES],
 
     // prefetch slots
     input  logic        [NUM_QUEUES-1:0] i_pf_valid,

@@ -48,12 +48,12 @@ module tmc_job_table
 
     // write responses; requester 0 writes completion records, and ctl logs those itself
     // verilator lint_off UNUSEDSIGNAL
-    input logic      [ NUM_REQ-1:0] i_wr_b_valid,
+    input logic      [   NUM_REQ-1:0] i_wr_b_valid,
     // verilator lint_on UNUSEDSIGNAL
-    input job_id_t                  i_wr_b_job,
-    input axi_resp_e                i_wr_b_resp,
+    input job_id_t                    i_wr_b_job,
+    input axi_resp_e                  i_wr_b_resp,
     input logic      [BEAT_IDX_W-1:0] i_wr_b_beat_idx,
-    input logic      [NUM_JOBS-1:0] i_job_wr_busy,
+    input logic      [  NUM_JOBS-1:0] i_job_wr_busy,
 
     // watchdog
     input  logic [NUM_JOBS-1:0] i_wdog_expired,
@@ -193,7 +193,7 @@ module tmc_job_table
     lane_done_t done_val;
     // verilator lint_on UNUSEDSIGNAL
     job_fault_t lane_fault;
-    job_fault_t lane_errors [NUM_LANES];
+    job_fault_t lane_errors  [NUM_LANES];
     logic       done_hit;
     logic       stop_cause;
     logic       on_lane;

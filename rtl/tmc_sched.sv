@@ -8,26 +8,26 @@ module tmc_sched
     input logic i_rst_n,
 
     // configuration and ras window
-    input  logic                 i_cfg_enable,
-    input  logic [         31:0] i_cfg_wdog_limit,
-    input  logic [NUM_LANES-1:0] i_cfg_lane_oos,
-    input  logic [          7:0] i_cfg_weight          [NUM_QUEUES],
-    input  pasid_t               i_cfg_pasid           [NUM_QUEUES],
-    input  logic                 i_ras_err_clear,
-    input  logic                 i_ras_cnt_ecc_clear,
-    input  logic                 i_ras_cnt_parity_clear,
-    input  logic                 i_ras_log_ovf_clear,
-    input  logic                 i_ras_log_pop,
-    output logic [NUM_LANES-1:0] o_lane_busy,
-    output logic [NUM_LANES-1:0] o_lane_quiesced,
-    output logic                 o_ras_err_pending,
-    output logic [         31:0] o_ras_cnt_ecc,
-    output logic [         31:0] o_ras_cnt_parity,
-    output logic [          4:0] o_ras_log_count,
-    output logic                 o_ras_log_overflow,
-    output logic [         31:0] o_ras_log_data,
-    output logic                 o_sched_idle,
-    output logic                 o_irq_err,
+    input  logic                   i_cfg_enable,
+    input  logic   [         31:0] i_cfg_wdog_limit,
+    input  logic   [NUM_LANES-1:0] i_cfg_lane_oos,
+    input  logic   [          7:0] i_cfg_weight          [NUM_QUEUES],
+    input  pasid_t                 i_cfg_pasid           [NUM_QUEUES],
+    input  logic                   i_ras_err_clear,
+    input  logic                   i_ras_cnt_ecc_clear,
+    input  logic                   i_ras_cnt_parity_clear,
+    input  logic                   i_ras_log_ovf_clear,
+    input  logic                   i_ras_log_pop,
+    output logic   [NUM_LANES-1:0] o_lane_busy,
+    output logic   [NUM_LANES-1:0] o_lane_quiesced,
+    output logic                   o_ras_err_pending,
+    output logic   [         31:0] o_ras_cnt_ecc,
+    output logic   [         31:0] o_ras_cnt_parity,
+    output logic   [          4:0] o_ras_log_count,
+    output logic                   o_ras_log_overflow,
+    output logic   [         31:0] o_ras_log_data,
+    output logic                   o_sched_idle,
+    output logic                   o_irq_err,
 
     // prefetch slots
     input  logic        [NUM_QUEUES-1:0] i_pf_valid,
@@ -84,11 +84,11 @@ module tmc_sched
     output job_id_t o_stop_job,
 
     // write responses
-    input logic      [ NUM_REQ-1:0] i_wr_b_valid,
-    input job_id_t                  i_wr_b_job,
-    input axi_resp_e                i_wr_b_resp,
+    input logic      [   NUM_REQ-1:0] i_wr_b_valid,
+    input job_id_t                    i_wr_b_job,
+    input axi_resp_e                  i_wr_b_resp,
     input logic      [BEAT_IDX_W-1:0] i_wr_b_beat_idx,
-    input logic      [NUM_JOBS-1:0] i_job_wr_busy
+    input logic      [  NUM_JOBS-1:0] i_job_wr_busy
 );
 
   // slot allocation

@@ -312,8 +312,12 @@ module tmc_sched_tb;
             "cjob fields differ from the descriptor");
         check(cur_desc.opcode == OP_COMPRESS, "cjob for a non-compression descriptor");
         check(cjob.pasid == cfg_pasid[plan[tag].queue], $sformatf(
-              "tag %0d cjob PASID %h, queue %0d has %h", tag, cjob.pasid, plan[tag].queue,
-              cfg_pasid[plan[tag].queue]));
+              "tag %0d cjob PASID %h, queue %0d has %h",
+              tag,
+              cjob.pasid,
+              plan[tag].queue,
+              cfg_pasid[plan[tag].queue]
+              ));
         accept_pasid[tag] = cjob.pasid;
         check(!cfg_lane_oos[c], $sformatf("cjob to out-of-service lane %0d", c));
         check(lanes[c].size() < 2, "cjob to a full compression lane");
@@ -334,7 +338,7 @@ module tmc_sched_tb;
         lane_accepts[c]++;
         if (plan[tag].b_at >= 0) begin
           b_events.push_back('{cycle + plan[tag].b_at, REQ_CLANE0 + c, lj.job, plan[tag].b_resp,
-                               plan[tag].b_idx});
+                             plan[tag].b_idx});
         end
       end
     end
@@ -367,8 +371,12 @@ module tmc_sched_tb;
                 djob.stream_crc == cur_desc.stream_crc,
               "djob fields differ from the descriptor");
           check(djob.pasid == cfg_pasid[plan[tag].queue], $sformatf(
-                "tag %0d djob PASID %h, queue %0d has %h", tag, djob.pasid, plan[tag].queue,
-                cfg_pasid[plan[tag].queue]));
+                "tag %0d djob PASID %h, queue %0d has %h",
+                tag,
+                djob.pasid,
+                plan[tag].queue,
+                cfg_pasid[plan[tag].queue]
+                ));
           lj.t_done = cycle + plan[tag].dur;
           slot_tag[lj.job] = tag;
           accept_edge[tag] = cycle;
@@ -376,7 +384,7 @@ module tmc_sched_tb;
           lane_accepts[l]++;
           if (plan[tag].b_at >= 0) begin
             b_events.push_back('{cycle + plan[tag].b_at, REQ_DLANE0 + d, lj.job, plan[tag].b_resp,
-                                 plan[tag].b_idx});
+                               plan[tag].b_idx});
           end
         end
         lj.tag = tag;
@@ -572,8 +580,8 @@ module tmc_sched_tb;
       job_wr_busy[b_events[i].job] = 1'b1;
     end
     wr_b_valid = '0;
-    wr_b_job   = '0;
-    wr_b_resp  = RESP_OKAY;
+    wr_b_job = '0;
+    wr_b_resp = RESP_OKAY;
     wr_b_beat_idx = BEAT_IDX_W'($urandom);
     for (int i = 0; i < b_events.size(); i++) begin
       if (b_events[i].cycle <= cycle) begin
@@ -628,7 +636,7 @@ module tmc_sched_tb;
     cfg_lane_oos = '0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       cfg_weight[q] = 8'd1;
-      cfg_pasid[q] = queue_pasid(q);
+      cfg_pasid[q]  = queue_pasid(q);
       pf_q[q].delete();
       pf_idx_q[q].delete();
       sq_next[q]   = 0;
@@ -700,7 +708,7 @@ module tmc_sched_tb;
   function automatic pasid_t queue_pasid(input int queue);
     pasid_t p;
     p.valid = (queue % 4 != 3);
-    p.priv = (queue % 3 == 1);
+    p.priv  = (queue % 3 == 1);
     p.pasid = p.valid ? 20'(32'h8_1000 + queue * 32'h1_0203) : '0;
     return p;
   endfunction
@@ -1095,9 +1103,10 @@ module tmc_sched_tb;
           $display("tmc_sched_tb: random_faults status %0d: %0d jobs", st, by_status[st]);
         end
       end
-      check(by_status[ST_ABORTED] > 0 && by_status[ST_TIMEOUT] > 0 && by_status[ST_VERIFY_ERR] > 0 &&
+      check(
+          by_status[ST_ABORTED] > 0 && by_status[ST_TIMEOUT] > 0 && by_status[ST_VERIFY_ERR] > 0 &&
               by_status[ST_RD_ERR] > 0 && by_status[ST_WR_ERR] > 0,
-            "random faults missed a kind of outcome");
+          "random faults missed a kind of outcome");
     end
   endtask
 
@@ -1457,7 +1466,9 @@ module tmc_sched_tb;
     p.v_dur = 20;
     push(9, p);
     limit = cycle + 500;
-    while (!accept_edge.exists(260) && cycle < limit) begin
+    while (!accept_edge.exists(
+        260
+    ) && cycle < limit) begin
       step(1);
     end
     held = cfg_pasid[9];
