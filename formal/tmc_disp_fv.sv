@@ -11,6 +11,7 @@ module tmc_disp_fv
     input logic                 i_cfg_enable,
     input logic [NUM_LANES-1:0] i_lane_oos,
     input logic [          1:0] i_weight [QUEUES],
+    input pasid_t               i_pasid  [QUEUES],
     input logic [          3:0] i_wdog_limit,
 
     // queue manager
@@ -48,6 +49,7 @@ module tmc_disp_fv
     input logic      [LANE_W-1:0]     i_lane_b_lane,
     input job_id_t                    i_lane_b_job,
     input axi_resp_e                  i_lane_b_resp,
+    input logic      [BEAT_IDX_W-1:0] i_lane_b_beat_idx,
 
     // completion writer seam
     input logic    i_cpl_ready,
@@ -68,6 +70,7 @@ module tmc_disp_fv
   logic [RING_IDX_W-1:0] sq_head         [NUM_QUEUES];
   logic [  RING_IDX_W:0] credits         [NUM_QUEUES];
   logic [           7:0] weight          [NUM_QUEUES];
+  pasid_t                pasid           [NUM_QUEUES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -81,6 +84,7 @@ module tmc_disp_fv
       sq_head[q] = '0;
       credits[q] = '0;
       weight[q] = 8'd1;
+      pasid[q] = '0;
     end
     for (int q = 0; q < QUEUES; q++) begin
       q_fetch_allowed[q] = i_q_fetch_allowed[q];
@@ -91,6 +95,7 @@ module tmc_disp_fv
       sq_head[q] = i_sq_head[q];
       credits[q] = i_credits[q];
       weight[q] = 8'(i_weight[q]);
+      pasid[q] = i_pasid[q];
     end
   end
 
@@ -136,6 +141,7 @@ module tmc_disp_fv
       .i_sq_tail           (sq_tail),
       .i_sq_head           (sq_head),
       .i_credits           (credits),
+      .i_cfg_pasid         (pasid),
       .o_reserve_valid     (reserve_valid),
       .o_reserve_queue     (reserve_queue),
       .o_reserve_count     (reserve_count),
@@ -214,6 +220,7 @@ module tmc_disp_fv
       .i_cfg_wdog_limit      (32'(i_wdog_limit)),
       .i_cfg_lane_oos        (i_lane_oos),
       .i_cfg_weight          (weight),
+      .i_cfg_pasid           (pasid),
       .i_ras_err_clear       (1'b0),
       .i_ras_cnt_ecc_clear   (1'b0),
       .i_ras_cnt_parity_clear(1'b0),
@@ -273,6 +280,7 @@ module tmc_disp_fv
       .i_wr_b_valid          (wr_b_valid),
       .i_wr_b_job            (i_lane_b_job),
       .i_wr_b_resp           (i_lane_b_resp),
+      .i_wr_b_beat_idx       (i_lane_b_beat_idx),
       .i_job_wr_busy         (i_job_wr_busy)
   );
 

@@ -12,6 +12,7 @@ module tmc_job_table_fv
     input issue_kind_e                  i_issue_kind,
     input logic        [    LANE_W-1:0] i_issue_lane,
     input desc_err_e                    i_issue_detail,
+    input pasid_t                       i_issue_pasid,
     input desc_t                        i_pf_desc,
     input logic        [          11:0] i_pf_sq_index,
     input job_id_t                      i_verify_slot,
@@ -28,6 +29,7 @@ module tmc_job_table_fv
     input logic        [   NUM_REQ-1:0] i_wr_b_valid,
     input job_id_t                      i_wr_b_job,
     input axi_resp_e                    i_wr_b_resp,
+    input logic        [BEAT_IDX_W-1:0] i_wr_b_beat_idx,
     input logic        [  NUM_JOBS-1:0] i_job_wr_busy,
     input logic        [  NUM_JOBS-1:0] i_wdog_expired,
     input logic                         i_cpl_ready,
@@ -79,6 +81,7 @@ module tmc_job_table_fv
       .i_issue_kind       (i_issue_kind),
       .i_issue_lane       (i_issue_lane),
       .i_issue_detail     (i_issue_detail),
+      .i_issue_pasid      (i_issue_pasid),
       .i_pf_desc          (i_pf_desc),
       .i_pf_sq_index      (i_pf_sq_index),
       .o_verify_wait      (verify_wait),
@@ -99,6 +102,7 @@ module tmc_job_table_fv
       .i_wr_b_valid       (i_wr_b_valid),
       .i_wr_b_job         (i_wr_b_job),
       .i_wr_b_resp        (i_wr_b_resp),
+      .i_wr_b_beat_idx    (i_wr_b_beat_idx),
       .i_job_wr_busy      (i_job_wr_busy),
       .i_wdog_expired     (i_wdog_expired),
       .o_job_active       (job_active),
@@ -122,6 +126,7 @@ module tmc_job_table_fv
   logic        issued_r;
   logic        awaiting_release_r;
   logic [15:0] tag_r;
+  pasid_t      pasid_r;
   logic [ 7:0] loads_waited_r;
 
   assign alloc_pick = i_alloc_valid && slot_free_valid && slot_free == pick_slot_r;
@@ -144,6 +149,7 @@ module tmc_job_table_fv
       if (issue_pick) begin
         issued_r <= 1'b1;
         tag_r    <= i_pf_desc.tag;
+        pasid_r  <= i_issue_pasid;
       end else if (cpl_pick) begin
         issued_r <= 1'b0;
       end
@@ -244,6 +250,10 @@ module tmc_job_table_fv
   a_cpl_bound :
   assert property (@(posedge i_clk) !i_rst_n || !pick_done || 32'(loads_waited_r) < NUM_JOBS);
 
+  a_verify_pasid :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !issued_r || i_verify_slot != pick_slot_r || verify_job.pasid == pasid_r);
+
   a_done_loads :
   assert property (@(posedge i_clk)
     !i_rst_n || !pick_done || !(!cpl_valid || i_cpl_ready) || u_dut.cpl_load);
@@ -303,6 +313,9 @@ module tmc_job_table_fv
     !i_rst_n || !issued_r || (pick_info.tag == tag_r
                               && (!cpl_valid || cpl.job != pick_slot_r || cpl.tag == tag_r)));
 
+  l_pasid :
+  assert property (@(posedge i_clk) !i_rst_n || !issued_r || pick_info.pasid == pasid_r);
+
   l_rr :
   assert property (@(posedge i_clk)
     !i_rst_n || !pick_done || 32'(loads_waited_r) + 32'(rr_distance) < NUM_JOBS);
@@ -323,6 +336,10 @@ module tmc_job_table_fv
 
   a_cpl_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_done |-> 32'(loads_waited_r) < NUM_JOBS);
+
+  a_verify_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issued_r && i_verify_slot == pick_slot_r |-> verify_job.pasid == pasid_r);
 
   a_done_loads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -11,15 +11,16 @@ module tmc_once_fv
     input logic i_pick,
 
     // queue manager
-    input logic                  i_cfg_enable,
-    input logic [    QUEUES-1:0] i_q_fetch_allowed,
-    input logic [    QUEUES-1:0] i_q_aborting,
-    input logic [    QUEUES-1:0] i_q_halting,
-    input logic [    QUEUES-1:0] i_q_restart,
-    input logic [RING_IDX_W-1:0] i_sq_tail        [QUEUES],
-    input logic [RING_IDX_W-1:0] i_sq_head        [QUEUES],
-    input logic [  RING_IDX_W:0] i_credits        [QUEUES],
-    input logic [           3:0] i_wdog_limit,
+    input logic                    i_cfg_enable,
+    input logic   [    QUEUES-1:0] i_q_fetch_allowed,
+    input logic   [    QUEUES-1:0] i_q_aborting,
+    input logic   [    QUEUES-1:0] i_q_halting,
+    input logic   [    QUEUES-1:0] i_q_restart,
+    input logic   [RING_IDX_W-1:0] i_sq_tail        [QUEUES],
+    input logic   [RING_IDX_W-1:0] i_sq_head        [QUEUES],
+    input logic   [  RING_IDX_W:0] i_credits        [QUEUES],
+    input logic   [           3:0] i_wdog_limit,
+    input pasid_t                  i_pasid          [QUEUES],
 
     // descriptor reads
     input logic                   i_rd_req_ready,
@@ -36,10 +37,11 @@ module tmc_once_fv
     input logic    [NUM_JOBS-1:0] i_job_wr_busy,
 
     // lane write responses
-    input logic      i_lane_b_valid,
-    input logic      i_lane_b_dlane,
-    input job_id_t   i_lane_b_job,
-    input axi_resp_e i_lane_b_resp,
+    input logic                       i_lane_b_valid,
+    input logic                       i_lane_b_dlane,
+    input job_id_t                    i_lane_b_job,
+    input axi_resp_e                  i_lane_b_resp,
+    input logic      [BEAT_IDX_W-1:0] i_lane_b_beat_idx,
 
     // completion writer seam: it takes records and releases their slots
     input logic    i_cpl_ready,
@@ -53,16 +55,17 @@ module tmc_once_fv
   localparam int unsigned BURST_W = $clog2(BURSTS);
 
   // queue manager outputs, the unused queues held empty
-  logic [NUM_QUEUES-1:0] q_fetch_allowed;
-  logic [NUM_QUEUES-1:0] q_aborting;
-  logic [NUM_QUEUES-1:0] q_halting;
-  logic [NUM_QUEUES-1:0] q_restart;
-  logic [   ADDR_W-13:0] sq_base         [NUM_QUEUES];
-  logic [           3:0] sq_log2         [NUM_QUEUES];
-  logic [RING_IDX_W-1:0] sq_tail         [NUM_QUEUES];
-  logic [RING_IDX_W-1:0] sq_head         [NUM_QUEUES];
-  logic [  RING_IDX_W:0] credits         [NUM_QUEUES];
-  logic [           7:0] weight          [NUM_QUEUES];
+  logic   [NUM_QUEUES-1:0] q_fetch_allowed;
+  logic   [NUM_QUEUES-1:0] q_aborting;
+  logic   [NUM_QUEUES-1:0] q_halting;
+  logic   [NUM_QUEUES-1:0] q_restart;
+  logic   [   ADDR_W-13:0] sq_base         [NUM_QUEUES];
+  logic   [           3:0] sq_log2         [NUM_QUEUES];
+  logic   [RING_IDX_W-1:0] sq_tail         [NUM_QUEUES];
+  logic   [RING_IDX_W-1:0] sq_head         [NUM_QUEUES];
+  logic   [  RING_IDX_W:0] credits         [NUM_QUEUES];
+  logic   [           7:0] weight          [NUM_QUEUES];
+  pasid_t                  pasid           [NUM_QUEUES];
 
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -76,6 +79,7 @@ module tmc_once_fv
       sq_head[q] = '0;
       credits[q] = '0;
       weight[q] = 8'd1;
+      pasid[q] = '0;
     end
     for (int q = 0; q < QUEUES; q++) begin
       q_fetch_allowed[q] = i_q_fetch_allowed[q];
@@ -85,6 +89,7 @@ module tmc_once_fv
       sq_tail[q] = i_sq_tail[q];
       sq_head[q] = i_sq_head[q];
       credits[q] = i_credits[q];
+      pasid[q] = i_pasid[q];
     end
   end
 
@@ -130,6 +135,7 @@ module tmc_once_fv
       .i_sq_tail           (sq_tail),
       .i_sq_head           (sq_head),
       .i_credits           (credits),
+      .i_cfg_pasid         (pasid),
       .o_reserve_valid     (reserve_valid),
       .o_reserve_queue     (reserve_queue),
       .o_reserve_count     (reserve_count),
@@ -214,6 +220,7 @@ module tmc_once_fv
       .i_cfg_wdog_limit      (32'(i_wdog_limit)),
       .i_cfg_lane_oos        (lane_oos),
       .i_cfg_weight          (weight),
+      .i_cfg_pasid           (pasid),
       .i_ras_err_clear       (1'b0),
       .i_ras_cnt_ecc_clear   (1'b0),
       .i_ras_cnt_parity_clear(1'b0),
@@ -273,6 +280,7 @@ module tmc_once_fv
       .i_wr_b_valid          (wr_b_valid),
       .i_wr_b_job            (wr_b_job),
       .i_wr_b_resp           (wr_b_resp),
+      .i_wr_b_beat_idx       (i_lane_b_beat_idx),
       .i_job_wr_busy         (i_job_wr_busy)
   );
 
@@ -455,6 +463,15 @@ module tmc_once_fv
   assign realloc = pf_pop_valid && u_sched.alloc_slot == job_r
                 && (follow_r == F_JOB || follow_r == F_HANDED);
 
+  // the followed job handed to its lane, and the PASID it takes along
+  logic   lane_pick;
+  pasid_t lane_pasid;
+
+  assign lane_pick = follow_r == F_JOB
+      && (((cjob_valid & cjob_ready) != '0 && cjob.job == job_r)
+          || ((djob_valid & djob_ready) != '0 && !djob.verify && djob.job == job_r));
+  assign lane_pasid = ((cjob_valid & cjob_ready) != '0) ? cjob.pasid : djob.pasid;
+
   // descriptors held in each queue's prefetch slots
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -554,6 +571,9 @@ module tmc_once_fv
   a_release_handed :
   assert property (@(posedge i_clk) !i_rst_n || !release_pick || follow_r == F_HANDED);
 
+  a_lane_pasid :
+  assert property (@(posedge i_clk) !i_rst_n || !lane_pick || lane_pasid == pasid[queue_r]);
+
   // induction lemmas
   logic        [2:0] pf_count_at [QUEUES];
   logic        [1:0] pf_head_at  [QUEUES];
@@ -599,6 +619,17 @@ module tmc_once_fv
     || (job_state != SLOT_FREE && job_state <= SLOT_CPL && !handed_r[job_r]
         && ((job_state == SLOT_CPL) == (cpl_valid && cpl.job == job_r))));
 
+  l_issue_queue :
+  assert property (@(posedge i_clk)
+    !i_rst_n || follow_r != F_JOB || !u_sched.u_dispatch.iss_valid_r
+    || u_sched.u_dispatch.iss_slot_r != job_r
+    || !(u_sched.u_dispatch.iss_kind_r == ISSUE_COMP || u_sched.u_dispatch.iss_kind_r == ISSUE_DECOMP)
+    || u_sched.u_dispatch.iss_queue_r == queue_r);
+
+  l_issue_verify :
+  assert property (@(posedge i_clk)
+    !i_rst_n || u_sched.u_dispatch.iss_kind_r != ISSUE_VERIFY || u_sched.u_dispatch.iss_verify_r.verify);
+
   l_handed :
   assert property (@(posedge i_clk)
     !i_rst_n || follow_r != F_HANDED || (job_state == SLOT_CPL && handed_r[job_r]));
@@ -628,6 +659,9 @@ module tmc_once_fv
 
   a_release_handed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) release_pick |-> follow_r == F_HANDED);
+
+  a_lane_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_pick |-> lane_pasid == pasid[queue_r]);
 `endif
 
 endmodule

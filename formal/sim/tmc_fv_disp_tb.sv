@@ -14,6 +14,7 @@ module tmc_fv_disp_tb;
   logic                         cfg_enable;
   logic        [ NUM_LANES-1:0] lane_oos;
   logic        [           1:0] weight           [    QUEUES];
+  pasid_t                       pasid            [    QUEUES];
   logic        [           3:0] wdog_limit;
   logic        [    QUEUES-1:0] q_fetch_allowed;
   logic        [    QUEUES-1:0] q_aborting;
@@ -41,6 +42,7 @@ module tmc_fv_disp_tb;
   logic        [    LANE_W-1:0] lane_b_lane;
   job_id_t                      lane_b_job;
   axi_resp_e                    lane_b_resp;
+  logic        [BEAT_IDX_W-1:0] lane_b_beat_idx;
   logic                         cpl_ready;
   logic                         release_valid;
   job_id_t                      release_job;
@@ -53,6 +55,7 @@ module tmc_fv_disp_tb;
       .i_cfg_enable     (cfg_enable),
       .i_lane_oos       (lane_oos),
       .i_weight         (weight),
+      .i_pasid          (pasid),
       .i_wdog_limit     (wdog_limit),
       .i_q_fetch_allowed(q_fetch_allowed),
       .i_q_aborting     (q_aborting),
@@ -80,6 +83,7 @@ module tmc_fv_disp_tb;
       .i_lane_b_lane    (lane_b_lane),
       .i_lane_b_job     (lane_b_job),
       .i_lane_b_resp    (lane_b_resp),
+      .i_lane_b_beat_idx(lane_b_beat_idx),
       .i_cpl_ready      (cpl_ready),
       .i_release_valid  (release_valid),
       .i_release_job    (release_job)
@@ -174,6 +178,7 @@ module tmc_fv_disp_tb;
         q_halting[q] <= 1'b0;
         q_fetch_allowed[q] <= 1'b0;
         weight[q] <= 2'($urandom);
+        pasid[q] <= pasid_t'($urandom);
       end else if (!stopping && $urandom_range(599) == 0) begin
         q_aborting[q] <= 1'b1;
         q_fetch_allowed[q] <= 1'b0;
@@ -223,6 +228,7 @@ module tmc_fv_disp_tb;
     lane_b_lane <= LANE_W'($urandom);
     lane_b_job <= job_id_t'($urandom);
     lane_b_resp <= ($urandom_range(7) == 0) ? RESP_SLVERR : RESP_OKAY;
+    lane_b_beat_idx <= BEAT_IDX_W'($urandom);
     cpl_ready <= ($urandom_range(3) != 0);
     release_valid <= 1'b0;
     begin

@@ -44,6 +44,7 @@ module tmc_fv_job_table_tb;
   issue_kind_e                  issue_kind;
   logic        [    LANE_W-1:0] issue_lane;
   desc_err_e                    issue_detail;
+  pasid_t                       issue_pasid;
   desc_t                        pf_desc;
   logic        [          11:0] pf_sq_index;
   job_id_t                      verify_slot;
@@ -60,6 +61,7 @@ module tmc_fv_job_table_tb;
   logic        [   NUM_REQ-1:0] wr_b_valid;
   job_id_t                      wr_b_job;
   axi_resp_e                    wr_b_resp;
+  logic        [BEAT_IDX_W-1:0] wr_b_beat_idx;
   logic        [  NUM_JOBS-1:0] job_wr_busy;
   logic        [  NUM_JOBS-1:0] wdog_expired;
   logic                         cpl_ready;
@@ -78,6 +80,7 @@ module tmc_fv_job_table_tb;
       .i_issue_kind       (issue_kind),
       .i_issue_lane       (issue_lane),
       .i_issue_detail     (issue_detail),
+      .i_issue_pasid      (issue_pasid),
       .i_pf_desc          (pf_desc),
       .i_pf_sq_index      (pf_sq_index),
       .i_verify_slot      (verify_slot),
@@ -94,6 +97,7 @@ module tmc_fv_job_table_tb;
       .i_wr_b_valid       (wr_b_valid),
       .i_wr_b_job         (wr_b_job),
       .i_wr_b_resp        (wr_b_resp),
+      .i_wr_b_beat_idx    (wr_b_beat_idx),
       .i_job_wr_busy      (job_wr_busy),
       .i_wdog_expired     (wdog_expired),
       .i_cpl_ready        (cpl_ready),
@@ -131,6 +135,7 @@ module tmc_fv_job_table_tb;
     issue_kind   <= issue_kind_e'($urandom_range(ISSUE_VERIFY));
     issue_lane   <= LANE_W'($urandom);
     issue_detail <= desc_err_e'($urandom_range(DERR_ADDRESS));
+    issue_pasid  <= pasid_t'($urandom);
     verify_slot  <= job_id_t'($urandom);
     job_wr_busy  <= NUM_JOBS'({$urandom} & {$urandom});
     wdog_expired <= NUM_JOBS'($urandom_range(299) == 0) << $urandom_range(NUM_JOBS - 1);
@@ -138,6 +143,7 @@ module tmc_fv_job_table_tb;
     wr_b_valid   <= NUM_REQ'($urandom_range(7) == 0) << $urandom_range(NUM_REQ - 1);
     wr_b_job     <= job_id_t'($urandom);
     wr_b_resp    <= axi_resp_e'($urandom);
+    wr_b_beat_idx <= BEAT_IDX_W'($urandom);
 
     slot = int'($urandom_range(NUM_JOBS - 1));
     issue_fire <= rst_n && (state[slot] == SLOT_ISSUE || state[slot] == SLOT_VISSUE)

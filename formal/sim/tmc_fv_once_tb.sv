@@ -37,6 +37,8 @@ module tmc_fv_once_tb;
   logic                         lane_b_dlane;
   job_id_t                      lane_b_job;
   axi_resp_e                    lane_b_resp;
+  logic        [BEAT_IDX_W-1:0] lane_b_beat_idx;
+  pasid_t                       pasid            [QUEUES];
   logic                         cpl_ready;
   logic                         release_valid;
   job_id_t                      release_job;
@@ -56,6 +58,7 @@ module tmc_fv_once_tb;
       .i_sq_head        (sq_head),
       .i_credits        (credits),
       .i_wdog_limit     (wdog_limit),
+      .i_pasid          (pasid),
       .i_rd_req_ready   (rd_req_ready),
       .i_rd_beat_valid  (rd_beat_valid),
       .i_rd_beat_resp   (rd_beat_resp),
@@ -70,6 +73,7 @@ module tmc_fv_once_tb;
       .i_lane_b_dlane   (lane_b_dlane),
       .i_lane_b_job     (lane_b_job),
       .i_lane_b_resp    (lane_b_resp),
+      .i_lane_b_beat_idx(lane_b_beat_idx),
       .i_cpl_ready      (cpl_ready),
       .i_release_valid  (release_valid),
       .i_release_job    (release_job)
@@ -184,6 +188,7 @@ module tmc_fv_once_tb;
         q_aborting[q] <= 1'b0;
         q_halting[q] <= 1'b0;
         q_fetch_allowed[q] <= 1'b0;
+        pasid[q] <= pasid_t'($urandom);
       end else if (!stopping && $urandom_range(299) == 0) begin
         q_aborting[q] <= 1'b1;
         q_fetch_allowed[q] <= 1'b0;
@@ -213,6 +218,7 @@ module tmc_fv_once_tb;
     lane_b_dlane <= $urandom_range(1);
     lane_b_job <= job_id_t'($urandom);
     lane_b_resp <= ($urandom_range(3) == 0) ? RESP_SLVERR : RESP_OKAY;
+    lane_b_beat_idx <= BEAT_IDX_W'($urandom);
     // the writer seam releases a held slot now and then
     cpl_ready <= ($urandom_range(3) != 0);
     release_valid <= 1'b0;
