@@ -368,8 +368,11 @@ the job table was added. With that register, the testbench passes with seeds
 measured again.
 
 With the PASID and fault-address changes, the testbench passes with seeds 1
-to 24 in the simulator. It was not run in Verilator, and coverage was not
-measured. Seven one-line faults put into the new logic by hand (a lane result
+to 24 in the simulator, and with seed 3 in Verilator 5.052, where it hits
+127 of 127 lines and 187 of 190 branches of the scheduler RTL. The three
+missed branches, all in the job table, are a slot that waits in ISSUE, a
+fault that ends a job waiting in VQUEUE, and a verify job that waits in
+VISSUE. Other seeds were not run in Verilator. Seven one-line faults put into the new logic by hand (a lane result
 overwriting a kept write address, the verify PASID taken from the issue stage,
 the verify read error left as a verify status, the verify done address
 dropped, a 9-bit beat index, the wrong queue behind the issue register, and
