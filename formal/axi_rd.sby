@@ -17,7 +17,7 @@ kind: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -G ADDR_BITS=3 -G DATA_BITS=2 --top tmc_axi_rd_fv tmc_pkg.sv tmc_fifo.sv tmc_rr_arb.sv tmc_reg_slice.sv tmc_axi_rd.sv tmc_axi_rd_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -G ADDR_BITS=3 -G DATA_BITS=2 -G SSID_BITS=2 --top tmc_axi_rd_fv tmc_pkg.sv tmc_fifo.sv tmc_rr_arb.sv tmc_reg_slice.sv tmc_axi_rd.sv tmc_axi_rd_fv.sv
 prep -top tmc_axi_rd_fv
 route: select -set keep n:a_beat_route n:a_beat_payload n:a_ar_id_range
 order: select -set keep n:a_ar_order n:a_beat_job n:*a_open_per_req n:l_* n:g_lemma*

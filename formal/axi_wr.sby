@@ -15,9 +15,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -G ADDR_BITS=3 -G DATA_BITS=2 --top tmc_axi_wr_fv tmc_pkg.sv tmc_fifo.sv tmc_rr_arb.sv tmc_reg_slice.sv tmc_axi_wr.sv tmc_axi_wr_fv.sv
+read_slang -D SYNTHESIS -D FORMAL -G ADDR_BITS=3 -G DATA_BITS=2 -G SSID_BITS=2 -G INDEX_BITS=2 --top tmc_axi_wr_fv tmc_pkg.sv tmc_fifo.sv tmc_rr_arb.sv tmc_reg_slice.sv tmc_axi_wr.sv tmc_axi_wr_fv.sv
 prep -top tmc_axi_wr_fv
-charge: select -set keep n:a_b_job n:a_b_single n:a_aw_id_range n:a_open_total n:*a_open_per_req
+charge: select -set keep n:a_b_job n:a_b_beat_idx n:a_b_single n:a_aw_id_range n:a_open_total n:*a_open_per_req
 busy: select -set keep n:a_busy
 order: select -set keep n:a_w_requester n:a_w_last
 cover: select -set keep n:c_*

@@ -2,7 +2,8 @@ module tmc_axi_rd_fv
   import tmc_pkg::*;
 #(
     parameter int unsigned ADDR_BITS = ADDR_W,
-    parameter int unsigned DATA_BITS = DATA_W
+    parameter int unsigned DATA_BITS = DATA_W,
+    parameter int unsigned SSID_BITS = PASID_W
 ) (
     input logic                                i_clk,
     input logic                                i_rst_n,
@@ -37,6 +38,8 @@ module tmc_axi_rd_fv
   logic     [         3:0]  arcache;
   logic     [         2:0]  arprot;
   logic     [         3:0]  arqos;
+  logic                     armmussidv;
+  logic     [ PASID_W-1:0]  armmussid;
   logic                     rready;
 
   // Proofs run with narrow addresses and data, zero-extended here, to keep
@@ -48,6 +51,7 @@ module tmc_axi_rd_fv
     for (int r = 0; r < NUM_REQ; r++) begin
       req_narrow[r] = i_req[r];
       req_narrow[r].addr = ADDR_W'(i_req[r].addr[ADDR_BITS-1:0]);
+      req_narrow[r].pasid.pasid = PASID_W'(i_req[r].pasid.pasid[SSID_BITS-1:0]);
       req_unpacked[r] = req_narrow[r];
     end
   end
@@ -74,6 +78,8 @@ module tmc_axi_rd_fv
       .o_axi_arcache(arcache),
       .o_axi_arprot (arprot),
       .o_axi_arqos  (arqos),
+      .o_axi_armmussidv(armmussidv),
+      .o_axi_armmussid(armmussid),
       .i_axi_rvalid (i_axi_rvalid),
       .o_axi_rready (rready),
       .i_axi_rid    (i_axi_rid),
@@ -221,7 +227,9 @@ module tmc_axi_rd_fv
   a_ar_order :
   assert property (@(posedge i_clk)
     !i_rst_n || !tracked_ar
-    || (araddr == tracked_req_r.addr && arlen == 8'(tracked_req_r.beats_m1)));
+    || (araddr == tracked_req_r.addr && arlen == 8'(tracked_req_r.beats_m1)
+        && armmussidv == tracked_req_r.pasid.valid && armmussid == tracked_req_r.pasid.pasid
+        && arprot == {2'b01, tracked_req_r.pasid.priv}));
 
   a_ar_id_range :
   assert property (@(posedge i_clk) !i_rst_n || !arvalid || 32'(arid) < NUM_REQ);
@@ -247,7 +255,7 @@ module tmc_axi_rd_fv
 
   // Induction lemmas. They tie the counters above to the engine's own state,
   // so that k-induction needs no deep unrolling. Proved with the rest.
-  localparam int unsigned AR_BITS = AXI_ID_W + ADDR_W + BURST_BEATS_W;
+  localparam int unsigned AR_BITS = AXI_ID_W + $bits(pasid_t) + ADDR_W + BURST_BEATS_W;
 
   logic [NUM_REQ-1:0][OPEN_W-1:0] slice_held;
   logic [NUM_REQ-1:0]             last_held;
@@ -358,7 +366,8 @@ module tmc_axi_rd_fv
   l_tracked_slice :
   assert property (@(posedge i_clk)
     !i_rst_n || !tracked_r || ahead_of_ar >= SEQ_W'(pick_slice_held)
-    || (pick_slice_entry[ADDR_W+BURST_BEATS_W-1:0] == {tracked_req_r.addr, tracked_req_r.beats_m1}
+    || (pick_slice_entry[AR_BITS-AXI_ID_W-1:0]
+        == {tracked_req_r.pasid, tracked_req_r.addr, tracked_req_r.beats_m1}
         && (ahead_of_ar == '0 || (out_is_pick && skid_is_pick))));
 
   l_total :
@@ -409,7 +418,10 @@ module tmc_axi_rd_fv
 `else
   a_ar_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tracked_ar |-> araddr == tracked_req_r.addr && arlen == 8'(tracked_req_r.beats_m1));
+    tracked_ar |-> araddr == tracked_req_r.addr && arlen == 8'(tracked_req_r.beats_m1)
+                   && armmussidv == tracked_req_r.pasid.valid
+                   && armmussid == tracked_req_r.pasid.pasid
+                   && arprot == {2'b01, tracked_req_r.pasid.priv});
 
   a_ar_id_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arvalid |-> 32'(arid) < NUM_REQ);

@@ -2,7 +2,9 @@ module tmc_axi_wr_fv
   import tmc_pkg::*;
 #(
     parameter int unsigned ADDR_BITS = ADDR_W,
-    parameter int unsigned DATA_BITS = DATA_W
+    parameter int unsigned DATA_BITS = DATA_W,
+    parameter int unsigned SSID_BITS = PASID_W,
+    parameter int unsigned INDEX_BITS = BEAT_IDX_W
 ) (
     input logic                              i_clk,
     input logic                              i_rst_n,
@@ -34,6 +36,7 @@ module tmc_axi_wr_fv
   logic      [NUM_REQ-1:0] b_valid;
   job_id_t                 b_job;
   axi_resp_e               b_resp;
+  logic   [BEAT_IDX_W-1:0] b_beat_idx;
   logic     [NUM_JOBS-1:0] job_wr_busy;
   logic      [NUM_REQ-1:0] idle;
   logic                    awvalid;
@@ -46,6 +49,8 @@ module tmc_axi_wr_fv
   logic     [         3:0] awcache;
   logic     [         2:0] awprot;
   logic     [         3:0] awqos;
+  logic                    awmmussidv;
+  logic     [ PASID_W-1:0] awmmussid;
   logic                    wvalid;
   logic     [  DATA_W-1:0] wdata;
   logic     [  STRB_W-1:0] wstrb;
@@ -58,6 +63,8 @@ module tmc_axi_wr_fv
     for (int r = 0; r < NUM_REQ; r++) begin
       aw_narrow[r] = i_aw[r];
       aw_narrow[r].addr = ADDR_W'(i_aw[r].addr[ADDR_BITS-1:0]);
+      aw_narrow[r].pasid.pasid = PASID_W'(i_aw[r].pasid.pasid[SSID_BITS-1:0]);
+      aw_narrow[r].beat_idx = BEAT_IDX_W'(i_aw[r].beat_idx[INDEX_BITS-1:0]);
       aw_unpacked[r] = aw_narrow[r];
       w_unpacked[r].data = DATA_W'(i_w_data[r]);
       w_unpacked[r].strb = '1;
@@ -77,6 +84,7 @@ module tmc_axi_wr_fv
       .o_b_valid    (b_valid),
       .o_b_job      (b_job),
       .o_b_resp     (b_resp),
+      .o_b_beat_idx (b_beat_idx),
       .o_job_wr_busy(job_wr_busy),
       .o_idle       (idle),
       .o_axi_awvalid(awvalid),
@@ -90,6 +98,8 @@ module tmc_axi_wr_fv
       .o_axi_awcache(awcache),
       .o_axi_awprot (awprot),
       .o_axi_awqos  (awqos),
+      .o_axi_awmmussidv(awmmussidv),
+      .o_axi_awmmussid(awmmussid),
       .o_axi_wvalid (wvalid),
       .i_axi_wready (i_axi_wready),
       .o_axi_wdata  (wdata),
@@ -267,6 +277,10 @@ module tmc_axi_wr_fv
   a_b_job :
   assert property (@(posedge i_clk) !i_rst_n || !tracked_b || b_job == tracked_req_r.job);
 
+  a_b_beat_idx :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !tracked_b || b_beat_idx == tracked_req_r.beat_idx);
+
   a_b_single :
   assert property (@(posedge i_clk) !i_rst_n || (b_valid & (b_valid - 1'b1)) == '0);
 
@@ -295,14 +309,14 @@ module tmc_axi_wr_fv
 
   // Induction lemmas. They tie the counters above to the engine's own state,
   // so that k-induction needs no deep unrolling. Proved with the rest.
-  localparam int unsigned AW_BITS = AXI_ID_W + ADDR_W + BURST_BEATS_W;
+  localparam int unsigned AW_BITS = AXI_ID_W + $bits(pasid_t) + ADDR_W + BURST_BEATS_W;
   localparam int unsigned TAG_PTR_W = $clog2(PER_REQ_MAX);
 
   logic [NUM_REQ-1:0][OPEN_W-1:0]    slice_held;
   logic [NUM_REQ-1:0]                b_held;
   logic [31:0]                       tag_total;
   logic [NUM_REQ-1:0][TAG_PTR_W-1:0] rd_ptr_of;
-  job_id_t [NUM_REQ-1:0]             slot_of;
+  logic [NUM_REQ-1:0][JOB_W+BEAT_IDX_W-1:0] slot_of;
   logic [NUM_REQ-1:0][OPEN_W-1:0]    job_slots_of;
   logic [SEQ_W-1:0]                  ahead_of_b;
   logic [TAG_PTR_W-1:0]              pick_slot_idx;
@@ -339,7 +353,7 @@ module tmc_axi_wr_fv
     for (genvar i = 0; i < PER_REQ_MAX; i++) begin : g_slot
       assign hit[i] = (TAG_PTR_W'(i) - rd_ptr_of[r] < TAG_PTR_W'(u_dut.g_tags[r].u_tags.count_r)
                        || u_dut.g_tags[r].u_tags.count_r == 4'(PER_REQ_MAX))
-          && u_dut.g_tags[r].u_tags.slots_r[i] == pick_job_r;
+          && u_dut.g_tags[r].u_tags.slots_r[i][BEAT_IDX_W+:JOB_W] == pick_job_r;
     end
 
     always_comb begin
@@ -383,7 +397,8 @@ module tmc_axi_wr_fv
 
   l_tracked_tag :
   assert property (@(posedge i_clk)
-    !i_rst_n || !tracked_r || slot_of[pick_req_r] == tracked_req_r.job);
+    !i_rst_n || !tracked_r
+    || slot_of[pick_req_r] == {tracked_req_r.job, tracked_req_r.beat_idx});
 
   l_busy :
   assert property (@(posedge i_clk)
@@ -420,6 +435,10 @@ module tmc_axi_wr_fv
 `else
   a_b_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tracked_b |-> b_job == tracked_req_r.job);
+
+  a_b_beat_idx :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tracked_b |-> b_beat_idx == tracked_req_r.beat_idx);
 
   a_b_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(b_valid));

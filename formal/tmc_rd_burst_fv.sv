@@ -24,6 +24,9 @@ module tmc_rd_burst_fv
   logic                     arvalid;
   logic     [ AXI_ID_W-1:0] arid;
   logic     [AXI_LEN_W-1:0] arlen;
+  logic     [          2:0] arprot;
+  logic                     armmussidv;
+  logic     [  PASID_W-1:0] armmussid;
   logic                     rready;
 
   // requester ports: request taken, and beat delivered
@@ -38,57 +41,61 @@ module tmc_rd_burst_fv
   // so the simulation twin drives the read engine alone.
 `ifdef FORMAL
   tmc_top u_top (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_psel       (1'b0),
-      .i_penable    (1'b0),
-      .i_pwrite     (1'b0),
-      .i_paddr      ('0),
-      .i_pwdata     ('0),
-      .i_pstrb      ('0),
-      .i_pprot      ('0),
-      .o_prdata     (),
-      .o_pready     (),
-      .o_pslverr    (),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(i_axi_arready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (),
-      .o_axi_arburst(),
-      .o_axi_arlock (),
-      .o_axi_arcache(),
-      .o_axi_arprot (),
-      .o_axi_arqos  (),
-      .i_axi_rvalid (i_axi_rvalid),
-      .o_axi_rready (rready),
-      .i_axi_rid    (i_axi_rid),
-      .i_axi_rdata  (i_axi_rdata),
-      .i_axi_rresp  (i_axi_rresp),
-      .i_axi_rlast  (i_axi_rlast),
-      .o_axi_awvalid(),
-      .i_axi_awready(1'b0),
-      .o_axi_awid   (),
-      .o_axi_awaddr (),
-      .o_axi_awlen  (),
-      .o_axi_awsize (),
-      .o_axi_awburst(),
-      .o_axi_awlock (),
-      .o_axi_awcache(),
-      .o_axi_awprot (),
-      .o_axi_awqos  (),
-      .o_axi_wvalid (),
-      .i_axi_wready (1'b0),
-      .o_axi_wdata  (),
-      .o_axi_wstrb  (),
-      .o_axi_wlast  (),
-      .i_axi_bvalid (1'b0),
-      .o_axi_bready (),
-      .i_axi_bid    ('0),
-      .i_axi_bresp  ('0),
-      .o_irq        (),
-      .o_irq_err    ()
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (1'b0),
+      .i_penable       (1'b0),
+      .i_pwrite        (1'b0),
+      .i_paddr         ('0),
+      .i_pwdata        ('0),
+      .i_pstrb         ('0),
+      .i_pprot         ('0),
+      .o_prdata        (),
+      .o_pready        (),
+      .o_pslverr       (),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_arid      (arid),
+      .o_axi_araddr    (),
+      .o_axi_arlen     (arlen),
+      .o_axi_arsize    (),
+      .o_axi_arburst   (),
+      .o_axi_arlock    (),
+      .o_axi_arcache   (),
+      .o_axi_arprot    (arprot),
+      .o_axi_arqos     (),
+      .o_axi_armmussidv(armmussidv),
+      .o_axi_armmussid (armmussid),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (rready),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast),
+      .o_axi_awvalid   (),
+      .i_axi_awready   (1'b0),
+      .o_axi_awid      (),
+      .o_axi_awaddr    (),
+      .o_axi_awlen     (),
+      .o_axi_awsize    (),
+      .o_axi_awburst   (),
+      .o_axi_awlock    (),
+      .o_axi_awcache   (),
+      .o_axi_awprot    (),
+      .o_axi_awqos     (),
+      .o_axi_awmmussidv(),
+      .o_axi_awmmussid (),
+      .o_axi_wvalid    (),
+      .i_axi_wready    (1'b0),
+      .o_axi_wdata     (),
+      .o_axi_wstrb     (),
+      .o_axi_wlast     (),
+      .i_axi_bvalid    (1'b0),
+      .o_axi_bready    (),
+      .i_axi_bid       ('0),
+      .i_axi_bresp     ('0),
+      .o_irq           (),
+      .o_irq_err       ()
   );
 
   // fetcher on the engine itself, lanes at their own side of the borders
@@ -121,31 +128,33 @@ module tmc_rd_burst_fv
   end
 
   tmc_axi_rd u_axi_rd (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req_valid  (i_req_valid),
-      .i_req        (req_unpacked),
-      .o_req_ready  (req_ready),
-      .o_beat_valid (beat_valid),
-      .o_beat       (beat),
-      .o_idle       (),
-      .o_axi_arvalid(arvalid),
-      .i_axi_arready(i_axi_arready),
-      .o_axi_arid   (arid),
-      .o_axi_araddr (),
-      .o_axi_arlen  (arlen),
-      .o_axi_arsize (),
-      .o_axi_arburst(),
-      .o_axi_arlock (),
-      .o_axi_arcache(),
-      .o_axi_arprot (),
-      .o_axi_arqos  (),
-      .i_axi_rvalid (i_axi_rvalid),
-      .o_axi_rready (rready),
-      .i_axi_rid    (i_axi_rid),
-      .i_axi_rdata  (i_axi_rdata),
-      .i_axi_rresp  (i_axi_rresp),
-      .i_axi_rlast  (i_axi_rlast)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_req_valid     (i_req_valid),
+      .i_req           (req_unpacked),
+      .o_req_ready     (req_ready),
+      .o_beat_valid    (beat_valid),
+      .o_beat          (beat),
+      .o_idle          (),
+      .o_axi_arvalid   (arvalid),
+      .i_axi_arready   (i_axi_arready),
+      .o_axi_arid      (arid),
+      .o_axi_araddr    (),
+      .o_axi_arlen     (arlen),
+      .o_axi_arsize    (),
+      .o_axi_arburst   (),
+      .o_axi_arlock    (),
+      .o_axi_arcache   (),
+      .o_axi_arprot    (arprot),
+      .o_axi_arqos     (),
+      .o_axi_armmussidv(armmussidv),
+      .o_axi_armmussid (armmussid),
+      .i_axi_rvalid    (i_axi_rvalid),
+      .o_axi_rready    (rready),
+      .i_axi_rid       (i_axi_rid),
+      .i_axi_rdata     (i_axi_rdata),
+      .i_axi_rresp     (i_axi_rresp),
+      .i_axi_rlast     (i_axi_rlast)
   );
 
   always_comb begin
@@ -363,6 +372,12 @@ module tmc_rd_burst_fv
   a_beat_resp :
   assert property (@(posedge i_clk) !i_rst_n || !pick_beat_valid || pick_beat.resp == port_trail.resp);
 
+  a_ar_pasid :
+  assert property (@(posedge i_clk)
+    !i_rst_n || !tracked_r || !pick_ar || ar_seq_r != tracked_seq_r
+    || (armmussidv == tracked_req_r.pasid.valid && armmussid == tracked_req_r.pasid.pasid
+        && arprot == {2'b01, tracked_req_r.pasid.priv}));
+
   c_long_burst :
   cover property (@(posedge i_clk)
     i_rst_n && tracked_beat && pick_beat.last && tracked_req_r.beats_m1 == 3'd7
@@ -381,7 +396,7 @@ module tmc_rd_burst_fv
   // Induction lemmas, proved with the properties. They place the followed
   // burst in the border register, the AR slice, the memory or the beat
   // pipeline, and tie the harness counters to the engine's own state.
-  localparam int unsigned AR_BITS = AXI_ID_W + ADDR_W + BURST_BEATS_W;
+  localparam int unsigned AR_BITS = AXI_ID_W + $bits(pasid_t) + ADDR_W + BURST_BEATS_W;
   localparam int unsigned TAG_PTR_W = $clog2(MAX_BURST_BEATS);
 
   logic    [  NUM_REQ-1:0]                border_valid;
@@ -493,11 +508,14 @@ module tmc_rd_burst_fv
       l_tracked_border :
       assert (!tracked_r || !pick_border || tracked_seq_r != take_seq_r - 1'b1
           || (pick_border_req.beats_m1 == tracked_req_r.beats_m1
-              && pick_border_req.job == tracked_req_r.job));
+              && pick_border_req.job == tracked_req_r.job
+              && pick_border_req.pasid == tracked_req_r.pasid));
       l_tracked_slice :
       assert (!tracked_r || pre_ar >= SEQ_W'(pick_slice_held)
           || (pick_slice_entry[BURST_BEATS_W-1:0] == tracked_req_r.beats_m1
-              && (pre_ar == '0 || (out_is_pick && skid_is_pick))));
+              && pick_slice_entry[ADDR_W+BURST_BEATS_W+:$bits(
+          pasid_t
+      )] == tracked_req_r.pasid && (pre_ar == '0 || (out_is_pick && skid_is_pick))));
       l_tracked_mem :
       assert (!tracked_r || on_bus >= SEQ_W'(pick_bus_open)
           || mem_len_r[tracked_seq_r[MEM_PTR_W-1:0]] == tracked_req_r.beats_m1);
@@ -564,6 +582,12 @@ module tmc_rd_burst_fv
   a_beat_resp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_beat_valid |-> pick_beat.resp == port_trail.resp);
+
+  a_ar_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tracked_r && pick_ar && ar_seq_r == tracked_seq_r
+    |-> armmussidv == tracked_req_r.pasid.valid && armmussid == tracked_req_r.pasid.pasid
+        && arprot == {2'b01, tracked_req_r.pasid.priv});
 `endif
 
 endmodule

@@ -10,6 +10,14 @@ module tmc_fv_axi_tb;
   int unsigned rd_beats_checked;
   int unsigned wr_b_checked;
 
+  function automatic pasid_t new_pasid();
+    pasid_t p;
+    p.valid = 1'($urandom);
+    p.priv  = 1'($urandom);
+    p.pasid = p.valid ? PASID_W'($urandom) : '0;
+    return p;
+  endfunction
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -97,6 +105,7 @@ module tmc_fv_axi_tb;
         rd_req[r].job <= job_id_t'($urandom);
         rd_req[r].addr <= ADDR_W'({$urandom, 3'(first), 5'd0});
         rd_req[r].beats_m1 <= BURST_BEATS_W'($urandom_range(MAX_BURST_BEATS - 1 - first));
+        rd_req[r].pasid <= new_pasid();
       end
     end
     arready <= ($urandom_range(3) != 0);
@@ -204,6 +213,8 @@ module tmc_fv_axi_tb;
         aw[r].job <= job_id_t'($urandom_range(3));
         aw[r].addr <= ADDR_W'({$urandom, 3'(first), 5'd0});
         aw[r].beats_m1 <= BURST_BEATS_W'($urandom_range(MAX_BURST_BEATS - 1 - first));
+        aw[r].pasid <= new_pasid();
+        aw[r].beat_idx <= BEAT_IDX_W'($urandom);
       end
       if (!w_valid[r] || u_wr_fv.w_ready[r]) begin
         w_data[r] <= {8{$urandom}};

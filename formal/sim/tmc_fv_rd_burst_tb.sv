@@ -10,6 +10,14 @@ module tmc_fv_rd_burst_tb;
   int unsigned bursts_checked;
   int unsigned error_beats;
 
+  function automatic pasid_t new_pasid();
+    pasid_t p;
+    p.valid = 1'($urandom);
+    p.priv  = 1'($urandom);
+    p.pasid = p.valid ? PASID_W'($urandom) : '0;
+    return p;
+  endfunction
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -98,6 +106,7 @@ module tmc_fv_rd_burst_tb;
         req[r].job <= job_id_t'($urandom);
         req[r].addr <= ADDR_W'({$urandom, 3'(first), 5'd0});
         req[r].beats_m1 <= BURST_BEATS_W'($urandom_range(MAX_BURST_BEATS - 1 - first));
+        req[r].pasid <= new_pasid();
       end
     end
     arready <= ($urandom_range(3) != 0);
