@@ -180,7 +180,12 @@ def hold(argv):
     if not command:
         sys.exit('regress.py --hold: no command')
     with SLOTS.hold(long):
-        return subprocess.run(command).returncode
+        code = subprocess.run(command).returncode
+    # a command killed by a signal says so, because it may leave no log line of its own
+    if code < 0:
+        print(f'regress.py --hold: {command[0]} ended by signal {-code}', file=sys.stderr, flush=True)
+        return 1
+    return code
 
 
 if __name__ == '__main__':

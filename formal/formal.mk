@@ -60,7 +60,8 @@ $(FORMAL_TASK_TARGETS): formal-%:
 	cd formal && TMPDIR=/tmp MAKEFLAGS= $(call FORMAL_HOLD,formal-$*) sby -f -j 1 \
 		--prefix $(abspath $(FORMAL_BUILD))/$(basename $*) $(basename $*).sby $(subst .,,$(suffix $*)) \
 		> $(abspath $(FORMAL_BUILD))/$*.log 2>&1 \
-		|| (grep -E 'DONE|failed|ERROR' $(abspath $(FORMAL_BUILD))/$*.log; exit 1)
+		|| (echo "formal-$*: failed, last lines of its log:"; \
+			tail -n 25 $(abspath $(FORMAL_BUILD))/$*.log; exit 1)
 	@grep -E '\] DONE' $(FORMAL_BUILD)/$*.log
 
 $(FORMAL_SIM_TARGETS): formal-sim.%:
