@@ -54,11 +54,14 @@ $(foreach proof,$(FORMAL_PROOFS),$(if $(call formal_tasks,$(proof)),,$(eval form
 
 # One task to each sby call, on one process, so that the time limit of a task
 # counts only its own run. abc stalls on a long TMPDIR, so proofs run with the
-# short one.
+# short one. Each task names its own work folder, because tasks sharing a
+# prefix also share one status database, and two tasks of a file that wrote
+# it at the same time could stop one of them without a verdict.
 $(FORMAL_TASK_TARGETS): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	cd formal && TMPDIR=/tmp MAKEFLAGS= $(call FORMAL_HOLD,formal-$*) sby -f -j 1 \
-		--prefix $(abspath $(FORMAL_BUILD))/$(basename $*) $(basename $*).sby $(subst .,,$(suffix $*)) \
+		-d $(abspath $(FORMAL_BUILD))/$(basename $*)_$(subst .,,$(suffix $*)) \
+		$(basename $*).sby $(subst .,,$(suffix $*)) \
 		> $(abspath $(FORMAL_BUILD))/$*.log 2>&1 \
 		|| (echo "formal-$*: failed, last lines of its log:"; \
 			tail -n 25 $(abspath $(FORMAL_BUILD))/$*.log; exit 1)
