@@ -16,6 +16,8 @@ interface tb_axi_if (
   logic [3:0]          arcache;
   logic [2:0]          arprot;
   logic [3:0]          arqos;
+  logic                armmussidv;
+  logic [PASID_W-1:0]  armmussid;
 
   logic                rvalid;
   logic                rready;
@@ -35,6 +37,8 @@ interface tb_axi_if (
   logic [3:0]          awcache;
   logic [2:0]          awprot;
   logic [3:0]          awqos;
+  logic                awmmussidv;
+  logic [PASID_W-1:0]  awmmussid;
 
   logic                wvalid;
   logic                wready;
@@ -47,19 +51,28 @@ interface tb_axi_if (
   logic [AXI_ID_W-1:0] bid;
   logic [1:0]          bresp;
 
+  // address space of the queue that the offered request serves, set by the
+  // memory model from its buffers; known is low where no buffer holds the address
+  logic                ar_space_known;
+  pasid_t              ar_space;
+  logic                aw_space_known;
+  pasid_t              aw_space;
+
   // handshake stability
   property ar_stable;
     @(posedge clk) disable iff (!rst_n)
       arvalid && !arready |=> arvalid && $stable(arid) && $stable(araddr) && $stable(arlen)
                               && $stable(arsize) && $stable(arburst) && $stable(arcache)
-                              && $stable(arprot) && $stable(arlock) && $stable(arqos);
+                              && $stable(arprot) && $stable(arlock) && $stable(arqos)
+                              && $stable(armmussidv) && $stable(armmussid);
   endproperty
 
   property aw_stable;
     @(posedge clk) disable iff (!rst_n)
       awvalid && !awready |=> awvalid && $stable(awid) && $stable(awaddr) && $stable(awlen)
                               && $stable(awsize) && $stable(awburst) && $stable(awcache)
-                              && $stable(awprot) && $stable(awlock) && $stable(awqos);
+                              && $stable(awprot) && $stable(awlock) && $stable(awqos)
+                              && $stable(awmmussidv) && $stable(awmmussid);
   endproperty
 
   property w_stable;
@@ -83,14 +96,35 @@ interface tb_axi_if (
     @(posedge clk) disable iff (!rst_n)
       arvalid |-> arlen <= 8'd7 && arsize == 3'd5 && arburst == 2'b01 && araddr[4:0] == '0
                   && {1'b0, araddr[7:5]} + {1'b0, arlen[2:0]} <= 4'd7
-                  && arcache == 4'b0011 && arprot == 3'b010 && !arlock && arqos == '0;
+                  && arcache == 4'b0011 && arprot[2:1] == 2'b01 && !arlock && arqos == '0;
   endproperty
 
   property aw_attributes;
     @(posedge clk) disable iff (!rst_n)
       awvalid |-> awlen <= 8'd7 && awsize == 3'd5 && awburst == 2'b01 && awaddr[4:0] == '0
                   && {1'b0, awaddr[7:5]} + {1'b0, awlen[2:0]} <= 4'd7
-                  && awcache == 4'b0011 && awprot == 3'b010 && !awlock && awqos == '0;
+                  && awcache == 4'b0011 && awprot[2:1] == 2'b01 && !awlock && awqos == '0;
+  endproperty
+
+  // every request carries the space and privilege of the queue it serves
+  property ar_space_match;
+    @(posedge clk) disable iff (!rst_n)
+      arvalid && ar_space_known |-> armmussidv == ar_space.valid && armmussid == ar_space.pasid
+                                    && arprot[0] == ar_space.priv;
+  endproperty
+
+  property aw_space_match;
+    @(posedge clk) disable iff (!rst_n)
+      awvalid && aw_space_known |-> awmmussidv == aw_space.valid && awmmussid == aw_space.pasid
+                                    && awprot[0] == aw_space.priv;
+  endproperty
+
+  property ar_untagged_zero;
+    @(posedge clk) disable iff (!rst_n) arvalid && !armmussidv |-> armmussid == '0;
+  endproperty
+
+  property aw_untagged_zero;
+    @(posedge clk) disable iff (!rst_n) awvalid && !awmmussidv |-> awmmussid == '0;
   endproperty
 
   property controls_known;
@@ -122,6 +156,10 @@ interface tb_axi_if (
   a_b_stable: assert property (b_stable);
   a_ar_attributes: assert property (ar_attributes);
   a_aw_attributes: assert property (aw_attributes);
+  a_ar_space_match: assert property (ar_space_match);
+  a_aw_space_match: assert property (aw_space_match);
+  a_ar_untagged_zero: assert property (ar_untagged_zero);
+  a_aw_untagged_zero: assert property (aw_untagged_zero);
   a_controls_known: assert property (controls_known);
   a_ready_held: assert property (ready_held);
   a_quiet_in_reset: assert property (quiet_in_reset);

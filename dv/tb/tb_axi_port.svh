@@ -8,6 +8,14 @@ typedef struct {
   int              resp;
   bit [DATA_W-1:0] data[MAX_BURST_BEATS];
   bit [STRB_W-1:0] strb[MAX_BURST_BEATS];
+  // address space, privilege, translation and owning job (tb_memory regions)
+  int              space;
+  bit              priv;
+  longint unsigned phys;
+  int              fault;
+  longint unsigned ready;
+  int              owner;
+  bit              failed;
 } tb_burst_t;
 
 typedef struct {
@@ -42,11 +50,18 @@ class tb_b_listener;
   virtual function void read_beat(int instance_id, int id, longint unsigned addr, int resp,
                                   bit last, longint unsigned cycle);
   endfunction
+
+  // once a burst gets an error response: the first error beat of a read,
+  // the response of a write
+  virtual function void burst_failed(int instance_id, tb_burst_t burst, bit writing,
+                                     longint unsigned cycle);
+  endfunction
 endclass
 
 class tb_axi_port;
   virtual tb_axi_if vif;
   tb_memory mem;
+  tb_iommu iommu;
   int instance_id;
   tb_b_listener listeners[$];
 
@@ -84,9 +99,10 @@ class tb_axi_port;
   int last_rid = -1;
   bit last_rlast = 1;
 
-  function new(virtual tb_axi_if vif, tb_memory mem, int instance_id);
+  function new(virtual tb_axi_if vif, tb_memory mem, tb_iommu iommu, int instance_id);
     this.vif = vif;
     this.mem = mem;
+    this.iommu = iommu;
     this.instance_id = instance_id;
   endfunction
 
@@ -152,6 +168,10 @@ class tb_axi_port;
     vif.bvalid = 1'b0;
     vif.bid = '0;
     vif.bresp = '0;
+    vif.ar_space_known = 1'b0;
+    vif.ar_space = '0;
+    vif.aw_space_known = 1'b0;
+    vif.aw_space = '0;
   endfunction
 
   task run();
@@ -226,13 +246,19 @@ class tb_axi_port;
         index = find(reads, r_serial);
       end
       if (index >= 0 && chance(r_valid_pct)) begin
-        beat_addr = reads[index].addr + 64'(BEAT_BYTES * reads[index].beat);
+        beat_addr = reads[index].phys + 64'(BEAT_BYTES * reads[index].beat);
         r_offered = 1;
         r_serial = reads[index].serial;
         vif.rvalid = 1'b1;
         vif.rid = AXI_ID_W'(reads[index].id);
-        vif.rresp = 2'(mem.response(instance_id, 0, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1));
-        vif.rdata = vif.rresp == 2'd3 ? '0 : mem.read_beat(beat_addr >> 5);
+        if (reads[index].fault != 0) begin
+          vif.rresp = 2'(reads[index].fault);
+          vif.rdata = '0;
+        end else begin
+          vif.rresp = 2'(mem.response(instance_id, 0, beat_addr,
+                                      beat_addr + 64'(BEAT_BYTES) - 1));
+          vif.rdata = vif.rresp == 2'd3 ? '0 : mem.read_beat(beat_addr >> 5);
+        end
         vif.rlast = reads[index].beat == reads[index].len;
       end else begin
         vif.rvalid = 1'b0;
@@ -264,6 +290,42 @@ class tb_axi_port;
     end
   endfunction
 
+  // every burst is translated in the space that its request carries
+  function void translate(ref tb_burst_t burst, input bit writing);
+    int walk;
+    burst.space = writing ? tb_iommu::space_of(vif.awmmussidv, int'(vif.awmmussid))
+                          : tb_iommu::space_of(vif.armmussidv, int'(vif.armmussid));
+    burst.priv = writing ? vif.awprot[0] : vif.arprot[0];
+    burst.fault = iommu.translate(burst.space, burst.addr, writing, cycle, burst.phys, walk);
+    burst.ready = cycle + 64'(walk);
+    burst.owner = mem.owner_of(instance_id, burst.addr, writing, burst.space, burst.priv);
+    burst.failed = 0;
+  endfunction
+
+  // space the offered request must carry, for the assertions of the interface
+  function void expect_spaces();
+    bit known;
+    pasid_t expected;
+    known = 0;
+    expected = '0;
+    if (vif.arvalid === 1'b1) begin
+      mem.space_expected(instance_id, 64'(vif.araddr), 0,
+                         tb_iommu::space_of(vif.armmussidv, int'(vif.armmussid)), vif.arprot[0],
+                         known, expected);
+    end
+    vif.ar_space_known = known;
+    vif.ar_space = expected;
+    known = 0;
+    expected = '0;
+    if (vif.awvalid === 1'b1) begin
+      mem.space_expected(instance_id, 64'(vif.awaddr), 1,
+                         tb_iommu::space_of(vif.awmmussidv, int'(vif.awmmussid)), vif.awprot[0],
+                         known, expected);
+    end
+    vif.aw_space_known = known;
+    vif.aw_space = expected;
+  endfunction
+
   function void accept_ar();
     tb_burst_t burst;
     burst.serial = ++serial;
@@ -271,10 +333,12 @@ class tb_axi_port;
     burst.addr = 64'(vif.araddr);
     burst.len = int'(vif.arlen);
     burst.beat = 0;
-    burst.due = cycle + 64'(latency());
+    translate(burst, 0);
+    burst.due = burst.ready + 64'(latency());
     check_request("AR", burst.id, burst.addr, burst.len);
     for (int i = 0; i <= burst.len && i < MAX_BURST_BEATS; i++) begin
-      if (!mem.read_allowed(instance_id, burst.addr + 64'(BEAT_BYTES * i))) begin
+      if (!mem.read_allowed(instance_id, burst.addr + 64'(BEAT_BYTES * i), burst.space,
+                            burst.priv)) begin
         tb_report::error($sformatf("%s read of beat 0x%0h (id %0d) outside every region",
                                    tag(), burst.addr + 64'(BEAT_BYTES * i), burst.id));
       end
@@ -302,6 +366,7 @@ class tb_axi_port;
     burst.addr = 64'(vif.awaddr);
     burst.len = int'(vif.awlen);
     burst.beat = 0;
+    translate(burst, 1);
     check_request("AW", burst.id, burst.addr, burst.len);
     writes.push_back(burst);
     wr_out_total++;
@@ -346,7 +411,8 @@ class tb_axi_port;
           end
         end
         beat_addr = writes[index].addr + 64'(BEAT_BYTES * writes[index].beat);
-        if (!mem.write_allowed(instance_id, beat_addr, beat.strb)) begin
+        if (!mem.write_allowed(instance_id, beat_addr, beat.strb, writes[index].space,
+                               writes[index].priv)) begin
           tb_report::error($sformatf("%s write to beat 0x%0h strobes 0x%08h (id %0d) outside every region",
                                      tag(), beat_addr, beat.strb, writes[index].id));
         end
@@ -356,9 +422,14 @@ class tb_axi_port;
         tb_burst_t done;
         done = writes[index];
         writes.delete(index);
-        done.resp = mem.response(instance_id, 1, done.addr,
-                                 done.addr + 64'(BEAT_BYTES) * 64'(done.len + 1) - 1);
-        done.due = cycle + 64'(latency());
+        // data of a burst whose translation is pending is held until the walk ends
+        if (done.fault != 0) begin
+          done.resp = done.fault;
+        end else begin
+          done.resp = mem.response(instance_id, 1, done.phys,
+                                   done.phys + 64'(BEAT_BYTES) * 64'(done.len + 1) - 1);
+        end
+        done.due = (done.ready > cycle ? done.ready : cycle) + 64'(latency());
         answers.push_back(done);
         foreach (listeners[i]) begin
           listeners[i].burst_written(instance_id, done, cycle);
@@ -370,6 +441,7 @@ class tb_axi_port;
   function void sample();
     int index;
     int records;
+    expect_spaces();
     if (vif.arvalid === 1'b1 && vif.arready) begin
       accept_ar();
     end
@@ -401,6 +473,13 @@ class tb_axi_port;
       end
       if (vif.rresp[1]) begin
         tb_coverage::get().event_cg.sample(COV_READ_ERROR);
+        if (!reads[index].failed) begin
+          reads[index].failed = 1;
+          reads[index].resp = int'(vif.rresp);
+          foreach (listeners[i]) begin
+            listeners[i].burst_failed(instance_id, reads[index], 0, cycle);
+          end
+        end
       end
       last_rid = int'(vif.rid);
       last_rlast = vif.rlast;
@@ -431,7 +510,11 @@ class tb_axi_port;
       end
       if (done.resp == 0) begin
         for (int i = 0; i <= done.len; i++) begin
-          mem.write_beat((done.addr >> 5) + 64'(i), done.data[i], done.strb[i]);
+          mem.write_beat((done.phys >> 5) + 64'(i), done.data[i], done.strb[i]);
+        end
+      end else begin
+        foreach (listeners[i]) begin
+          listeners[i].burst_failed(instance_id, done, 1, cycle);
         end
       end
       records = 0;

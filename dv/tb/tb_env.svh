@@ -3,6 +3,7 @@ class tb_env;
 
   tb_memory mem;
   tb_scoreboard sb;
+  tb_iommu iommu[INSTANCES];
   tb_axi_port port[INSTANCES];
   tb_apb_driver apb[INSTANCES];
   tb_host host[INSTANCES];
@@ -15,9 +16,14 @@ class tb_env;
     sb = new(mem);
     ctl[0] = ctl0;
     ctl[1] = ctl1;
-    port[0] = new(axi0, mem, 0);
-    port[1] = new(axi1, mem, 1);
     for (int i = 0; i < INSTANCES; i++) begin
+      iommu[i] = new(i, mem);
+      sb.iommu[i] = iommu[i];
+    end
+    port[0] = new(axi0, mem, iommu[0], 0);
+    port[1] = new(axi1, mem, iommu[1], 1);
+    for (int i = 0; i < INSTANCES; i++) begin
+      port[i].listeners.push_back(sb);
       apb[i] = new(ctl[i]);
       host[i] = new(i, apb[i], mem, sb, port[i]);
       irq[i] = new(i, host[i]);

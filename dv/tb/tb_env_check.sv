@@ -28,6 +28,8 @@ package tb_check_pkg;
       vif.arcache = 4'b0011;
       vif.arprot = 3'b010;
       vif.arqos = '0;
+      vif.armmussidv = 1'b0;
+      vif.armmussid = '0;
       vif.awvalid = 1'b0;
       vif.awid = '0;
       vif.awaddr = '0;
@@ -38,6 +40,8 @@ package tb_check_pkg;
       vif.awcache = 4'b0011;
       vif.awprot = 3'b010;
       vif.awqos = '0;
+      vif.awmmussidv = 1'b0;
+      vif.awmmussid = '0;
       vif.wvalid = 1'b0;
       vif.wdata = '0;
       vif.wstrb = '0;
@@ -182,6 +186,7 @@ module tb_env_check;
   end
 
   tb_memory mem;
+  tb_iommu iommu;
   tb_axi_port port;
   tb_apb_driver apb;
   tb_axi_manager manager;
@@ -422,7 +427,8 @@ module tb_env_check;
   initial begin
     ctl.rst_n = 1'b0;
     mem = new();
-    port = new(axi, mem, 0);
+    iommu = new(0, mem);
+    port = new(axi, mem, iommu, 0);
     apb = new(ctl);
     manager = new(axi);
     apb.drive_idle();

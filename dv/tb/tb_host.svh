@@ -1,10 +1,20 @@
 class tb_host;
+  // I/O addresses of every PASID space start here
+  localparam longint unsigned SPACE_BASE = 64'h0000_7000_0000_0000;
+
   int instance_id;
   tb_apb_driver apb;
   tb_memory mem;
+  tb_iommu iommu;
   tb_scoreboard sb;
   tb_axi_port port;
   virtual tb_ctl_if vif;
+
+  // space and privilege of each queue, as its PASID register holds them
+  int queue_space[NUM_QUEUES];
+  bit queue_priv[NUM_QUEUES];
+  longint unsigned space_next[int];
+  longint unsigned evicted[int][longint unsigned];
 
   longint unsigned heap_base;
   longint unsigned heap_next;
@@ -35,9 +45,13 @@ class tb_host;
     this.mem = mem;
     this.sb = sb;
     this.port = port;
+    this.iommu = port.iommu;
     this.vif = apb.vif;
     heap_base = 64'(instance_id + 1) << 40;
     heap_next = heap_base;
+    foreach (queue_space[q]) begin
+      queue_space[q] = -1;
+    end
   endfunction
 
   function longint unsigned cycle();
@@ -53,6 +67,70 @@ class tb_host;
     addr = (heap_next + align - 1) / align * align;
     heap_next = addr + size;
     return addr;
+  endfunction
+
+  // I/O address of size bytes in a space. A PASID space, or the untagged one
+  // once it is no longer passed through, gets whole pages of its own, each
+  // backed by a fresh physical page, so that unmapping one page of a buffer
+  // never touches another buffer.
+  function longint unsigned alloc_in(int space, longint unsigned size,
+                                     longint unsigned align = 32);
+    longint unsigned addr;
+    if (space < 0 && iommu.pass_through) begin
+      return alloc(size, align);
+    end
+    if (!space_next.exists(space)) begin
+      space_next[space] = SPACE_BASE;
+    end
+    addr = (space_next[space] + 4095) / 4096 * 4096;
+    addr = (addr + align - 1) / align * align;
+    space_next[space] = addr + size;
+    back(space, addr, size);
+    return addr;
+  endfunction
+
+  // maps every page of the range that has no entry yet to a fresh physical page
+  function void back(int space, longint unsigned iova, longint unsigned size);
+    longint unsigned phys;
+    if (size == 0) begin
+      return;
+    end
+    for (longint unsigned page = iova >> 12; page <= (iova + size - 1) >> 12; page++) begin
+      if (!iommu.lookup(space, page << 12, 0, phys, 1)) begin
+        iommu.map(space, page << 12, alloc(4096, 4096));
+      end
+    end
+  endfunction
+
+  // Takes the page that holds addr out of the space's table, as the kernel
+  // does when it moves the page out; remap_at puts the same frame back.
+  function void unmap_at(int space, longint unsigned addr);
+    longint unsigned phys;
+    longint unsigned page;
+    page = addr & ~64'hFFF;
+    if (iommu.lookup(space, page, 0, phys, 1)) begin
+      evicted[space][page] = phys;
+    end
+    iommu.unmap(space, page);
+  endfunction
+
+  function void remap_at(int space, longint unsigned addr, bit readable = 1, bit writable = 1);
+    longint unsigned page;
+    page = addr & ~64'hFFF;
+    if (evicted.exists(space) && evicted[space].exists(page)) begin
+      iommu.map(space, page, evicted[space][page], 1, readable, writable);
+      evicted[space].delete(page);
+    end else begin
+      tb_report::error($sformatf("%s: page 0x%0h of space %0d was not unmapped by the host",
+                                 tag(), page, space));
+    end
+  endfunction
+
+  // physical address of an I/O address of a space, for tests that look behind
+  // the IOMMU; all ones where the page is not mapped
+  function longint unsigned phys_of(int space, longint unsigned iova);
+    longint unsigned phys;
+    return iommu.lookup(space, iova, 0, phys, 1) ? phys : '1;
   endfunction
 
   function int next_tag();
@@ -96,19 +174,31 @@ class tb_host;
     read_reg(queue_reg(q, Q_STATUS), status);
   endtask
 
+  // Binds a queue to a PASID, or leaves it untagged with enable 0. Call it
+  // before setup_queue, which places the rings in the queue's space.
+  task setup_queue_pasid(int q, int pasid, bit priv, bit enable = 1, bit expect_error = 0);
+    bit [31:0] value;
+    value = {enable, priv, 10'b0, 20'(pasid)};
+    write_reg(queue_reg(q, Q_PASID), value, expect_error);
+    if (!expect_error) begin
+      queue_space[q] = enable ? int'(20'(pasid)) : -1;
+      queue_priv[q] = priv;
+    end
+  endtask
+
   task setup_queue(int q, int sq_log2, int cq_log2, int weight = 1, int irq_count = 0,
                    int irq_time = 0, bit enable = 1);
     sq_entries[q] = 1 << sq_log2;
     cq_entries[q] = 1 << cq_log2;
-    sq_base[q] = alloc(64'(32 * sq_entries[q]), 4096);
-    cq_base[q] = alloc(64'(16 * cq_entries[q]), 4096);
-    mem.fill(sq_base[q], 32 * sq_entries[q], 8'h00);
+    sq_base[q] = alloc_in(queue_space[q], 64'(32 * sq_entries[q]), 4096);
+    cq_base[q] = alloc_in(queue_space[q], 64'(16 * cq_entries[q]), 4096);
+    iommu.fill(queue_space[q], sq_base[q], 32 * sq_entries[q], 8'h00);
     mem.remove_region(sq_region[q]);
     mem.remove_region(cq_region[q]);
     sq_region[q] = mem.add_region(instance_id, sq_base[q], 64'(32 * sq_entries[q]), 1, 0,
-                                  $sformatf("sq%0d", q));
+                                  $sformatf("sq%0d", q), queue_space[q], queue_priv[q]);
     cq_region[q] = mem.add_region(instance_id, cq_base[q], 64'(16 * cq_entries[q]), 0, 1,
-                                  $sformatf("cq%0d", q));
+                                  $sformatf("cq%0d", q), queue_space[q], queue_priv[q]);
     write_reg(queue_reg(q, Q_SQ_BASE_LO), sq_base[q][31:0]);
     write_reg(queue_reg(q, Q_SQ_BASE_HI), 32'(sq_base[q][47:32]));
     write_reg(queue_reg(q, Q_CQ_BASE_LO), cq_base[q][31:0]);
@@ -126,7 +216,7 @@ class tb_host;
   // the phase that the new pass expects
   task enable_queue(int q);
     halted = 0;
-    mem.fill(cq_base[q], 16 * cq_entries[q], 8'h00);
+    iommu.fill(queue_space[q], cq_base[q], 16 * cq_entries[q], 8'h00);
     sq_tail[q] = 0;
     sq_rung[q] = 0;
     cq_head[q] = 0;
@@ -165,12 +255,17 @@ class tb_host;
     if (halted) begin
       return;
     end
+    if (job.space != queue_space[q]) begin
+      tb_report::error($sformatf("%s: buffers of space %0d posted on queue %0d of space %0d",
+                                 tag(), job.space, q, queue_space[q]));
+    end
     job.instance_id = instance_id;
     job.queue_id = q;
     job.sq_index = sq_tail[q];
+    job.priv = queue_priv[q];
     slot = sq_base[q] + 64'(32 * sq_tail[q]);
     for (int i = 0; i < 32; i++) begin
-      mem.write_byte(slot + 64'(i), job.desc[8*i+:8]);
+      iommu.write_byte(queue_space[q], slot + 64'(i), job.desc[8*i+:8]);
     end
     register_regions(job);
     sb.expect_job(job);
@@ -188,10 +283,10 @@ class tb_host;
     source_length = job.compress() ? 64'(job.page_size()) : 64'(job.desc.length);
     destination_length = job.compress() ? 64'(job.desc.length) : 64'(job.page_size());
     job.region_source = mem.add_region(instance_id, 64'(job.desc.src_addr), source_length, 1, 0,
-                                       "source");
+                                       "source", job.space, job.priv, job.serial);
     job.region_destination = mem.add_region(instance_id, 64'(job.desc.dst_addr),
                                             destination_length, job.desc.verify, 1,
-                                            "destination");
+                                            "destination", job.space, job.priv, job.serial);
   endfunction
 
   task ring(int q);
@@ -214,10 +309,10 @@ class tb_host;
 
   function cpl_t slot_record(int q, int index);
     cpl_t record;
-    longint unsigned addr;
-    addr = cq_base[q] + 64'(16 * index);
+    byte unsigned data[];
+    iommu.read_bytes(queue_space[q], cq_base[q] + 64'(16 * index), 16, data);
     for (int i = 0; i < 16; i++) begin
-      record[8*i+:8] = mem.read_byte(addr + 64'(i));
+      record[8*i+:8] = data[i];
     end
     return record;
   endfunction
@@ -349,6 +444,8 @@ class tb_host;
       posted[q].delete();
       in_flight[q] = 0;
       cq_entries[q] = 0;
+      queue_space[q] = -1;
+      queue_priv[q] = 0;
     end
   endfunction
 

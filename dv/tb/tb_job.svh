@@ -1,9 +1,16 @@
 class tb_job;
+  static int serial_next;
+
   desc_t desc;
   int instance_id;
   int queue_id;
   int sq_index;
   string label;
+  int serial;
+
+  // address space of the queue it was posted on: PASID, or -1 untagged
+  int space = -1;
+  bit priv;
 
   // original page, and the stream a decompression reads
   byte unsigned page[];
@@ -21,6 +28,24 @@ class tb_job;
   bit may_vanish;
   bit check_untouched;
   bit any_stream;
+  longint unsigned forced_fault_addr = '1;
+
+  // translation faults predicted from the page tables when it was posted:
+  // the outcomes allowed and the fault address of each
+  bit fault_predicted;
+  bit accept_model;
+  bit accept_rd;
+  bit accept_wr;
+  longint unsigned rd_fault_addr;
+  longint unsigned wr_fault_addr;
+
+  // first burst of each kind seen to fail, in issue order
+  int rd_fail_serial;
+  longint unsigned rd_fail_addr;
+  int rd_fail_resp;
+  int wr_fail_serial;
+  longint unsigned wr_fail_addr;
+  int wr_fail_resp;
 
   // result
   bit done;
@@ -29,6 +54,10 @@ class tb_job;
   longint unsigned done_cycle;
   int region_source;
   int region_destination;
+
+  function new();
+    serial = ++serial_next;
+  endfunction
 
   function bit compress();
     return desc.opcode == OP_COMPRESS;

@@ -5,6 +5,9 @@ typedef struct {
   bit              readable;
   bit              writable;
   string           label;
+  int              space;
+  bit              priv;
+  int              owner;
 } tb_region_t;
 
 typedef struct {
@@ -79,14 +82,17 @@ class tb_memory;
     beats[index] = merged;
   endfunction
 
-  // regions the current jobs may touch, indexed by 4 KB page so that a check
-  // looks at a few candidates only
+  // Regions the current jobs and rings may touch, indexed by 4 KB page so that
+  // a check looks at a few candidates only. Addresses are those the engine
+  // issues, in the address space (PASID, or -1 untagged) and privilege of the
+  // owning queue, and owner is the serial of the job or 0 for a ring.
   function longint unsigned page_key(int instance_id, longint unsigned addr);
     return (64'(instance_id) << 48) | (addr >> 12);
   endfunction
 
   function int add_region(int instance_id, longint unsigned base, longint unsigned size,
-                          bit readable, bit writable, string label);
+                          bit readable, bit writable, string label, int space = -1,
+                          bit priv = 0, int owner = 0);
     tb_region_t region;
     region.instance_id = instance_id;
     region.base = base;
@@ -94,6 +100,9 @@ class tb_memory;
     region.readable = readable;
     region.writable = writable;
     region.label = label;
+    region.space = space;
+    region.priv = priv;
+    region.owner = owner;
     next_region++;
     regions[next_region] = region;
     for (longint unsigned page = base >> 12; page <= (base + size - 1) >> 12; page++) begin
@@ -137,8 +146,10 @@ class tb_memory;
 
   // whole: the range lies inside the region, otherwise it only touches it;
   // first and last must sit in one 4 KB page
-  function bit find_region(int instance_id, longint unsigned first, longint unsigned last,
-                           bit writing, bit whole);
+  // any_space: a region of any space and privilege will do
+  function int find_region(int instance_id, longint unsigned first, longint unsigned last,
+                           bit writing, bit whole, int space = -1, bit priv = 0,
+                           bit any_space = 0);
     longint unsigned key;
     tb_region_t region;
     key = page_key(instance_id, first);
@@ -148,24 +159,59 @@ class tb_memory;
     for (int i = 0; i < page_regions[key].size(); i++) begin
       region = regions[page_regions[key][i]];
       if ((writing ? region.writable : region.readable)
+          && (any_space || (region.space == space && region.priv == priv))
           && (whole ? first >= region.base && last < region.base + region.size
                     : last >= region.base && first < region.base + region.size)) begin
-        return 1;
+        return page_regions[key][i];
       end
     end
     return 0;
   endfunction
 
+  // owner of the region that a burst's first beat touches in its own space,
+  // -1 where there is none
+  function int owner_of(int instance_id, longint unsigned beat_addr, bit writing, int space,
+                        bit priv);
+    int handle;
+    handle = find_region(instance_id, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1, writing, 0,
+                         space, priv);
+    return handle == 0 ? -1 : regions[handle].owner;
+  endfunction
+
+  // Space and privilege a request must carry. A region of the request's own
+  // space decides, otherwise any region that holds the beat; known is 0 where
+  // no region holds it.
+  function void space_expected(int instance_id, longint unsigned beat_addr, bit writing,
+                               int space, bit priv, output bit known, output pasid_t expected);
+    int handle;
+    handle = find_region(instance_id, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1, writing, 0,
+                         space, priv);
+    if (handle == 0) begin
+      handle = find_region(instance_id, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1, writing, 0,
+                           space, priv, 1);
+    end
+    known = handle != 0;
+    expected = '0;
+    if (known) begin
+      expected.valid = regions[handle].space >= 0;
+      expected.priv = regions[handle].priv;
+      expected.pasid = regions[handle].space >= 0 ? PASID_W'(regions[handle].space) : '0;
+    end
+  endfunction
+
   // a read beat is allowed when it holds at least one byte of a readable region
-  function bit read_allowed(int instance_id, longint unsigned beat_addr);
+  function bit read_allowed(int instance_id, longint unsigned beat_addr, int space = -1,
+                            bit priv = 0);
     if (!check_regions) begin
       return 1;
     end
-    return find_region(instance_id, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1, 0, 0);
+    return find_region(instance_id, beat_addr, beat_addr + 64'(BEAT_BYTES) - 1, 0, 0, space,
+                       priv) != 0;
   endfunction
 
   // every strobed byte must lie in a writable region
-  function bit write_allowed(int instance_id, longint unsigned beat_addr, bit [STRB_W-1:0] strb);
+  function bit write_allowed(int instance_id, longint unsigned beat_addr, bit [STRB_W-1:0] strb,
+                             int space = -1, bit priv = 0);
     int first;
     int last;
     if (!check_regions || strb == '0) begin
@@ -180,12 +226,13 @@ class tb_memory;
         last = i;
       end
     end
-    if (find_region(instance_id, beat_addr + longint'(first), beat_addr + longint'(last), 1, 1)) begin
+    if (find_region(instance_id, beat_addr + longint'(first), beat_addr + longint'(last), 1, 1,
+                    space, priv) != 0) begin
       return 1;
     end
     for (int i = 0; i < STRB_W; i++) begin
-      if (strb[i] && !find_region(instance_id, beat_addr + longint'(i),
-                                  beat_addr + longint'(i), 1, 1)) begin
+      if (strb[i] && find_region(instance_id, beat_addr + longint'(i), beat_addr + longint'(i), 1,
+                                 1, space, priv) == 0) begin
         return 0;
       end
     end

@@ -42,6 +42,7 @@ package tb_pkg;
   localparam bit [11:0] Q_IRQ_COUNT = 12'h30;
   localparam bit [11:0] Q_IRQ_TIME = 12'h34;
   localparam bit [11:0] Q_IRQ_STATUS = 12'h38;
+  localparam bit [11:0] Q_PASID = 12'h3C;
 
   // queue STATUS bits
   localparam bit [31:0] QS_ENABLED = 32'h001;
@@ -64,6 +65,7 @@ package tb_pkg;
   `include "tb_coverage.svh"
   `include "tb_ref.svh"
   `include "tb_memory.svh"
+  `include "tb_iommu.svh"
   `include "tb_job.svh"
   `include "tb_axi_port.svh"
   `include "tb_apb_driver.svh"

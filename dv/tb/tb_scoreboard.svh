@@ -1,6 +1,8 @@
-class tb_scoreboard;
+class tb_scoreboard extends tb_b_listener;
   tb_memory mem;
+  tb_iommu iommu[2];
   tb_job pending[string];
+  tb_job by_serial[int];
   tb_job finished[$];
   int unsigned by_status[16];
   bit keep_finished = 1;
@@ -29,11 +31,15 @@ class tb_scoreboard;
     if (length > BUF_BYTES) begin
       length = BUF_BYTES;
     end
-    mem.read_bytes(64'(job.desc.src_addr), length, source);
+    read_space(job, 64'(job.desc.src_addr), length, source);
     ok = tb_ref::predict(job.desc, source, job.expected, job.expected_data);
     if (!ok) begin
       tb_report::error($sformatf("%s: the model refused the descriptor", job.describe()));
     end
+    predict_faults(job);
+    job.rd_fail_serial = 0;
+    job.wr_fail_serial = 0;
+    by_serial[job.serial] = job;
     name = key(job.instance_id, job.queue_id, job.sq_index, int'(job.desc.tag));
     if (pending.exists(name)) begin
       tb_report::error($sformatf("%s: index and tag already pending for %s", job.describe(),
@@ -48,8 +54,159 @@ class tb_scoreboard;
     if (pending.exists(name) && pending[name] == job) begin
       pending.delete(name);
     end
+    by_serial.delete(job.serial);
     mem.remove_region(job.region_source);
     mem.remove_region(job.region_destination);
+  endfunction
+
+  function void read_space(tb_job job, longint unsigned addr, int length,
+                           ref byte unsigned data[]);
+    iommu[job.instance_id].read_bytes(job.space, addr, length, data);
+  endfunction
+
+  virtual function void burst_failed(int instance_id, tb_burst_t burst, bit writing,
+                                     longint unsigned cycle);
+    tb_job job;
+    if (!by_serial.exists(burst.owner)) begin
+      return;
+    end
+    job = by_serial[burst.owner];
+    if (writing && (job.wr_fail_serial == 0 || burst.serial < job.wr_fail_serial)) begin
+      job.wr_fail_serial = burst.serial;
+      job.wr_fail_addr = burst.addr;
+      job.wr_fail_resp = burst.resp;
+    end
+    if (!writing && (job.rd_fail_serial == 0 || burst.serial < job.rd_fail_serial)) begin
+      job.rd_fail_serial = burst.serial;
+      job.rd_fail_addr = burst.addr;
+      job.rd_fail_resp = burst.resp;
+    end
+  endfunction
+
+  static function longint unsigned fault_at(longint unsigned start, longint unsigned hole);
+    longint unsigned first;
+    first = start & ~64'h1F;
+    return hole > first ? hole : first;
+  endfunction
+
+  // Outcomes allowed by the page tables as they stand when the job is posted.
+  // A hole in a part that the job surely reads or writes rules the model's
+  // record out. A hole only where the job may stop first (a decode error, an
+  // incompressible page) leaves it allowed.
+  function void predict_faults(tb_job job);
+    tb_iommu mmu;
+    status_e want;
+    longint unsigned source;
+    longint unsigned destination;
+    longint unsigned read_hole;
+    longint unsigned write_hole;
+    longint unsigned verify_hole;
+    int read_length;
+    int write_length;
+    bit read_sure;
+    bit write_sure;
+    job.fault_predicted = 0;
+    job.accept_model = 0;
+    job.accept_rd = 0;
+    job.accept_wr = 0;
+    if (tb_ref::desc_check(job.desc) != 0) begin
+      return;
+    end
+    mmu = iommu[job.instance_id];
+    want = status_e'(job.expected.status);
+    source = 64'(job.desc.src_addr);
+    destination = 64'(job.desc.dst_addr);
+    if (job.compress()) begin
+      read_length = job.page_size();
+      read_sure = 1;
+      write_length = want == ST_SUCCESS ? int'(job.expected.out_size)
+                   : want == ST_INCOMPRESSIBLE ? int'(job.desc.length) : 0;
+      write_sure = want == ST_SUCCESS;
+    end else begin
+      read_length = int'(job.desc.length);
+      read_sure = want inside {ST_SUCCESS, ST_CRC_ERR, ST_STREAM_CRC_ERR};
+      write_length = job.page_size();
+      write_sure = want == ST_SUCCESS;
+    end
+    read_hole = mmu.first_hole(job.space, source, 64'(read_length), 0);
+    write_hole = mmu.first_hole(job.space, destination, 64'(write_length), 1);
+    verify_hole = '1;
+    if (job.compress() && job.desc.verify && want == ST_SUCCESS) begin
+      verify_hole = mmu.first_hole(job.space, destination, 64'(job.expected.out_size), 0);
+    end
+    if (read_hole == '1 && write_hole == '1 && verify_hole == '1) begin
+      return;
+    end
+    job.fault_predicted = 1;
+    job.accept_model = (read_hole == '1 || !read_sure) && (write_hole == '1 || !write_sure);
+    if (read_hole != '1) begin
+      job.accept_rd = 1;
+      job.rd_fault_addr = fault_at(source, read_hole);
+    end
+    if (write_hole != '1) begin
+      job.accept_wr = 1;
+      job.wr_fault_addr = fault_at(destination, write_hole);
+    end
+    if (read_hole == '1 && write_hole == '1) begin
+      job.accept_model = 0;
+      job.accept_rd = 1;
+      job.rd_fault_addr = fault_at(destination, verify_hole);
+    end
+  endfunction
+
+  static function longint unsigned fault_address(cpl_t record);
+    return {16'h0, record.stream_crc[15:0], record.page_crc};
+  endfunction
+
+  // a fault record names the first burst of its kind that the memory failed
+  function void check_fault_record(tb_job job);
+    cpl_t got;
+    bit writing;
+    int serial;
+    longint unsigned seen;
+    int resp;
+    got = job.record;
+    writing = got.status == ST_WR_ERR;
+    serial = writing ? job.wr_fail_serial : job.rd_fail_serial;
+    seen = writing ? job.wr_fail_addr : job.rd_fail_addr;
+    resp = writing ? job.wr_fail_resp : job.rd_fail_resp;
+    if (got.out_size != 0 || got.stream_crc[31:16] != 0) begin
+      fail(job, $sformatf("status %0d carries size %0d and record bits 127:112 0x%04h",
+                          got.status, got.out_size, got.stream_crc[31:16]));
+    end
+    if (serial == 0) begin
+      fail(job, $sformatf("status %0d, but no %s burst of the job got an error response",
+                          got.status, writing ? "write" : "read"));
+    end else if (fault_address(got) != seen || int'(got.detail) != resp) begin
+      fail(job, $sformatf("fault address 0x%0h response %0d, first failing burst 0x%0h response %0d",
+                          fault_address(got), got.detail, seen, resp));
+    end
+    if (job.forced_fault_addr != '1 && fault_address(got) != job.forced_fault_addr) begin
+      fail(job, $sformatf("fault address 0x%0h, expected 0x%0h", fault_address(got),
+                          job.forced_fault_addr));
+    end
+  endfunction
+
+  // the record of a job that meets a hole in its page tables
+  function bit check_predicted_fault(tb_job job);
+    cpl_t got;
+    longint unsigned want;
+    got = job.record;
+    if ((got.status == ST_RD_ERR && job.accept_rd) || (got.status == ST_WR_ERR && job.accept_wr)) begin
+      want = got.status == ST_RD_ERR ? job.rd_fault_addr : job.wr_fault_addr;
+      if (fault_address(got) != want || !(got.detail inside {4'd2, 4'd3})) begin
+        fail(job, $sformatf("status %0d detail %0d fault address 0x%0h, model 0x%0h",
+                            got.status, got.detail, fault_address(got), want));
+      end
+      return 1;
+    end
+    if (!job.accept_model) begin
+      fail(job, $sformatf("status %0d detail %0d; the page tables allow %s%s", got.status,
+                          got.detail, job.accept_rd ? "RD_ERR " : "",
+                          job.accept_wr ? "WR_ERR" : ""));
+      return 1;
+    end
+    return 0;
   endfunction
 
   static function bit [63:0] word_at(const ref byte unsigned data[], input int offset);
@@ -72,6 +229,7 @@ class tb_scoreboard;
     end
     job = pending[name];
     pending.delete(name);
+    by_serial.delete(job.serial);
     tb_coverage::get().record_cg.sample(int'(job.desc.opcode), int'(record.status),
                                         int'(record.detail), job.desc.page_16k,
                                         job.desc.word_mode, job.desc.verify);
@@ -95,6 +253,9 @@ class tb_scoreboard;
     if (got.rsvd != '0) begin
       fail(job, $sformatf("reserved record bits 0x%03h", got.rsvd));
     end
+    if (got.status == ST_RD_ERR || got.status == ST_WR_ERR) begin
+      check_fault_record(job);
+    end
 
     // injected faults and aborts
     if (job.allow_aborted && got.status == ST_ABORTED) begin
@@ -115,6 +276,9 @@ class tb_scoreboard;
       end else begin
         check_zero_fields(job);
       end
+      return;
+    end
+    if (job.fault_predicted && check_predicted_fault(job)) begin
       return;
     end
     if (job.any_stream) begin
@@ -142,7 +306,7 @@ class tb_scoreboard;
     byte unsigned decoded[];
     int produced;
     int first;
-    mem.read_bytes(64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    read_space(job, 64'(job.desc.dst_addr), int'(job.record.out_size), written);
     first = -1;
     for (int i = 0; i < written.size() && i < job.expected_data.size(); i++) begin
       if (written[i] != job.expected_data[i]) begin
@@ -172,7 +336,7 @@ class tb_scoreboard;
                           job.desc.length));
       return;
     end
-    mem.read_bytes(64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    read_space(job, 64'(job.desc.dst_addr), int'(job.record.out_size), written);
     produced = tb_ref::lz4_decompress(written, job.page_size(), decoded);
     if (produced != job.page_size() || decoded != job.page) begin
       fail(job, $sformatf("the lz4 library decodes the output to %0d bytes that differ from the page",
@@ -186,8 +350,12 @@ class tb_scoreboard;
     end
   endfunction
 
+  // the CRC fields of RD_ERR and WR_ERR carry the fault address instead
   function void check_zero_fields(tb_job job);
-    if (job.record.out_size != 0 || job.record.page_crc != 0 || job.record.stream_crc != 0) begin
+    bit fault;
+    fault = job.record.status inside {ST_RD_ERR, ST_WR_ERR};
+    if (job.record.out_size != 0
+        || (!fault && (job.record.page_crc != 0 || job.record.stream_crc != 0))) begin
       fail(job, $sformatf("status %0d carries size %0d crc %08h/%08h", job.record.status,
                           job.record.out_size, job.record.page_crc, job.record.stream_crc));
     end
@@ -202,7 +370,7 @@ class tb_scoreboard;
       ST_SUCCESS: begin
         if (job.compress()) begin
           size = int'(job.record.out_size);
-          mem.read_bytes(64'(job.desc.dst_addr), size, written);
+          read_space(job, 64'(job.desc.dst_addr), size, written);
           if (written != job.expected_data) begin
             fail(job, "compressed bytes differ from the model's");
           end
@@ -218,7 +386,7 @@ class tb_scoreboard;
             fail(job, "page CRC differs from zlib's");
           end
         end else begin
-          mem.read_bytes(64'(job.desc.dst_addr), job.page_size(), written);
+          read_space(job, 64'(job.desc.dst_addr), job.page_size(), written);
           if (written != job.expected_data) begin
             fail(job, "decompressed page differs from the model's");
           end
@@ -248,7 +416,7 @@ class tb_scoreboard;
       end
     endcase
     if (job.check_untouched && job.record.status == ST_PATTERN) begin
-      mem.read_bytes(64'(job.desc.dst_addr), int'(job.desc.length), written);
+      read_space(job, 64'(job.desc.dst_addr), int'(job.desc.length), written);
       foreach (written[i]) begin
         if (written[i] != CANARY) begin
           fail(job, $sformatf("destination byte %0d written", i));

@@ -47,8 +47,13 @@ class tb_test;
     return -1;
   endfunction
 
+  // Buffers lie in the address space (PASID, or -1 untagged) of the queue the
+  // job will be posted on. A source or destination I/O address may be given
+  // (all ones: allocate), and its pages are then backed where unmapped.
   function tb_job new_compress(int inst, const ref byte unsigned page[], input int word_mode,
-                               int limit = -1, bit verify = 0, int offset = -1);
+                               int limit = -1, bit verify = 0, int offset = -1,
+                               int space = -1, longint unsigned source_at = '1,
+                               longint unsigned destination_at = '1);
     tb_job job;
     tb_host host;
     longint unsigned source;
@@ -60,11 +65,22 @@ class tb_test;
     if (offset < 0) begin
       offset = $urandom_range(31, 0);
     end
-    source = host.alloc(64'(page.size()), 64'(page.size()));
-    env.mem.write_bytes(source, page);
-    destination = host.alloc(64'(limit + 64), 32) + 64'(offset);
-    env.mem.fill(destination, limit, CANARY);
+    if (source_at != '1) begin
+      source = source_at;
+      host.back(space, source, 64'(page.size()));
+    end else begin
+      source = host.alloc_in(space, 64'(page.size()), 64'(page.size()));
+    end
+    env.iommu[inst].write_bytes(space, source, page);
+    if (destination_at != '1) begin
+      destination = destination_at;
+      host.back(space, destination, 64'(limit));
+    end else begin
+      destination = host.alloc_in(space, 64'(limit + 64), 32) + 64'(offset);
+    end
+    env.iommu[inst].fill(space, destination, limit, CANARY);
     job = new();
+    job.space = space;
     job.desc = tb_job::make_compress(source, destination, limit, word_mode != 0,
                                      page.size() == PAGE_16K, verify, host.next_tag());
     job.page = page;
@@ -78,7 +94,9 @@ class tb_test;
                                  const ref byte unsigned page[], input bit page_16k,
                                  bit stream_crc_valid = 1, int offset = -1,
                                  bit crcs_given = 0, int unsigned page_crc = 0,
-                                 int unsigned stream_crc = 0);
+                                 int unsigned stream_crc = 0, int space = -1,
+                                 longint unsigned source_at = '1,
+                                 longint unsigned destination_at = '1);
     tb_job job;
     tb_host host;
     longint unsigned source;
@@ -93,10 +111,21 @@ class tb_test;
       page_crc = page.size() > 0 ? tb_ref::crc32(page) : 0;
       stream_crc = tb_ref::crc32(stream);
     end
-    source = host.alloc(64'(stream.size() + 128), 64) + 64'(offset);
-    env.mem.write_bytes(source, stream);
-    destination = host.alloc(64'(page_size), 64'(page_size));
+    if (source_at != '1) begin
+      source = source_at;
+      host.back(space, source, 64'(stream.size()));
+    end else begin
+      source = host.alloc_in(space, 64'(stream.size() + 128), 64) + 64'(offset);
+    end
+    env.iommu[inst].write_bytes(space, source, stream);
+    if (destination_at != '1) begin
+      destination = destination_at;
+      host.back(space, destination, 64'(page_size));
+    end else begin
+      destination = host.alloc_in(space, 64'(page_size), 64'(page_size));
+    end
     job = new();
+    job.space = space;
     job.desc = tb_job::make_decompress(source, stream.size(), destination, page_16k, page_crc,
                                        stream_crc_valid, stream_crc, host.next_tag());
     job.page = page;
