@@ -84,7 +84,7 @@ class test_fill_reset extends test_fill_stop;
       env.host[0].write_reg(REG_WDOG_LIMIT, 0);
     end
     env.host[0].check_reg(REG_CTRL, 0);
-    env.host[0].check_reg(REG_STATUS, 1);
+    env.host[0].check_reg(REG_STATUS, 32'h3);
     env.host[0].check_reg(REG_LANE_STATUS, 0);
     env.host[0].check_reg(queue_reg(BIG_QUEUE, Q_STATUS), 0);
     env.host[0].check_reg(queue_reg(BIG_QUEUE, Q_SQ_HEAD), 0);

@@ -20,7 +20,7 @@ class test_rand_init extends tb_test;
     check_known(0);
     check_known(1);
     for (int inst = 0; inst < 2; inst++) begin
-      env.host[inst].check_reg(REG_STATUS, 0, 32'hFFFF_FFFE);
+      env.host[inst].check_reg(REG_STATUS, 32'h2, 32'hFFFF_FFFE);
       env.host[inst].check_reg(queue_reg(0, Q_CQ_TAIL), 32'h1_0000);
       env.host[inst].setup_queue(0, 3, 3);
     end

@@ -7,10 +7,10 @@ class test_regs extends tb_test;
 
   task check_global_resets();
     host.check_reg(REG_ID, 32'h544D_4345);
-    host.check_reg(REG_VERSION, 32'h0001_0000);
-    host.check_reg(REG_CAPABILITY, 32'h0020_4410);
+    host.check_reg(REG_VERSION, 32'h0001_0100);
+    host.check_reg(REG_CAPABILITY, 32'h0120_4410);
     host.check_reg(REG_CTRL, 0);
-    host.check_reg(REG_STATUS, 0, 32'hFFFF_FFFE);
+    host.check_reg(REG_STATUS, 32'h2, 32'hFFFF_FFFE);
     host.check_reg(REG_WDOG_LIMIT, 0);
     host.check_reg(REG_LANE_CTRL, 0);
     host.check_reg(REG_LANE_STATUS, 0);
@@ -38,6 +38,7 @@ class test_regs extends tb_test;
     host.check_reg(queue_reg(q, Q_IRQ_COUNT), 0);
     host.check_reg(queue_reg(q, Q_IRQ_TIME), 0);
     host.check_reg(queue_reg(q, Q_IRQ_STATUS), 0);
+    host.check_reg(queue_reg(q, Q_PASID), 0);
   endtask
 
   // a refused write must leave the register as it was
@@ -79,8 +80,8 @@ class test_regs extends tb_test;
 
   task check_unmapped();
     bit [11:0] holes[$];
-    holes = '{12'h028, 12'h02C, 12'h038, 12'h03C, 12'h04C, 12'h050, 12'h0FC, 12'h13C,
-              12'h17C, 12'h4FC, 12'h500, 12'h800, 12'hFFC};
+    holes = '{12'h028, 12'h02C, 12'h038, 12'h03C, 12'h04C, 12'h050, 12'h0FC, 12'h500,
+              12'h800, 12'hFFC};
     foreach (holes[i]) begin
       unmapped(holes[i]);
     end

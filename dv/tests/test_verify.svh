@@ -26,14 +26,16 @@ class test_verify extends tb_test;
     end
     run_jobs(0, jobs, 2, 1_000_000);
 
-    // the read-back fails, so the verify decompression ends RD_ERR
+    // the read-back fails on its first beat, so the job ends RD_ERR with the
+    // address of the verify pass's first burst
     void'(corpus_of_kind(CORPUS_STRUCTURE, PAGE_4K, page));
     job = new_compress(0, page, 0, -1, 1);
     base = 64'(job.desc.dst_addr);
     void'(env.mem.add_error(0, 0, base, base + 64'h20, 2));
     job.override_status = 1;
-    job.forced_status = ST_VERIFY_ERR;
-    job.forced_detail = int'(ST_RD_ERR);
+    job.forced_status = ST_RD_ERR;
+    job.forced_detail = 2;
+    job.forced_fault_addr = base & ~64'h1F;
     env.host[0].submit(0, job);
     env.host[0].wait_done(200_000);
     env.mem.clear_errors();
