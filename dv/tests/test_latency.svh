@@ -10,8 +10,11 @@ class record_clock extends tb_b_listener;
 endclass
 
 class test_latency extends tb_test;
-  function new(tb_env env);
-    super.new(env, "latency");
+  // the queue bound to a PASID, translation without walks
+  bit pasid_queues;
+
+  function new(tb_env env, string name = "latency");
+    super.new(env, name);
   endfunction
 
   virtual task run();
@@ -30,6 +33,9 @@ class test_latency extends tb_test;
     env.port[0].listeners.push_back(clock);
     bring_up();
     env.set_latency(80, 80);
+    if (pasid_queues) begin
+      env.host[0].setup_queue_pasid(0, 'h155, 1);
+    end
     env.host[0].setup_queue(0, 3, 3);
     env.host[0].poll_interval = 1;
 
@@ -44,7 +50,7 @@ class test_latency extends tb_test;
         continue;
       end
       used[kind] = 1;
-      job = new_decompress(0, stream, page, 0);
+      job = new_decompress(0, stream, page, 0, 1, -1, 0, 0, 0, pasid_queues ? 'h155 : -1);
       env.host[0].post(0, job);
       repeat (20) @(negedge env.ctl[0].clk);
       start = env.host[0].cycle();
@@ -66,4 +72,11 @@ class test_latency extends tb_test;
       tb_report::error($sformatf("decompression latency %0d cycles exceeds 700", worst));
     end
   endtask
+endclass
+
+class test_pasid_latency extends test_latency;
+  function new(tb_env env);
+    super.new(env, "pasid_latency");
+    pasid_queues = 1;
+  endfunction
 endclass

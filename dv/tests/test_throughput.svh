@@ -1,6 +1,13 @@
 class test_throughput extends tb_test;
-  function new(tb_env env);
-    super.new(env, "throughput");
+  // every queue bound to a PASID of its own, translation without walks
+  bit pasid_queues;
+
+  function new(tb_env env, string name = "throughput");
+    super.new(env, name);
+  endfunction
+
+  function int space_of(int q);
+    return pasid_queues ? 'h100 + q : -1;
   endfunction
 
   task measure(bit word_mode, int pages, real target, output real bytes_per_cycle,
@@ -11,7 +18,7 @@ class test_throughput extends tb_test;
     jobs.delete();
     for (int i = 0; i < pages; i++) begin
       void'(corpus_page(i, PAGE_4K, page));
-      jobs.push_back(new_compress(0, page, int'(word_mode)));
+      jobs.push_back(new_compress(0, page, int'(word_mode), -1, 0, -1, space_of(i % 4)));
     end
     env.port[0].clear_stats();
     first = env.host[0].cycle();
@@ -48,10 +55,20 @@ class test_throughput extends tb_test;
     env.set_latency(80, 80);
     env.sb.keep_finished = 0;
     for (int q = 0; q < 4; q++) begin
+      if (pasid_queues) begin
+        env.host[0].setup_queue_pasid(q, space_of(q), q % 2);
+      end
       env.host[0].setup_queue(q, 6, 6);
     end
     env.host[0].poll_interval = 16;
     measure(0, pages, 12.0, rate, jobs);
     measure(1, pages, 26.0, rate, jobs);
   endtask
+endclass
+
+class test_pasid_throughput extends test_throughput;
+  function new(tb_env env);
+    super.new(env, "pasid_throughput");
+    pasid_queues = 1;
+  endfunction
 endclass

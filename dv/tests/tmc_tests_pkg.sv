@@ -60,6 +60,8 @@ package tmc_tests_pkg;
   `include "test_lane_base.svh"
   `include "test_lane_mix.svh"
   `include "test_lane_stops.svh"
+  `include "test_pasid_spaces.svh"
+  `include "test_pasid_random.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -221,6 +223,22 @@ package tmc_tests_pkg;
       end
       "lane_stops": begin
         test_lane_stops test = new(env);
+        return test;
+      end
+      "pasid_spaces": begin
+        test_pasid_spaces test = new(env);
+        return test;
+      end
+      "pasid_random": begin
+        test_pasid_random test = new(env);
+        return test;
+      end
+      "pasid_throughput": begin
+        test_pasid_throughput test = new(env);
+        return test;
+      end
+      "pasid_latency": begin
+        test_pasid_latency test = new(env);
         return test;
       end
       default: return null;
