@@ -60,6 +60,8 @@ package tmc_tests_pkg;
   `include "test_lane_base.svh"
   `include "test_lane_mix.svh"
   `include "test_lane_stops.svh"
+  `include "test_pasid_regs.svh"
+  `include "test_axi_idle.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -221,6 +223,14 @@ package tmc_tests_pkg;
       end
       "lane_stops": begin
         test_lane_stops test = new(env);
+        return test;
+      end
+      "pasid_regs": begin
+        test_pasid_regs test = new(env);
+        return test;
+      end
+      "axi_idle": begin
+        test_axi_idle test = new(env);
         return test;
       end
       default: return null;
