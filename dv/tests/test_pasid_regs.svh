@@ -1,5 +1,4 @@
 class test_pasid_regs extends tb_test;
-  localparam bit [11:0] Q_PASID = 12'h3C;
   localparam bit [31:0] PASID_FIELDS = 32'hC00F_FFFF;
 
   tb_host host;
