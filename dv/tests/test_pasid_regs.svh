@@ -233,17 +233,20 @@ class test_pasid_regs extends tb_test;
     host.enable_engine();
   endtask
 
-  // the queue still runs with the value kept
+  // a queue bound after all this runs in its own space, privileged
   task clean_job();
     byte unsigned page[];
     bit [31:0] value;
     env.set_latency(20, 120);
-    write_pasid(8, 32'h0000_0888, 0, "disabled and idle");
+    host.setup_queue_pasid(8, 'h00888, 1);
     host.setup_queue(8, 3, 3);
     read_pasid(8, value);
+    if (value != 32'hC000_0888) begin
+      tb_report::error($sformatf("q 8 PASID reads 0x%08h, expected 0xC0000888", value));
+    end
     for (int i = 0; i < 3; i++) begin
       void'(corpus_page(40 + i, PAGE_4K, page));
-      host.post(8, new_compress(0, page, i % 2));
+      host.post(8, new_compress(0, page, i % 2, -1, i == 1, -1, 'h00888));
     end
     host.ring(8);
     host.wait_done(100_000);

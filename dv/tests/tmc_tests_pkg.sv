@@ -62,6 +62,7 @@ package tmc_tests_pkg;
   `include "test_lane_stops.svh"
   `include "test_pasid_regs.svh"
   `include "test_axi_idle.svh"
+  `include "test_pasid_faults.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -231,6 +232,10 @@ package tmc_tests_pkg;
       end
       "axi_idle": begin
         test_axi_idle test = new(env);
+        return test;
+      end
+      "pasid_faults": begin
+        test_pasid_faults test = new(env);
         return test;
       end
       default: return null;
