@@ -62,6 +62,9 @@ package tmc_tests_pkg;
   `include "test_lane_stops.svh"
   `include "test_pasid_spaces.svh"
   `include "test_pasid_random.svh"
+  `include "test_pasid_regs.svh"
+  `include "test_axi_idle.svh"
+  `include "test_pasid_faults.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -239,6 +242,18 @@ package tmc_tests_pkg;
       end
       "pasid_latency": begin
         test_pasid_latency test = new(env);
+        return test;
+      end
+      "pasid_regs": begin
+        test_pasid_regs test = new(env);
+        return test;
+      end
+      "axi_idle": begin
+        test_axi_idle test = new(env);
+        return test;
+      end
+      "pasid_faults": begin
+        test_pasid_faults test = new(env);
         return test;
       end
       default: return null;
