@@ -16,14 +16,16 @@ Module                 State
 =====================  ========================================================
 ``tmc_regs``           ``CTRL``, ``WDOG_LIMIT``, ``LANE_CTRL``
 ``tmc_queue_mgr``      per queue: bases, ring sizes, weight, interrupt limits,
-                       SQ tail and head, CQ head and tail, phase, free CQ
-                       credits, stop and outcome flags, halt cause
+                       PASID register, SQ tail and head, CQ head and tail,
+                       phase, free CQ credits, stop and outcome flags, halt
+                       cause
 ``tmc_qm_coalesce``    per queue: record count, timer, interrupt pending
 ``tmc_desc_fetch``     per queue: fetch index, descriptors in flight, prefetch
-                       head and count, slot classes; burst FIFO, request FIFO,
-                       prefetch RAM (64 x 256, 1R1W)
-``tmc_cpl_writer``     per queue: next slot, phase, failed flag; open burst;
-                       AW, W, record, sent and answer FIFOs
+                       head and count, slot classes; PASID of the issue
+                       stage; burst FIFO, request FIFO, prefetch RAM
+                       (64 x 256, 1R1W)
+``tmc_cpl_writer``     per queue: next slot, phase, failed flag; open burst
+                       and its PASID; AW, W, record, sent and answer FIFOs
 =====================  ========================================================
 
 All per-queue state is in flops. The only RAM is the prefetch RAM, behind
@@ -74,8 +76,12 @@ Register            Pulse
 These choices are made where the register table is silent:
 
 * ``LOG_POP`` reads as 0 without an error.
-* ``STATUS.IDLE`` is computed, not stored. It reads 1 after reset because
-  nothing is outstanding then.
+* ``STATUS.IDLE`` and ``STATUS.AXI_IDLE`` are computed, not stored. They
+  read 1 after reset because nothing is outstanding then. ``AXI_IDLE`` is
+  the top level's ``i_axi_idle``, which is high while neither AXI engine
+  holds an outstanding transaction and no request waits in a border
+  register. ``IDLE`` also needs ``tmc_sched`` idle and no descriptor read
+  in flight.
 * A queue ``CTRL`` read returns ENABLE in bit 0. DRAIN and ABORT read as 0.
 * Bits outside the defined fields are ignored on writes and read as 0. This
   includes ``SQ_BASE_LO[11:0]`` and every bit of ``RING_SIZE`` other than its
@@ -138,6 +144,26 @@ error and a completion write error of one queue are seen in the same cycle,
 the cause is 2. A ``CTRL`` write to a queue that completes its stop before
 the write is applied has no effect, and it is not refused.
 
+Address spaces
+~~~~~~~~~~~~~~
+
+The ``PASID`` register of a queue holds a 20-bit PASID, PRIV and ENABLE in
+flops. It is written under the same check as ``SQ_BASE_LO``, so a write is
+refused while the queue is enabled or busy. Busy covers a record write in
+flight, because the job table holds a job's slot until the writer releases
+it, and the writer releases a record only after its burst's write response.
+A queue that is draining, aborting or halting is still enabled. The
+register therefore cannot change while any request of the queue is queued
+or outstanding.
+
+``o_cfg_pasid[q]`` is driven from the flops as ``{ENABLE, PRIV, PASID}``,
+with the PASID forced to 0 while ENABLE is 0. That AND is the only logic
+between the flops and the port. ``tmc_sched`` copies the value into the job
+when it gives the job a lane. The fetcher and the writer select their
+queue's value themselves (see below). ``a_pasid_held`` checks that the
+register keeps its value in every cycle in which the queue is enabled or
+busy.
+
 Interrupt coalescing
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -176,7 +202,7 @@ Stage       Work
 ==========  =============================================================
 pick        burst length of every queue in parallel, round-robin over the
             queues with work, excluding those in the size and issue stages
-size        address of the burst
+size        address and PASID of the burst
 issue       reservation of slots and credits, push of the read request
             and the burst record, unless the queue has stopped meanwhile
 return      the beat from the read engine is registered
@@ -203,7 +229,11 @@ free credits can only grow, and the fetch index moves only on a discard,
 which stops the queue first. One queue can start a burst every third cycle,
 and different queues every cycle. At most four descriptor bursts are in flight,
 which keeps read ID 0 below the read engine's limit of eight. Reads of the
-descriptor rings are issued with job 0.
+descriptor rings are issued with job 0. The PASID of the picked queue is
+selected in the size stage, beside the ring base, and registered for the
+issue stage, so the 16-way select is not on the arbiter's path.
+``a_issue_pasid`` checks every issued request against its queue's
+register.
 
 The fetch index and the count of descriptors in flight move together. The
 issue stage adds the burst length to both. An accepted descriptor moves from
@@ -258,8 +288,8 @@ carries up to eight records in four beats.
 Stage       Work
 ==========  =================================================================
 input       completion registered
-slot        the queue's next slot and phase are read, the record and its beat
-            address are built, and the slot counter advances
+slot        the queue's next slot, phase and PASID are read, the record and its
+            beat address are built, and the slot counter advances
 pack        the record joins the open burst or starts a new one; beats go to
             the W FIFO, a closed burst goes to the AW FIFO and the sent FIFO
 response    a B response pops the oldest sent burst, which retires at once
@@ -323,7 +353,8 @@ record, and longer bursts would only deepen the W FIFO.
 ==================  ========  ============================================
 FIFO                Depth     Entry
 ==================  ========  ============================================
-AW                  2         job of the first record, address, length
+AW                  2         job of the first record, PASID, address,
+                              length, beat index 0
 W                   4         beat
 record              32        queue and job of every packed record
 sent                8         job of the first record, records minus 1
@@ -333,6 +364,12 @@ answer              8         sent entry and response, for bursts
 
 The record FIFO never fills, because each of its records holds one of the 32
 job slots until it retires.
+
+The staged record carries the PASID of its queue, and the open burst keeps
+the PASID of the record that opened it. A burst is issued with that PASID
+and its beat index set to 0. Since a burst never mixes queues, the PASID is
+that of every record in it. ``a_burst_pasid`` checks it against the queue's
+register when the burst enters the AW FIFO.
 
 Responses and retirement
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -390,6 +427,7 @@ Assertion                  Property
                            lands in the burst's next half
 ``a_half_beats``           an odd record joins a beat holding only its lower
                            half
+``a_burst_pasid``          a burst has the PASID of its queue
 ``a_b_expected``,          every response has a sent burst with the same job
 ``a_b_job``
 =========================  ==================================================
@@ -417,16 +455,36 @@ writer alone, and can space its offers. Its checks are written from
   never over a slot that software has not consumed;
 * after a failed burst, every later record of the queue is lost and
   ``CQ_TAIL`` stays at the failed record;
-* releases follow the record responses in order, one per record.
+* releases follow the record responses in order, one per record;
+* every descriptor read and record burst carries the PASID of its queue as
+  software wrote it, with the PASID read as 0 while ENABLE is 0, and every
+  record burst has a beat index of 0.
+
+Every queue that the testbench sets up gets a random ``PASID`` value unless
+the test gives one, so every test checks the PASID on its requests.
 
 ======================================  ======================================
 Test                                    Main checks
 ======================================  ======================================
 reset values                            every register of every queue; an
-                                        access in the first cycle after reset
+                                        access in the first cycle after reset,
+                                        including a ``PASID`` write and read
 access rules                            read-only, misaligned and unmapped
                                         addresses, strobes, refused values,
                                         RAS pulses and read-back
+PASID register                          taken while disabled and idle,
+                                        refused while enabled, busy,
+                                        draining, or waiting for a record's
+                                        write response; byte strobes,
+                                        reserved bits, ``o_cfg_pasid``
+PASID on requests                       four queues with different values,
+                                        one with ENABLE 0 and PRIV 1, slow
+                                        record responses so that bursts of
+                                        one queue wait while records of
+                                        others arrive
+global idle bits                        ``STATUS.IDLE`` and ``AXI_IDLE``
+                                        against their inputs and a
+                                        descriptor read in flight
 ring setup and enable                   pointers, phase, wrap of both rings
 doorbells racing fetches                tail written while a read is in flight
 CQ nearly full (DR-1)                   3 credits, three doorbells, no more
@@ -479,12 +537,13 @@ reset in mid-traffic                    reads in flight, first-cycle access,
 one-cycle reset                         a write whose setup phase is the only
                                         reset cycle is checked against the
                                         reset state (accepted base write,
-                                        refused ``CQ_HEAD``)
+                                        refused ``CQ_HEAD``, accepted
+                                        ``PASID`` of a queue that was busy)
 ======================================  ======================================
 
 The random phase runs 300 iterations unless ``+iterations=N`` is given. With
-the pipelined completion writer, the testbench passed in the simulator on
-seeds 1 to 6, on seed 11 with 2,000 iterations, and on seed 3 from a random
-two-state start of ``tmc_ctl``. It passed in Verilator on seeds 1 to 8. The
+the PASID register and paths, the testbench passed in the simulator on seeds
+1 to 6, on seed 11 with 2,000 iterations, and on seed 3 from a random
+two-state start of ``tmc_ctl``. It passed in Verilator on seed 1. The
 design's assertions were on in every run. Line and branch coverage were not
 measured.
