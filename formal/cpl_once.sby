@@ -2,6 +2,7 @@
 jobs prove
 writer prove
 follow prove
+pasid prove
 cover
 
 [options]
@@ -24,10 +25,14 @@ opt_clean
 select -assert-count 3 n:l_fifos n:l_jobs n:a_release_held
 select -assert-count 4 n:l_bursts n:l_records n:l_beat n:l_slots
 select -assert-count 4 n:l_copies n:l_follow n:a_one_record n:a_release_written
-jobs: chformal -remove n:l_bursts n:l_records n:l_beat n:l_slots n:l_copies n:l_follow n:a_one_record n:a_release_written
-writer: chformal -remove n:a_release_held n:l_copies n:l_follow n:a_one_record n:a_release_written
+select -assert-count 2 n:l_pasid n:a_burst_pasid
+jobs: chformal -remove n:l_bursts n:l_records n:l_beat n:l_slots n:l_copies n:l_follow n:a_one_record n:a_release_written n:l_pasid n:a_burst_pasid
+writer: chformal -remove n:a_release_held n:l_copies n:l_follow n:a_one_record n:a_release_written n:l_pasid n:a_burst_pasid
 writer: chformal -assert2assume n:l_fifos n:l_jobs
+follow: chformal -remove n:l_pasid n:a_burst_pasid
 follow: chformal -assert2assume n:l_fifos n:l_jobs n:a_release_held n:l_bursts n:l_records n:l_beat n:l_slots
+pasid: chformal -remove n:l_copies n:l_follow n:a_one_record n:a_release_written
+pasid: chformal -assert2assume n:l_fifos n:l_jobs n:a_release_held n:l_bursts n:l_records n:l_beat n:l_slots
 splitcells
 splitnets
 opt_clean

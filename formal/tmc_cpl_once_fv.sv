@@ -30,6 +30,7 @@ module tmc_cpl_once_fv
   logic      [           3:0] cq_log2       [NUM_QUEUES];
   logic      [RING_IDX_W-1:0] cq_tail       [NUM_QUEUES];
   logic      [NUM_QUEUES-1:0] cq_phase;
+  pasid_t                     cfg_pasid     [NUM_QUEUES];
   logic                       cpl_ready;
   logic                       release_valid;
   job_id_t                    release_job;
@@ -48,13 +49,34 @@ module tmc_cpl_once_fv
   logic                       b_valid;
   job_id_t                    b_job;
 
+  // Every queue has its own ring page, so that a burst address names its
+  // queue, and its own PASID, a free constant in the proof.
+  pasid_t queue_pasid[QUEUES];
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    queue_pasid <= queue_pasid;
+  end
+`else
+  always_comb begin
+    for (int q = 0; q < QUEUES; q++) begin
+      queue_pasid[q] = {1'b1, q[0], PASID_W'(32'h1_2345 * (q + 1))};
+    end
+  end
+`endif
+
   always_comb begin
     for (int q = 0; q < NUM_QUEUES; q++) begin
       q_restart[q] = (q < QUEUES) ? i_q_restart[q] : 1'b0;
-      cq_base[q]   = '0;
+      cq_base[q]   = (ADDR_W - 12)'(q);
       cq_log2[q]   = 4'd3;
+      cfg_pasid[q] = (q < QUEUES) ? queue_pasid[q] : '0;
     end
   end
+
+  function automatic pasid_t pasid_at(input logic [ADDR_W-1:0] addr);
+    return cfg_pasid[addr[12+:QUEUE_W]];
+  endfunction
 
   tmc_cpl_writer u_dut (
       .i_clk              (i_clk),
@@ -69,6 +91,7 @@ module tmc_cpl_once_fv
       .i_cq_log2          (cq_log2),
       .i_cq_tail          (cq_tail),
       .i_cq_phase         (cq_phase),
+      .i_cfg_pasid        (cfg_pasid),
       .o_publish_valid    (publish_valid),
       .o_publish_queue    (publish_queue),
       .o_cpl_err_valid    (cpl_err_valid),
@@ -603,6 +626,32 @@ module tmc_cpl_once_fv
     end
   end
 
+  // the staged record, the open burst and every burst waiting for AW carry
+  // the PASID of the queue their address belongs to
+  localparam int unsigned AW_DEPTH = 2;
+
+  wr_req_t aw_at[AW_DEPTH];
+  logic    lemma_pasid;
+  logic    burst_pasid;
+
+  always_comb begin
+    lemma_pasid = 1'b1;
+    if (staged_valid) begin
+      lemma_pasid &= u_dut.staged_r.pasid == pasid_at({u_dut.staged_r.beat_addr, BEAT_OFS_W'(0)});
+    end
+    if (open) begin
+      lemma_pasid &= u_dut.group_pasid_r == pasid_at({u_dut.group_addr_r, BEAT_OFS_W'(0)});
+    end
+    for (int i = 0; i < AW_DEPTH; i++) begin
+      aw_at[i] = u_dut.u_aw_fifo.slots_r[i];
+      if ({1'b0, 1'(i) - u_dut.u_aw_fifo.rd_ptr_r} < u_dut.u_aw_fifo.count_r) begin
+        lemma_pasid &= aw_at[i].pasid == pasid_at(aw_at[i].addr);
+      end
+    end
+  end
+
+  assign burst_pasid = !aw_valid || aw.pasid == pasid_at(aw.addr);
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 
@@ -672,8 +721,17 @@ module tmc_cpl_once_fv
   l_follow :
   assert property (@(posedge i_clk) !i_rst_n || lemma_follow);
 
+  l_pasid :
+  assert property (@(posedge i_clk) !i_rst_n || lemma_pasid);
+
+  a_burst_pasid :
+  assert property (@(posedge i_clk) !i_rst_n || burst_pasid);
+
   c_release :
   cover property (@(posedge i_clk) i_rst_n && release_pick);
+
+  c_pasid_burst :
+  cover property (@(posedge i_clk) i_rst_n && aw_valid && aw.pasid.valid && aw.addr[12]);
 `else
   a_one_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -708,6 +766,12 @@ module tmc_cpl_once_fv
 
   l_follow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_follow);
+
+  l_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lemma_pasid);
+
+  a_burst_pasid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) burst_pasid);
 `endif
 
 endmodule
