@@ -40,9 +40,11 @@ Port                 Dir   Type             Meaning
 ``o_err``            out   ``job_err_t``    job, status and detail
 ``o_done_valid``     out   1                the job has left the lane, one cycle
 ``o_done``           out   ``lane_done_t``  final result
-``o_rd_req_*``       out   ``rd_req_t``     read bursts, valid and ready
+``o_rd_req_*``       out   ``rd_req_t``     read bursts with the job's PASID, valid and
+                                            ready
 ``i_rd_beat_*``      in    ``rd_beat_t``    read data, never stalled
-``o_wr_aw_*``        out   ``wr_req_t``     write bursts, valid and ready
+``o_wr_aw_*``        out   ``wr_req_t``     write bursts with the job's PASID and the beat
+                                            index, valid and ready
 ``o_wr_w_*``         out   ``wr_beat_t``    write beats in burst order, valid and ready
 ``o_ecc_corr``       out   1                corrected page buffer word
 ``o_parity_err``     out   1                hash entry parity error
@@ -184,6 +186,35 @@ only once that burst has been accepted. A kill drops a preloaded beat whose
 burst was not yet offered, and clears the strobes of one whose burst is still
 being offered.
 
+Address space and fault address
+-------------------------------
+
+Each job brings its own PASID copy (``cjob_t.pasid``), which the lane keeps
+in the job's slot beside its job number. The read request register takes the
+copy of the slot it issues for, and the packer takes the copy of the job it
+starts with the job number, so every request of a job carries that job's
+PASID whatever the other slot holds. The copy passes unchanged, and the
+lane never looks at it.
+
+Every write burst carries ``beat_idx``, the number of 32-byte beats from the
+job's first output beat (the beat that holds ``dst_addr``) to the burst's
+first beat. The packer counts the beats of the bursts it has handed over in
+``aw_offset_r``, which also forms the burst address, and copies the count
+into a register of its own when it offers the burst, so that register drives
+the port alone. A job's output is at most 16 KB, so the index fits its 10
+bits.
+
+A job that ends ``RD_ERR`` reports the address of its first read burst whose
+data came back with an error response, in ``result[47:0]``. Reads of one
+lane return in the order they were issued, and every lane read is a whole
+256-byte burst from a page-aligned source. The beats of the job that came
+back before the failing burst are therefore its beat count with the low
+three bits cleared, and the lane keeps only that burst number (7 bits a
+slot), taken at the first error beat. The address is formed at the done
+report as ``src_addr`` with the burst number in bits 13:8. An error on any
+beat of a burst gives the burst's first address. The two jobs of a lane
+count their beats apart, so the fault of one never moves the other's.
+
 Results
 -------
 
@@ -195,13 +226,13 @@ Status               Size       ``result``                      When
 ``PATTERN``          0          the 64-bit word                 page classified
 ``INCOMPRESSIBLE``   0          ``{0, page CRC}``               whole page read
 ``ABORTED``          0          0                               stopped, drained
-``RD_ERR``           0          0                               drained
+``RD_ERR``           0          fault address                   drained
 ``ECC_ERR``          0          0                               drained
 ===================  =========  ==============================  ================
 
 Without an error or a stop, ``PATTERN`` takes precedence over
 ``INCOMPRESSIBLE``, which takes precedence over ``SUCCESS``. ``RD_ERR``
-carries the AXI response in ``detail``.
+carries the response of the first error beat in ``detail``.
 
 Errors and drain
 ----------------
@@ -267,6 +298,17 @@ reset in mid-traffic with a job offered in the first cycle after it, and
 ``INCOMPRESSIBLE`` with the full page CRC under a 150 to 400 cycle memory.
 The run fails if a length edge, a result kind or a stop was never produced.
 
+Every job has a PASID of its own, a quarter of them untagged, and the
+responders check the PASID of every read and write burst against the job's,
+the beat index of every write burst against both its address and the beats
+of the job's earlier bursts, and the fault address of every ``RD_ERR``
+against the first failing burst of the job. Four pairs of 4 KB jobs with
+different PASIDs share the lane with read errors on the first, a middle and
+the last burst of each, on every beat or on one beat of a burst, with
+``SLVERR`` or ``DECERR``, and with the younger job's failing bursts in flight
+beside the older job's. A 16 KB job fails on its last beat. The run fails if
+fewer than 11 read faults were checked or two PASIDs never shared the lane.
+
 Two file lists run the same testbench. ``tmc_clane_tb.f`` uses a stand-in
 finder that replays the model's sequences with random delays and stalls.
 ``tmc_clane_cmf_tb.f`` uses ``tmc_cmf`` and leaves out the two ECC cases,
@@ -319,6 +361,22 @@ Unit                 Cells    Slack (ps)   Worst path
 ``tmc_clane_fillq``  1,974    1,325        clock to the RAM wrapper, in a run
                                            that kept the wrapper as a box
 ===================  =======  ===========  ==========================================
+
+The lane and the packer were synthesized alone again with ``make
+synth-units`` after the PASID copy, the beat index and the fault address were
+added, with the 50 ps setup margin of the constraint file. The figures are
+the slack by the estimate after the margin. The same run on the RTL before
+the change is given beside them. The worst path of the lane stays inside
+``tmc_cmf``, and no register-to-port path of the lane is among its 200 worst
+endpoints.
+
+===================  =========  ==========  =========  ==========
+Unit                 Cells      Slack (ps)  Cells      Slack (ps)
+                     after      after       before     before
+===================  =========  ==========  =========  ==========
+``tmc_clane``        148,091    57          150,170    9
+``tmc_clane_pack``   30,698     48          30,299     10
+===================  =========  ==========  =========  ==========
 
 Port copies
 ~~~~~~~~~~~
