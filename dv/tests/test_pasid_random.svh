@@ -70,7 +70,11 @@ class test_pasid_random extends tb_test;
     if ($urandom_range(99, 0) >= 20) begin
       return;
     end
-    void'(tb_ref::predict(job.desc, job.compress() ? job.page : job.stream, want, data));
+    if (job.compress()) begin
+      void'(tb_ref::predict(job.desc, job.page, want, data));
+    end else begin
+      void'(tb_ref::predict(job.desc, job.stream, want, data));
+    end
     source = 64'(job.desc.src_addr);
     destination = 64'(job.desc.dst_addr);
     choice = $urandom_range(2, 0);
