@@ -63,6 +63,8 @@ package tmc_tests_pkg;
   `include "test_pasid_regs.svh"
   `include "test_axi_idle.svh"
   `include "test_pasid_faults.svh"
+  `include "test_pasid_rings.svh"
+  `include "test_pasid_share.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -236,6 +238,14 @@ package tmc_tests_pkg;
       end
       "pasid_faults": begin
         test_pasid_faults test = new(env);
+        return test;
+      end
+      "pasid_rings": begin
+        test_pasid_rings test = new(env);
+        return test;
+      end
+      "pasid_share": begin
+        test_pasid_share test = new(env);
         return test;
       end
       default: return null;
