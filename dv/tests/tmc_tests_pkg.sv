@@ -65,6 +65,7 @@ package tmc_tests_pkg;
   `include "test_pasid_faults.svh"
   `include "test_pasid_rings.svh"
   `include "test_pasid_share.svh"
+  `include "test_pasid_walk.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -246,6 +247,10 @@ package tmc_tests_pkg;
       end
       "pasid_share": begin
         test_pasid_share test = new(env);
+        return test;
+      end
+      "pasid_walk": begin
+        test_pasid_walk test = new(env);
         return test;
       end
       default: return null;
