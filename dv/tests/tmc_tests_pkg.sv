@@ -60,6 +60,14 @@ package tmc_tests_pkg;
   `include "test_lane_base.svh"
   `include "test_lane_mix.svh"
   `include "test_lane_stops.svh"
+  `include "test_pasid_spaces.svh"
+  `include "test_pasid_random.svh"
+  `include "test_pasid_regs.svh"
+  `include "test_axi_idle.svh"
+  `include "test_pasid_faults.svh"
+  `include "test_pasid_rings.svh"
+  `include "test_pasid_share.svh"
+  `include "test_pasid_walk.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -221,6 +229,46 @@ package tmc_tests_pkg;
       end
       "lane_stops": begin
         test_lane_stops test = new(env);
+        return test;
+      end
+      "pasid_spaces": begin
+        test_pasid_spaces test = new(env);
+        return test;
+      end
+      "pasid_random": begin
+        test_pasid_random test = new(env);
+        return test;
+      end
+      "pasid_throughput": begin
+        test_pasid_throughput test = new(env);
+        return test;
+      end
+      "pasid_latency": begin
+        test_pasid_latency test = new(env);
+        return test;
+      end
+      "pasid_regs": begin
+        test_pasid_regs test = new(env);
+        return test;
+      end
+      "axi_idle": begin
+        test_axi_idle test = new(env);
+        return test;
+      end
+      "pasid_faults": begin
+        test_pasid_faults test = new(env);
+        return test;
+      end
+      "pasid_rings": begin
+        test_pasid_rings test = new(env);
+        return test;
+      end
+      "pasid_share": begin
+        test_pasid_share test = new(env);
+        return test;
+      end
+      "pasid_walk": begin
+        test_pasid_walk test = new(env);
         return test;
       end
       default: return null;
