@@ -9,7 +9,8 @@ made, and the test that covers it, by its name in ``dv/tests.txt`` or
 review. Findings R3-1 to R3-5 come from a third review of two later changes,
 the completion writer that keeps several records of a queue in flight and the
 hash table insert that is written one cycle after its lookup. Its reviewers
-read only the requirements and the changed plan.
+read only the requirements and the changed plan. Findings PR-1 to PR-5 come
+from the review of the plan for PASID-tagged queues, made the same way.
 
 .. list-table::
    :header-rows: 1
@@ -191,3 +192,51 @@ read only the requirements and the changed plan.
        must not pass ``CQ_TAIL``. Accepting it would free the credit of a
        record that can still be lost.
      - ``ctl_unit``
+   * - PR-1
+     - A PASID queue's descriptor read waits in a shared IOMMU, the engine
+       is reset, an untagged queue's fetch reuses the read ID, and the old
+       data arrives first and is taken as that queue's descriptors.
+     - high
+     - ``STATUS.AXI_IDLE`` shows that no AXI transaction of the instance is
+       outstanding. Software resets the engine only after disabling its
+       queues and seeing the bit set, and the interface states this rule
+       and that the bit reads 1 from reset.
+     - ``top_axi_idle``, ``top_pasid_regs``
+   * - PR-2
+     - A record write stalls in the IOMMU on a fault whose page is in the
+       compressed tier, the kernel posts the decompression that serves it
+       to the same instance, and that job's record waits behind the stalled
+       one on the writer's single ID until every slot is full.
+     - high
+     - The engine requires the IOMMU to terminate a faulting request with
+       an error response for its stream, and the interface says why the
+       stall model is not supported.
+     - none in the product; the testbench IOMMU has no stall mode, and
+       ``top_pasid_faults`` covers the terminate model
+   * - PR-3
+     - A compression lane holds two jobs of different PASIDs on one read ID,
+       one waits on a fault, and the other times out behind it though none
+       of its pages faulted.
+     - medium
+     - With faults terminated, the wait is bounded by one table walk, which
+       is accepted. Each job keeps its own PASID and fault address in the
+       lane.
+     - ``top_pasid_share``, ``clane_unit``
+   * - PR-4
+     - A PASID queue's CQ page is unmapped, a record burst for two jobs gets
+       ``SLVERR``, and both records are lost though their data was written.
+     - medium
+     - The rings of a PASID queue must stay mapped and resident while it is
+       enabled. A ring fault is a software error with the handling of any
+       ring error response, and the interface says so.
+     - ``top_pasid_rings``
+   * - PR-5
+     - Lane C1's ``AW`` waits for its translation, and the ``W`` beats of
+       later bursts of other lanes and of the completion writer queue
+       behind its data.
+     - medium
+     - The IOMMU must accept the write data of a burst whose translation is
+       pending, so the stall is one walk. The interface states this
+       requirement.
+     - ``top_pasid_walk``
+
