@@ -723,11 +723,11 @@ module tmc_top
   // address space
   a_ar_ssid_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_axi_armmussidv |-> o_axi_armmussid == '0);
+    o_axi_arvalid && !o_axi_armmussidv |-> o_axi_armmussid == '0);
 
   a_aw_ssid_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_axi_awmmussidv |-> o_axi_awmmussid == '0);
+    o_axi_awvalid && !o_axi_awmmussidv |-> o_axi_awmmussid == '0);
 
   a_ar_prot_fixed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
