@@ -181,7 +181,7 @@ class tb_host;
     value = {enable, priv, 10'b0, 20'(pasid)};
     write_reg(queue_reg(q, Q_PASID), value, expect_error);
     if (!expect_error) begin
-      queue_space[q] = enable ? int'(20'(pasid)) : -1;
+      queue_space[q] = enable ? pasid & 'hFFFFF : -1;
       queue_priv[q] = priv;
     end
   endtask
