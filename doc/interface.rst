@@ -385,8 +385,10 @@ A compression job with the verify flag that ends in ``SUCCESS`` is read back
 by a decompression lane once all its write responses have returned, and ends
 as ``VERIFY_ERR`` if that decompression does not succeed with both CRCs
 matching. A read of the verify pass that gets an error response is the
-exception: the job then ends ``RD_ERR``, as for its other reads. Verify
-requests are served before new decompression jobs.
+exception: the job then ends ``RD_ERR``, as for its other reads, unless the
+verify decompression has already failed in another way, which ends the job
+``VERIFY_ERR`` as usual. Verify requests are served before new decompression
+jobs.
 
 The fault address of ``RD_ERR`` and ``WR_ERR`` is the address (``AxADDR``,
 as issued, so an I/O virtual address where the queue has a PASID) of the
