@@ -189,7 +189,7 @@ Offset     Name                Access  Reset    Fields
 ``STATUS`` bits: ``[0]`` ENABLED, ``[1]`` DRAINING, ``[2]`` ABORTING,
 ``[3]`` HALTING, ``[4]`` DRAINED, ``[5]`` ABORT_DONE, ``[6]`` HALTED,
 ``[7]`` BUSY (a descriptor read in flight, a prefetched descriptor or a job
-held), ``[9:8]`` halt cause (1 descriptor read error, 2 completion write
+held, which includes a job whose record waits for its write response), ``[9:8]`` halt cause (1 descriptor read error, 2 completion write
 error).
 
 Configuration writes. ``SQ_BASE_*``, ``CQ_BASE_*``, ``RING_SIZE`` and
@@ -499,7 +499,8 @@ Outstanding writes        32 in all, at most 8 per ID
 A read covers the beats from the one holding the first byte to the one
 holding the last byte of a buffer; no beat past it is read. Writes of
 compressed output use ``WSTRB`` for the unaligned head and tail, so no byte
-outside the output is written. Page writes are whole aligned bursts. W beats
+outside the output is written. Page reads of compression and page writes of
+decompression are whole aligned 8-beat bursts. W beats
 follow AW order. A job whose lane stops it sends the remaining beats of its
 bursts already started with ``WSTRB`` all zero. Read data may arrive
 interleaved across IDs; responses for one ID return in order.
