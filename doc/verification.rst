@@ -25,6 +25,8 @@ Burst checker       ``tb_axi_burst_check``    AXI burst framing, response order 
                                               outstanding limits on each port
 Memory              ``tb_memory.svh``         sparse 48-bit memory, allowed regions, error
                                               injection rules
+IOMMU               ``tb_iommu.svh``          page tables per PASID and untagged, walk
+                                              latency, fault termination, one per instance
 AXI port            ``tb_axi_port.svh``       one subordinate port per instance
 APB driver          ``tb_apb_driver.svh``     APB4 transfers, access in the first cycle
                                               after reset
@@ -56,6 +58,30 @@ ID than the last beat whenever one is due. Write data becomes visible when its
 B response is given, and a burst answered with an error writes nothing.
 Listeners on the port see every read burst as it is accepted and every read
 beat as it is taken, besides the write bursts and their responses.
+
+Each port translates every burst through its instance's IOMMU model before
+it reaches memory. The model keeps a 4 KB-granule page table for each PASID
+and one for untagged requests, which by default passes I/O addresses through
+unchanged, so that tests without PASIDs run as before. A request misses when
+its page has no entry in the model's translation cache and then waits the
+walk latency that the test sets (0 unless a test sets it). A burst on an
+unmapped page, or one whose rights forbid it, ends with ``SLVERR`` or
+``DECERR``. All its read beats carry the response, and its write data is
+accepted and dropped. Write data of a burst whose translation is pending is
+accepted and held, as the specification requires of the IOMMU. The host
+allocates the rings and buffers of a PASID queue at I/O addresses of that
+PASID, maps them to physical pages of its own choice, and reads results
+through the same tables, so the scoreboard checks every byte at its
+physical place and the memory's region check catches a byte written
+anywhere else.
+
+The reference model predicts the outcome of a job whose buffers meet an
+unmapped page: ``RD_ERR`` or ``WR_ERR`` and the fault address, which is the
+start of the first burst that touches the first unmapped page in issue
+order, ``max(buffer start rounded down to 32 bytes, page start)``. Where the
+page tables allow both a read and a write fault, the scoreboard accepts
+either status, each with its own address, because which one is detected
+first depends on timing.
 
 A test can hold the B responses of chosen write IDs, so that completion
 records queue up behind their held responses. An error rule names an
@@ -196,6 +222,16 @@ Assertion                           Rule
 ``a_w_ahead_tracked``               fewer than 64 W bursts are ahead of their AWs
 ==================================  ================================================
 
+The AXI interface of each instance (``tb_axi_if.sv``) also checks that every
+AR and AW request carries the PASID, the valid bit and the privileged bit of
+the queue it serves (``a_ar_space_match``, ``a_aw_space_match``), and a
+PASID of 0 whenever the valid bit is low (``a_ar_untagged_zero``,
+``a_aw_untagged_zero``). The queue is found from the request's address within
+the request's own address space: a ring address for descriptor reads and
+record writes, a job's buffer for data. A request whose address matches no
+ring or buffer of its space is not checked by this rule, and the region check
+and the data checks report it instead.
+
 The counts are cleared in reset, so a response to a request made before a
 reset finds no open burst and is reported. The specification does not keep W
 behind AW, so W beats that arrive first are held to the longest burst and
@@ -308,6 +344,14 @@ read errors on source bursts beside the other     ``fill_read``, ``axi_err``
 job of a lane, under full read interleaving
 every compression ending on all lanes and both    ``lane_mix``, ``lane_stops``
 page slots at once, with long write holds
+``PASID`` register rules, ``AXI_IDLE``             ``pasid_regs``, ``axi_idle``
+queues in different address spaces with the same  ``pasid_spaces``, ``pasid_random``
+I/O addresses, beside untagged queues
+data faults: ``RD_ERR`` and ``WR_ERR`` with the    ``pasid_faults``, ``pasid_random``,
+fault address, resubmission                       ``axi_err``, ``verify``
+ring faults of a PASID queue                      ``pasid_rings``
+two PASIDs in one compression lane, one faulting  ``pasid_share``
+a table walk on one lane's write                  ``pasid_walk``
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
@@ -448,6 +492,13 @@ ratio              ``ratio``       The same 512 pages in byte mode with the limi
                                    as 4,096 bytes on both sides. The engine's
                                    total must be at most 1.08 times the
                                    library's.
+PASID throughput   ``pasid_       As ``throughput``, with each of the four
+                   throughput``    queues bound to a PASID of its own, the
+                                   buffers and rings mapped, and no walk
+                                   latency.
+PASID latency      ``pasid_        As ``latency``, on a queue bound to a PASID,
+                   latency``       with no walk latency, so translation adds
+                                   no cycles.
 detection          ``detect``      20,000 corrupted streams of 64 corpus pages
                                    (single and multiple bit flips, truncations,
                                    splices of two streams) decompressed on both
