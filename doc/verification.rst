@@ -470,44 +470,44 @@ Each target test prints its figures on ``FIGURE`` lines and fails when the
 target is missed. All run at a fixed memory latency of 80 cycles with no
 backpressure, on corpus seed 1.
 
-=================  ==============  ============================================
-Target             Test            Measurement
-=================  ==============  ============================================
-throughput         ``throughput``  512 corpus pages of 4 KB over four queues,
-                                   first in byte mode, then in word mode. Input
-                                   bytes divided by the cycles from the first
-                                   SQ doorbell to the last record seen (at least
-                                   12 in byte mode and 26 in word mode).
-latency            ``latency``     One corpus page of each kind whose byte-mode
-                                   stream is within 10% of 2,048 bytes, one at
-                                   a time on an idle instance, from the cycle
-                                   the ``SQ_TAIL`` write starts to the B
-                                   response of the record. The start is up to
-                                   two cycles early, which can only overstate.
-                                   The worst page must take at most 700 cycles.
-ratio              ``ratio``       The same 512 pages in byte mode with the limit
-                                   at the page size against
-                                   ``LZ4_compress_default``. Pattern pages are
-                                   left out and an incompressible page counts
-                                   as 4,096 bytes on both sides. The engine's
-                                   total must be at most 1.08 times the
-                                   library's.
-PASID throughput   ``pasid_       As ``throughput``, with each of the four
-                   throughput``    queues bound to a PASID of its own, the
-                                   buffers and rings mapped, and no walk
-                                   latency.
-PASID latency      ``pasid_        As ``latency``, on a queue bound to a PASID,
-                   latency``       with no walk latency, so translation adds
-                                   no cycles.
-detection          ``detect``      20,000 corrupted streams of 64 corpus pages
-                                   (single and multiple bit flips, truncations,
-                                   splices of two streams) decompressed on both
-                                   instances with the original stream CRC and
-                                   page CRC. Each is counted by what flagged it
-                                   (parser, stream CRC, page CRC), and every
-                                   miss is printed. At least 99.9% must be
-                                   flagged.
-=================  ==============  ============================================
+=================  ======================  ============================================
+Target             Test                    Measurement
+=================  ======================  ============================================
+throughput         ``throughput``          512 corpus pages of 4 KB over four queues,
+                                           first in byte mode, then in word mode. Input
+                                           bytes divided by the cycles from the first
+                                           SQ doorbell to the last record seen (at least
+                                           12 in byte mode and 26 in word mode).
+latency            ``latency``             One corpus page of each kind whose byte-mode
+                                           stream is within 10% of 2,048 bytes, one at
+                                           a time on an idle instance, from the cycle
+                                           the ``SQ_TAIL`` write starts to the B
+                                           response of the record. The start is up to
+                                           two cycles early, which can only overstate.
+                                           The worst page must take at most 700 cycles.
+ratio              ``ratio``               The same 512 pages in byte mode with the limit
+                                           at the page size against
+                                           ``LZ4_compress_default``. Pattern pages are
+                                           left out and an incompressible page counts
+                                           as 4,096 bytes on both sides. The engine's
+                                           total must be at most 1.08 times the
+                                           library's.
+PASID throughput   ``pasid_throughput``    As ``throughput``, with each of the four
+                                           queues bound to a PASID of its own, the
+                                           buffers and rings mapped, and no walk
+                                           latency.
+PASID latency      ``pasid_latency``       As ``latency``, on a queue bound to a PASID,
+                                           with no walk latency, so translation adds
+                                           no cycles.
+detection          ``detect``              20,000 corrupted streams of 64 corpus pages
+                                           (single and multiple bit flips, truncations,
+                                           splices of two streams) decompressed on both
+                                           instances with the original stream CRC and
+                                           page CRC. Each is counted by what flagged it
+                                           (parser, stream CRC, page CRC), and every
+                                           miss is printed. At least 99.9% must be
+                                           flagged.
+=================  ======================  ============================================
 
 Completion writer rate
 ~~~~~~~~~~~~~~~~~~~~~~
