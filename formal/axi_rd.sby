@@ -13,7 +13,7 @@ cover: depth 14
 
 [engines]
 pdr: abc pdr
-kind: smtbmc yices
+kind: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
