@@ -65,6 +65,9 @@ package tmc_tests_pkg;
   `include "test_pasid_regs.svh"
   `include "test_axi_idle.svh"
   `include "test_pasid_faults.svh"
+  `include "test_pasid_rings.svh"
+  `include "test_pasid_share.svh"
+  `include "test_pasid_walk.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -254,6 +257,18 @@ package tmc_tests_pkg;
       end
       "pasid_faults": begin
         test_pasid_faults test = new(env);
+        return test;
+      end
+      "pasid_rings": begin
+        test_pasid_rings test = new(env);
+        return test;
+      end
+      "pasid_share": begin
+        test_pasid_share test = new(env);
+        return test;
+      end
+      "pasid_walk": begin
+        test_pasid_walk test = new(env);
         return test;
       end
       default: return null;
