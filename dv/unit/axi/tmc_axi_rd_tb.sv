@@ -286,7 +286,7 @@ module tmc_axi_rd_tb;
     was_held = ar_held;
     ar_held = arvalid && !arready;
     ar_held_fields = {arid, araddr, arlen, arprot, armmussidv, armmussid};
-    if (!armmussidv && armmussid != '0) begin
+    if (arvalid && !armmussidv && armmussid != '0) begin
       fail("AR substream ID without its valid");
     end
 

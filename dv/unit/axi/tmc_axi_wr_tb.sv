@@ -395,7 +395,7 @@ module tmc_axi_wr_tb;
     was_held = aw_held;
     aw_held = awvalid && !awready;
     aw_held_fields = {awid, awaddr, awlen, awprot, awmmussidv, awmmussid};
-    if (!awmmussidv && awmmussid != '0) begin
+    if (awvalid && !awmmussidv && awmmussid != '0) begin
       fail("AW substream ID without its valid");
     end
 
