@@ -97,6 +97,7 @@ Offset      Name                Access  Reset       Fields
                                                     dispatch are allowed
 ``0x010``   ``STATUS``          RO      0x3         ``[0]`` IDLE: no job held, no read or write
                                                     outstanding; ``[1]`` AXI_IDLE: no AXI
+                                                    request waiting to be issued and no
                                                     transaction outstanding
 ``0x014``   ``WDOG_LIMIT``      RW      0           job watchdog limit in cycles, 0 disables
 ``0x018``   ``LANE_CTRL``       RW      0           ``[7:0]`` out-of-service request, bits 0 to 3
