@@ -188,7 +188,8 @@ Results
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
 yices``, or ``smtbmc bitwuzla`` for the push, queue, page, line, stall and
-cycle tasks of the decompression proofs and for the completion writer, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
+cycle tasks of the decompression proofs, for the completion writer and for
+the read engine's induction tasks, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
 (``l_*``) that tie the harness counters to the unit's own state. The lemmas
 are proved together with the properties, or in an earlier task of the same
@@ -228,13 +229,19 @@ file that the later ones assume.
      - unbounded (depth 4)
      - pass
      - ``formal-axi_rd``
-   * - The k-th AR of an ID carries the k-th request of that requester, and every beat of its burst carries that request's job
+   * - The k-th AR of an ID carries the k-th request of that requester, with its PASID, valid and privileged bits on ``ARMMUSSID``, ``ARMMUSSIDV`` and ``ARPROT[0]``, and every beat of its burst carries that request's job
      - ``tmc_axi_rd``
      - k-induction
      - unbounded (depth 4)
      - pass
      - ``formal-axi_rd``
    * - Every B reaches its requester with the job of that requester's k-th burst, one B a cycle, AW IDs in range, at most 32 in all and 8 per requester from grant to B
+     - ``tmc_axi_wr``
+     - abc bmc3
+     - 10 cycles
+     - pass
+     - ``formal-axi_wr``
+   * - Every B returns the beat index issued with its burst (``a_b_beat_idx``)
      - ``tmc_axi_wr``
      - abc bmc3
      - 10 cycles
@@ -253,6 +260,12 @@ file that the later ones assume.
      - pass
      - ``formal-axi_wr``
    * - A slot gives exactly one completion per allocation (``a_one_completion``), is offered as free only after its release, and its record carries the tag given at issue
+     - ``tmc_job_table``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-job_table``
+   * - A verify job carries the PASID kept in its job slot
      - ``tmc_job_table``
      - k-induction
      - unbounded (depth 2)
@@ -301,13 +314,19 @@ file that the later ones assume.
      - unbounded (depth 2)
      - pass
      - ``formal-ddecode_time``
-   * - The followed descriptor is popped from its own prefetch slot behind the ones accepted before it (``a_pop_slot``, ``a_held``), every pop allocates a job slot and every allocation pops (``a_pop_alloc``, ``a_alloc_pop``), its job slot is not allocated again before its release (``a_no_realloc``), its completion is handed to the writer once (``a_one_handover``), and its slot is released only after that (``a_release_handed``)
+   * - The followed descriptor is popped from its own prefetch slot behind the ones accepted before it (``a_pop_slot``, ``a_held``), every pop allocates a job slot and every allocation pops (``a_pop_alloc``, ``a_alloc_pop``), its job slot is not allocated again before its release (``a_no_realloc``), its completion is handed to the writer once (``a_one_handover``), and its slot is released only after that (``a_release_handed``). A job handed to its lane carries the PASID of the queue it was popped from
      - ``tmc_once_fv``
      - k-induction
      - unbounded (depth 3)
      - pass
      - ``formal-once``
    * - A record handed to the completion writer appears on W exactly once before its job slot is released (``a_one_record``, ``a_release_written``), and the writer releases only slots it holds (``a_release_held``)
+     - ``tmc_cpl_once_fv``
+     - k-induction
+     - unbounded (depth 2)
+     - pass
+     - ``formal-cpl_once``
+   * - Every record burst carries the PASID of its queue, each queue's PASID a free constant (``a_burst_pasid``, task ``pasid``)
      - ``tmc_cpl_once_fv``
      - k-induction
      - unbounded (depth 2)
@@ -372,7 +391,8 @@ Target                      Time
                             average near 19
 ``formal-once``             165 s for ``prove`` and 201 s for ``cover``,
                             each run alone
-``formal-cpl_once``         113 s for its four tasks with ``make -j2``
+``formal-cpl_once``         113 s for its four tasks with ``make -j2``,
+                            before the ``pasid`` task was added
 ``formal-fill``             45 s for both tasks, and up to 125 s while
                             other jobs ran
 ==========================  ==============================================
@@ -532,6 +552,9 @@ Property            Statement
                     from.
 ``a_ar_len``        ``ARLEN`` is at most 7, so the harness keeps three bits of
                     it for each burst.
+``a_ar_pasid``      The AR of the followed burst carries the PASID, valid and
+                    privileged bits of its request, through the border
+                    register and the AR slice.
 ==================  ==========================================================
 
 Since the requester and the burst are arbitrary, the properties hold for
