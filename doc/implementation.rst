@@ -142,9 +142,22 @@ copies).
 Synthesis results
 -----------------
 
-The whole top was synthesized with ``make synth`` on three threads, on the
-RTL of commit 87a2e96 and with the setup margin of the constraint file. It
-meets the clock by the estimate with 3 ps to spare after the 50 ps of margin.
+The whole top of release 1.1 was synthesized with ``make synth`` on three
+threads, on the RTL of commit a37d9c8 and with the setup margin of the
+constraint file. It meets the clock by the estimate with 3 ps to spare after
+the 50 ps of margin, the same figure as release 1.0.1, with 10,502 cells
+more (1,368,573) and 345,782 µm² of area. Its worst segment is again a
+decompression lane's done report to its port (3 ps), followed by the new
+beat index register of the compression lane's packer to its AW port (4 ps),
+the output buffer's read row to the lane state (8 ps) and the parser's
+window (17 ps), all after the margin. The fan-out slack is -1,218 ps, at the
+output buffer's read row as before. The rest of this section gives the
+figures of release 1.0.1, whose RTL is that of commit 87a2e96.
+
+The whole top of release 1.0.1 was synthesized with ``make synth`` on three
+threads, on the RTL of commit 87a2e96 and with the setup margin of the
+constraint file. It meets the clock by the estimate with 3 ps to spare after
+the 50 ps of margin.
 The same RTL (commit 3b45540) synthesized without the margin met the clock
 with 2 ps to spare, because the build then spent the 50 ps on area. Both runs
 were ``make synth``, the second with the constraint file's uncertainty line
@@ -254,6 +267,16 @@ The least period of ``tmc_sched`` (1,300 ps) and of ``tmc_dispatch``
 budget shrinks with the period. That of ``tmc_clane`` is set by the path from
 the match finder's candidate FIFO into the encoder's anchor, and that of
 ``tmc_dlane`` by the copy head into the segment queue.
+
+The units changed for PASID-tagged queues were synthesized alone on their
+final RTL with ``make synth-units``, one unit at a time, each in the branch
+where it was built. Every one meets the clock
+by the estimate after the margin: ``tmc_axi_rd`` by 462 ps, ``tmc_axi_wr``
+by 216 ps, ``tmc_ctl`` by 28 ps, ``tmc_sched`` by 12 ps (``tmc_job_table``
+alone by 4 ps, on the new write fault address adder), ``tmc_clane`` by
+57 ps and ``tmc_dlane`` by 0.2 ps, on the parser's window, which did not
+change. ``tmc_axi_wr`` grew from 6,877 to 9,703 cells, because the beat index
+sits in the per-ID tag queues (72 entries of 10 bits).
 
 ``make -j6 synth-units`` was run again at commit 76bd165, which holds the
 RTL of commit 87a2e96 and the setup margin. Every unit meets the clock by the
@@ -383,19 +406,21 @@ constraint file, which the final constraints of each unit still hold.
 Results
 ~~~~~~~
 
-Every unit was laid out from the RTL and constraints of commit 87a2e96 with
-``make pnr-UNIT PNR_CORES=3``, and the rows were printed by
-``make pnr-report``. All six meet the sign-off limits.
+Every unit was laid out from the RTL and constraints of commit a37d9c8 with
+``make pnr-UNIT`` (``PNR_CORES=3`` for the lanes and 2 for the others), and
+the rows were printed by ``make pnr-report``. All six meet the sign-off
+limits. Every unit changed for PASID-tagged queues, so all six were laid out
+again.
 
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
-``tmc_axi_rd``     6,530       0         772          51%            876            28      0         0  met
-``tmc_axi_wr``    11,326       0       1,311          53%            838            27      0         0  met
-``tmc_sched``     74,063       0       9,338          49%            179            31      0         0  met
-``tmc_ctl``       48,617       4       6,853          46%            175            30      0         0  met
-``tmc_clane``    206,106      88      47,610          32%            284            10      0         0  met
-``tmc_dlane``    215,346      76      41,813          33%            335            31      0         0  met
+``tmc_axi_rd``     7,016       0         825          51%            879            29      0         0  met
+``tmc_axi_wr``    15,567       0       1,835          52%            783            26      0         0  met
+``tmc_sched``     79,704       0      10,000          48%            144            30      0         0  met
+``tmc_ctl``       51,984       4       7,237          46%            221            26      0         0  met
+``tmc_clane``    209,119      88      47,940          32%            448            14      0         0  met
+``tmc_dlane``    220,707      76      42,339          33%            234            31      0         0  met
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 
 Cells are placed instances without fill, counting tap cells, buffers and
@@ -406,13 +431,12 @@ constraints of each unit.
 
 The worst setup path of ``tmc_axi_rd`` runs from ``i_req_valid`` to
 ``o_req_ready``, in ``tmc_axi_wr`` from ``i_aw_valid`` to
-``busy_count_r``, in ``tmc_sched`` from ``i_decc_corr`` to ``u_ras``
-``cnt_ecc_r``, in ``tmc_ctl`` from ``i_paddr`` to ``u_queue_mgr``
-``chk_err_r``, in ``tmc_clane`` from ``i_rst_n`` to ``beat_data_r`` and in
-``tmc_dlane`` from ``u_dcopy`` ``s3_src_r`` to ``win_r``. The worst hold
-slack of ``tmc_clane`` is at a data pin of a macro (``wd_in`` of a
-``fakeram7_128x64`` in ``u_cmf/u_pbuf``), and that of ``tmc_dlane`` at the
-copy engine's ``s1_slot_r``.
+``busy_count_r``, in ``tmc_sched`` from ``i_evt_desc_err_valid`` to
+``u_ras`` ``evt_total_r``, in ``tmc_ctl`` from ``i_pwdata`` to
+``u_queue_mgr`` ``chk_err_r``, in ``tmc_clane`` from ``i_rst_n`` to
+``beat_data_r`` and in ``tmc_dlane`` from ``i_rst_n`` to ``job_r``. The
+worst hold slack of ``tmc_clane`` is at a data pin of a hash bank macro
+(``u_cmf/u_hash``), and that of ``tmc_dlane`` at an output buffer macro.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -488,9 +512,13 @@ taken as proved. They name the macros without defining them, so each unit
 gets a copy of them with the macro boxes added. Without it the checker
 leaves the stages out.
 
-``make equiv-UNIT PNR_CORES=3`` for each unit proved all six routed units
-equal to the RTL of commit 87a2e96, each on the layout of the table under
-Layout, with at most two proofs running at a time. Times are wall times of
+``make equiv-UNIT`` for each unit proved all six routed units of release
+1.1 equal to the RTL of commit a37d9c8, each on the layout of the table under
+Layout (``tmc_ctl`` at 09:26, ``tmc_clane``, ``tmc_axi_rd`` and
+``tmc_axi_wr`` at 09:40, ``tmc_sched`` at 09:47 and ``tmc_dlane`` at 09:58
+by the checker's log), beside layouts and tests, so their times were not
+taken. The table gives the proofs of release 1.0.1, on the RTL of commit
+87a2e96, with at most two proofs running at a time. Times are wall times of
 the make target and include writing the reference and copying the stages.
 
 ==============  ======  ==========  =====
@@ -542,7 +570,9 @@ Target                                 Test                     Result  Time    
 =====================================  =======================  ======  ======  ======
 
 All three runs were made on the netlist of the RTL of commit 87a2e96, one
-thread each, on a shared machine with a load of 22 to 27. The same three
+thread each, on a shared machine with a load of 22 to 27. On the netlist of
+release 1.1 (``make synth`` at commit a37d9c8), ``make gate-reset`` passed
+in 13 s and ``make gate-smoke`` in 55 s. The same three
 passed on the netlists of commits 4dc2279 and 1ebbc60. Times are wall times
 of the make target, and include the build of the netlist in the simulator
 wherever its cache did not already hold it.
@@ -611,10 +641,24 @@ five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 
 ``make equiv-tmc_axi_wr PNR_CORES=3``                      87a2e96  3        7 s       26 to 27  equivalent
 ``make pnr-report``                                        87a2e96  1        1 s       4         six met
 ``make equiv-tmc_clane PNR_CORES=3``                       87a2e96  3        100 s     4 to 21   equivalent
+``make synth``                                             6536e7e  3        8 min     64 to 32  met with 3 ps (estimate)
+``make pnr-tmc_dlane PNR_CORES=3``                         a37d9c8  3        34 min    32 to 12  met
+``make pnr-tmc_clane PNR_CORES=3``                         a37d9c8  3        21 min    32 to 26  met
+``make pnr-tmc_ctl PNR_CORES=2``                           a37d9c8  2        11 min    32 to 35  met
+``make pnr-tmc_axi_rd PNR_CORES=2``                        a37d9c8  2        5 min     21 to 35  met
+``make pnr-tmc_axi_wr PNR_CORES=2``                        a37d9c8  2        4 min     35 to 26  met
+``make pnr-tmc_sched PNR_CORES=2``                         a37d9c8  2        12 min    26 to 12  met
+``make equiv-UNIT``, each of the six units                  a37d9c8  2 to 3   --        35 to 7   six equivalent
+``make synth``                                             a37d9c8  3        2 min     12 to 7   met with 3 ps (estimate)
+``make gate-reset``                                        a37d9c8  1        13 s      7         passed
+``make gate-smoke``                                        a37d9c8  1        55 s      7         passed
 =========================================================  =======  =======  ========  ========  =========================================
 
-The layout runs include the synthesis of the unit. ``make pnr`` itself was
-not run, because it lays out every unit again. Its steps were run one by
+The layout runs include the synthesis of the unit. At commit a37d9c8 the
+three layouts of the lanes and ``tmc_ctl`` started together, the other three
+followed one after another, and tests and proofs of other work ran beside
+them. The RTL of commit 6536e7e differs from that of a37d9c8 in whitespace
+only. ``make pnr`` itself was not run, because it lays out every unit again. Its steps were run one by
 one instead, at most two layouts of three threads at a time and never both
 lanes at once. At commit 87a2e96 proofs of three threads also ran beside the
 layouts.

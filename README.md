@@ -40,50 +40,62 @@ writes a 16-byte completion record per job.
   coalescing by count and by time.
 - A completion writer that keeps several records of a queue in flight and
   joins records of one queue into bursts.
+- Queues bound to process address spaces: a `PASID` register per queue puts
+  its PASID and privileged bit on every AXI request made for the queue
+  (`AxMMUSSIDV`, `AxMMUSSID`, `AxPROT[0]`), for translation by the system
+  IOMMU. `RD_ERR` and `WR_ERR` records carry the address of the job's first
+  failed burst, and `STATUS.AXI_IDLE` shows when no AXI transaction is
+  outstanding, so that the engine can be reset safely behind a shared IOMMU.
 - RAM arrays over 4,096 bits mapped onto the ASAP7 `fakeram7_128x64`,
   `fakeregfile_64x64` and `fakeregfile_32x46` macros, with simulation models
   of those macros in `rtl/macros`.
 
 ## Release
 
-This is release 1.0.1. It contains every feature above, built and tested at
-the top level. The whole top meets 2,353 ps in synthesis with a 50 ps setup
-margin held back on every path, and every child of `tmc_top` is laid out
-against the same constraints and its routed netlist is proved equal to its
-RTL. The three invariants of the design (every compressed page decodes to
-its original, decompression stays within its page, its input and a cycle
-bound, and every accepted descriptor gets exactly one completion) are
-checked by the tests, and the last two are proved at small sizes by the
-proofs listed below. The release RTL and constraints are those of commit
-87a2e96, and later commits change CI scripts, test records and documents
-only. PASID-tagged queues, the 64 KB page mode, preset dictionaries, batched
-packing and access counters are later work and are not part of this
-release.
+This is release 1.1. It contains every feature above, built and tested at
+the top level, and adds PASID-tagged queues to release 1.0.1. The whole top
+meets 2,353 ps in synthesis with a 50 ps setup margin held back on every
+path, and every child of `tmc_top` is laid out against the same constraints
+and its routed netlist is proved equal to its RTL. The three invariants of
+the design (every compressed page decodes to its original, decompression
+stays within its page, its input and a cycle bound, and every accepted
+descriptor gets exactly one completion) are checked by the tests, and the
+last two are proved at small sizes by the proofs listed below. The release
+RTL and constraints are those of commit a37d9c8, apart from one assertion of
+`tmc_top` that was corrected after it (commit f9b5938). The 64 KB page mode,
+preset dictionaries, batched packing and access counters are later work and
+are not part of this release.
 
-Changes since release 1.0:
+Changes since release 1.0.1:
 
-- The decompression parser chooses each step from its state, the token
-  nibbles, the window fill and the judgement of a second sequence alone,
-  apart from its bound checks, and holds the literal chunk in a register
-  formed a cycle ahead. Its window loop no longer waits for the checks.
-- Paths in the dispatcher's round-robin search, the job table's ranking of
-  lane faults, the fetcher's ring index, the segment queue's room flag, and
-  the match finder's anchor compares and hash queue were shortened the same
-  way. The compression lane drives its done and error reports and its write
-  beats from register copies that feed the ports alone.
-- The timing constraints hold back 50 ps of setup margin on every path,
-  because synthesis gives any time beyond the constraints back as area.
-- None of these changes behaviour at a port. Every result and figure line
-  of the 69 test rows, cycle counts included, is the same on the RTL of both
-  releases (the test step of `make ci` at commit 012019d, and `make test`
-  with the same testbench on the RTL of release 1.0).
-- CI draws every job of every step from one set of slots, one per core, runs
-  each proof task on its own, and runs the target rows on fewer pages in the
-  coverage step only. It fits a two-core machine.
-- Four top-level tests were added: `parse_pairs` and `parse_bounds` (literal
-  and match length edges at every beat alignment, and one-byte stream faults),
-  and `lane_mix` and `lane_stops` (compression lane endings that meet under
-  held writes, aborts and time-outs).
+- Each queue has a `PASID` register (PASID, enable and privileged bit),
+  writable only while the queue is disabled and not busy. The fetcher and
+  the record writer tag their requests with their queue's value, the
+  dispatcher copies it into the job when it gives the job a lane, and every
+  lane puts its job's copy on each of its reads and writes, the verify
+  pass's reads included. The AR and AW channels gain `AxMMUSSIDV` and
+  `AxMMUSSID`, and `AxPROT[0]` carries the privileged bit.
+- `RD_ERR` and `WR_ERR` records carry the address of the job's first failed
+  burst in place of the CRC fields. Lanes count their returned read beats to
+  form it, and the write engine returns a 10-bit beat index with each write
+  response, from which the job table forms it. A read error of the verify
+  pass now ends the job `RD_ERR` with that address, where it used to end
+  `VERIFY_ERR`.
+- The global `STATUS` gains `AXI_IDLE`, and the interface states when
+  software may reset an engine whose IOMMU is not reset with it, that the
+  IOMMU must terminate faults and accept the write data of a pending
+  translation, and that the rings of a PASID queue stay resident. `VERSION`
+  reads 0x00010100 and `CAPABILITY[24]` shows the PASID registers.
+- The testbench gains an IOMMU model per instance, with a page table per
+  PASID and one for untagged traffic, walk latency and fault termination,
+  and checks the PASID of every request against its queue. Twelve top-level
+  test rows were added: `pasid_regs`, `axi_idle`, `pasid_spaces`,
+  `pasid_faults`, `pasid_rings`, `pasid_share`, `pasid_walk`, three rows of
+  `pasid_random`, and the PASID forms of the throughput and latency
+  measurements (`pasid_throughput`, `pasid_latency`).
+- Each proof task runs in a work folder of its own, because tasks that
+  shared a status database could stop without a verdict on a loaded
+  machine.
 
 ## Layout
 
@@ -119,13 +131,15 @@ library and zlib (Debian packages `liblz4-dev` and `zlib1g-dev`).
 Targets are those of the requirements, and the CI time on two cores is the
 limit set for CI machines. The memory model runs at a fixed latency of 80
 cycles for the throughput and latency figures. Every figure was measured on
-the release RTL (commit 87a2e96, or a later commit with the same RTL).
+the release RTL (commit a37d9c8, or a later commit with the same RTL).
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
 | Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.17 | `make test`, test `top_throughput` |
 | Compression throughput, byte mode, 4 lanes, 512 corpus pages | at least 12 input bytes a cycle | 13.44 | `make test`, test `top_throughput` |
+| Compression throughput as above, every queue bound to a PASID, no walk latency | at least 26 (word) and 12 (byte) input bytes a cycle | 29.17 and 13.44 | `make test`, test `top_pasid_throughput` |
 | Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 666 (worst of 6 pages) | `make test`, test `top_latency` |
+| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 666 (worst of 6 pages, each the same as untagged) | `make test`, test `top_pasid_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
@@ -133,7 +147,7 @@ the release RTL (commit 87a2e96, or a later commit with the same RTL).
 | Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.0% (1,184 of 1,196 points) | `make coverage` |
 | Cover points of the test plan | every bin hit or given a reason | 137 of 209 hit, 72 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
-| Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog) | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
+| Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
