@@ -648,7 +648,7 @@ five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 
 ``make pnr-tmc_axi_rd PNR_CORES=2``                        a37d9c8  2        5 min     21 to 35  met
 ``make pnr-tmc_axi_wr PNR_CORES=2``                        a37d9c8  2        4 min     35 to 26  met
 ``make pnr-tmc_sched PNR_CORES=2``                         a37d9c8  2        12 min    26 to 12  met
-``make equiv-UNIT``, each of the six units                  a37d9c8  2 to 3   --        35 to 7   six equivalent
+``make equiv-UNIT``, each of the six units                 a37d9c8  2 to 3   --        35 to 7   six equivalent
 ``make synth``                                             a37d9c8  3        2 min     12 to 7   met with 3 ps (estimate)
 ``make gate-reset``                                        a37d9c8  1        13 s      7         passed
 ``make gate-smoke``                                        a37d9c8  1        55 s      7         passed
