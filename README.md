@@ -171,9 +171,29 @@ feature of this release is unbuilt, and no data corruption or hang is known.
   top meets the held 50 ps margin by only 3 ps (`make synth`), and its
   deepest paths (the output buffer's read row to the lane state, the
   parser's window, the dispatcher's issue) sit within 10 ps of it. Builds of
-  small intermediate RTL changes in this release moved the figure without
+  small intermediate RTL changes in release 1.0.1 moved the figure without
   the margin between -147 and +9 ps. The lanes' register-to-port segments
-  meet their port budgets by 1 to 2 ps only.
+  meet their port budgets by 3 to 4 ps only, and the decompression lane
+  synthesized alone meets the clock by 0.2 ps.
+- The job slot keeps its own copy of the PASID (704 flip-flops in all),
+  where a look-up of the queue's register would do, because the register
+  cannot change while the queue holds a job. The write engine keeps the
+  beat index in its per-ID tag queues, 72 entries of 10 bits, which made it
+  about 40% larger. A shared store of 32 entries would be smaller.
+- Where a read and a write of one job both fault, the status reported
+  depends on which response arrives first, and the scoreboard accepts
+  either, each with its own address. It predicts faults from the page
+  tables as they stand when the job is posted.
+- The testbench's check of every request's PASID finds the queue by the
+  request's address within the request's own address space. A wrong PASID
+  that lands on a buffer of another space at the same I/O address is found
+  by the data and region checks (`pasid_spaces`), not by that assertion.
+- The specification does not say which cycle a read of `STATUS.AXI_IDLE`
+  reflects. `axi_idle` accepts the access phase or the cycle before it.
+- A reset of one cycle that is released at a clock edge does not disable
+  the assertions at that edge, so a FIFO's output stability assertion can
+  fire if the FIFO held an entry in the reset. No test resets for one cycle
+  in mid-traffic.
 - The keep attribute that holds the compression lane's report copies apart
   also keeps about 28 constant flip-flops in each compression lane.
 - The hash banks and output buffers use `fakeregfile_64x64` tiles, because a
