@@ -78,7 +78,16 @@ class test_pasid_spaces extends tb_test;
     byte unsigned page[];
     byte unsigned stream[];
     tb_job job;
+
+    // Every job must end SUCCESS to show where its bytes land, so a page the
+    // model reports as a pattern or as incompressible in the job's mode is
+    // passed over for a later page of the seed's corpus.
     void'(corpus_page(page_index, PAGE_4K, page));
+    while (tb_ref::compress(page, kind == 1, PAGE_4K, stream) != int'(ST_SUCCESS)) begin
+      page_index += 64;
+      void'(corpus_page(page_index, PAGE_4K, page));
+    end
+
     if (kind == 2) begin
       void'(tb_ref::compress(page, 0, PAGE_4K, stream));
       if (iova == '1) begin
