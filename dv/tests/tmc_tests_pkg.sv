@@ -28,6 +28,7 @@ package tmc_tests_pkg;
   `include "test_drain.svh"
   `include "test_watchdog.svh"
   `include "test_verify.svh"
+  `include "test_verify_err.svh"
   `include "test_wrr.svh"
   `include "test_irq.svh"
   `include "test_reset.svh"
@@ -113,6 +114,10 @@ package tmc_tests_pkg;
       end
       "verify": begin
         test_verify test = new(env);
+        return test;
+      end
+      "verify_err": begin
+        test_verify_err test = new(env);
         return test;
       end
       "wrr": begin
