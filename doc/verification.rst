@@ -319,7 +319,7 @@ AXI error responses                               ``axi_err``, ``verify``
 watchdog                                          ``watchdog``
 abort and drain                                   ``abort``, ``abort_decomp``, ``drain``,
                                                   ``regs``
-verify mode                                       ``verify``, ``dual``
+verify mode                                       ``verify``, ``verify_err``, ``dual``
 weighted round-robin                              ``wrr``
 interrupt coalescing                              ``irq``, ``irq_pending``, ``random``,
                                                   and the sink in every test
@@ -652,6 +652,8 @@ detail 0
 ``VERIFY_ERR`` with detail 4 or 5      2      an abort or a watchdog expiry during
                                               verify ends the job as ``ABORTED`` or
                                               ``TIMEOUT``
+``VERIFY_ERR`` with detail 6          1      a read error of the verify pass ends
+                                              the job ``RD_ERR``
 compression with status 9, 10, 11      3      decode and CRC results belong to
                                               decompression
 decompression with status 1, 2, 12     3      pattern, output limit and verify
