@@ -77,9 +77,9 @@ class verify_err_flipper extends tb_b_listener;
   virtual function void read_issued(int instance_id, tb_burst_t burst, longint unsigned cycle);
     longint unsigned last;
     last = burst.addr + 64'(BEAT_BYTES * (burst.len + 1));
-    if (armed && instance_id == 0 && burst.owner == owner && !flipped && burst.addr < first + 64'(stream.size())
-        && last > first) begin
-      tb_report::error($sformatf("verify_err: read of the output at 0x%0h before its last write response",
+    if (armed && instance_id == 0 && burst.owner == owner && !flipped
+        && burst.addr < first + 64'(stream.size()) && last > first) begin
+      tb_report::error($sformatf("verify_err: output read at 0x%0h before its last write response",
                                  burst.addr));
     end
   endfunction
