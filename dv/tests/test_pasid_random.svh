@@ -26,6 +26,12 @@ class test_pasid_random extends tb_test;
   task configure(int inst);
     int low;
     int walk;
+
+    // Untagged buffers are translated too, so that they get pages of their own.
+    // Passed through, they are packed and a hole punched for one job can cut
+    // into the buffer of a job posted before it.
+    env.iommu[inst].set_pass_through(0);
+
     low = $urandom_range(120, 1);
     env.port[inst].set_latency(low, low + $urandom_range(200, 0));
     env.port[inst].set_backpressure($urandom_range(100, 60), $urandom_range(100, 60));
