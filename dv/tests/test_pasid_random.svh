@@ -59,13 +59,31 @@ class test_pasid_random extends tb_test;
     return (low + 64'($urandom_range(int'(high - low), 0))) << 12;
   endfunction
 
+  // a page that a ring or a posted job of the space also uses
+  function bit shared_page(int inst, int space, longint unsigned page);
+    longint unsigned key;
+    key = env.mem.page_key(inst, page);
+    if (!env.mem.page_regions.exists(key)) begin
+      return 0;
+    end
+    for (int i = 0; i < env.mem.page_regions[key].size(); i++) begin
+      if (env.mem.regions[env.mem.page_regions[key][i]].space == space) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Takes out one page that the job must touch, of its source, its
-  // destination or, for a verified page, the read-back alone.
+  // destination or, for a verified page, the read-back alone. The untagged
+  // space packs buffers and rings into shared pages while it is passed
+  // through, so a page that a ring or a posted job also uses is left alone.
   function void punch(int inst, tb_job job);
     cpl_t want;
     byte unsigned data[];
     longint unsigned source;
     longint unsigned destination;
+    longint unsigned page;
     int choice;
     if ($urandom_range(99, 0) >= 20) begin
       return;
@@ -82,20 +100,20 @@ class test_pasid_random extends tb_test;
       choice = 0;
     end
     case (choice)
-      0: begin
-        env.host[inst].unmap_at(job.space, page_in(source, job.compress() ? 64'(job.page_size())
-                                                                          : 64'(job.desc.length)));
-        holes_source++;
-      end
-      1: begin
-        env.host[inst].unmap_at(job.space, page_in(destination, job.compress() ?
-                                                   64'(want.out_size) : 64'(job.page_size())));
-        holes_destination++;
-      end
+      0: page = page_in(source, job.compress() ? 64'(job.page_size()) : 64'(job.desc.length));
+      1: page = page_in(destination, job.compress() ? 64'(want.out_size) : 64'(job.page_size()));
+      default: page = page_in(destination, 64'(want.out_size));
+    endcase
+    if (shared_page(inst, job.space, page)) begin
+      return;
+    end
+
+    env.host[inst].unmap_at(job.space, page);
+    case (choice)
+      0: holes_source++;
+      1: holes_destination++;
       default: begin
-        source = page_in(destination, 64'(want.out_size));
-        env.host[inst].unmap_at(job.space, source);
-        env.host[inst].remap_at(job.space, source, 0, 1);
+        env.host[inst].remap_at(job.space, page, 0, 1);
         holes_verify++;
       end
     endcase
@@ -162,6 +180,10 @@ class test_pasid_random extends tb_test;
       host.write_reg(queue_reg(ABORT_QUEUE, Q_CTRL), 32'h4);
       host.wait_queue_bits(ABORT_QUEUE, QS_ABORT_DONE | QS_ENABLED | QS_BUSY, QS_ABORT_DONE,
                            400_000, status);
+      if ((status & QS_HALTED) != 0) begin
+        tb_report::error($sformatf("%s q %0d abort ended halted, status 0x%08h", host.tag(),
+                                   ABORT_QUEUE, status));
+      end
       host.read_reg(queue_reg(ABORT_QUEUE, Q_SQ_HEAD), head);
       start = host.cycle();
       foreach (batch[i]) begin
