@@ -9,6 +9,12 @@ class test_axi_idle extends tb_test;
   int open_kind[3][KINDS];
   int open_total[3];
   int quiet;
+  // A request waiting to be issued clears AXI_IDLE before the port shows it,
+  // so a clear read after a quiet spell fails only if no request follows soon.
+  localparam int ISSUE_CYCLES = 4;
+  int quiet_clear_wait;
+  bit [31:0] quiet_clear_data;
+  int quiet_clear_cycles;
   longint unsigned last_busy_cycle;
   bit waiting_for_set;
 
@@ -66,9 +72,10 @@ class test_axi_idle extends tb_test;
       tb_report::error($sformatf("STATUS 0x%08h reads IDLE with %s outstanding", data,
                                  open_text(1)));
     end
-    if (!data[1] && quiet >= QUIET_CYCLES) begin
-      tb_report::error($sformatf("STATUS 0x%08h: AXI_IDLE clear after %0d cycles with no transaction outstanding or requested",
-                                 data, quiet));
+    if (!data[1] && quiet >= QUIET_CYCLES && quiet_clear_wait == 0) begin
+      quiet_clear_wait = ISSUE_CYCLES;
+      quiet_clear_data = data;
+      quiet_clear_cycles = quiet;
     end
     if (data[1]) begin
       set_reads++;
@@ -106,14 +113,23 @@ class test_axi_idle extends tb_test;
         open_kind = '{default: '{default: 0}};
         open_total = '{default: 0};
         quiet = 0;
+        quiet_clear_wait = 0;
         continue;
       end
       snapshot();
       if (open_total[0] == 0 && axi.arvalid !== 1'b1 && axi.awvalid !== 1'b1
           && axi.wvalid !== 1'b1) begin
         quiet++;
+        if (quiet_clear_wait > 0) begin
+          quiet_clear_wait--;
+          if (quiet_clear_wait == 0) begin
+            tb_report::error($sformatf("STATUS 0x%08h: AXI_IDLE clear after %0d cycles with no transaction outstanding or requested, and none within %0d cycles",
+                                       quiet_clear_data, quiet_clear_cycles, ISSUE_CYCLES));
+          end
+        end
       end else begin
         quiet = 0;
+        quiet_clear_wait = 0;
         last_busy_cycle = host.cycle();
         waiting_for_set = 1;
       end
