@@ -190,6 +190,11 @@ feature of this release is unbuilt, and no data corruption or hang is known.
   by the data and region checks (`pasid_spaces`), not by that assertion.
 - The specification does not say which cycle a read of `STATUS.AXI_IDLE`
   reflects. `axi_idle` accepts the access phase or the cycle before it.
+- `pasid_faults` and the other tests that unmap pages in the untagged space,
+  which passes I/O addresses through, do not check that the page they unmap
+  holds no ring or buffer of another job. `pasid_random` had two such faults
+  of its own, found by seeds 41 and 42 and fixed; the others passed seeds 40
+  to 42 besides their rows.
 - A reset of one cycle that is released at a clock edge does not disable
   the assertions at that edge, so a FIFO's output stability assertion can
   fire if the FIFO held an entry in the reset. No test resets for one cycle
