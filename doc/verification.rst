@@ -588,8 +588,9 @@ figures again from the data of the last run.
 
 The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
-pages, 2,000 of the 20,000 in all, and ``throughput`` and ``ratio`` run on
-128 of their 512 pages, with their targets still checked. The ``top_detect``
+pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
+and ``ratio`` run on 128 of their 512 pages, with their targets still
+checked. The ``top_detect``
 total, which needs all 20,000 pages, is listed as not run. In the coverage
 build the full rows took about 35 CPU-minutes (``detect``) and 9
 (``throughput``). On the release RTL the short rows reached 878 of the 884
