@@ -722,8 +722,9 @@ to one job a core on any machine, and none waits for another to end. The
 coverage build of the top level holds no slot. It starts at once and
 compiles on every core, because it and the coverage runs after it form the
 longest chain of the run. Lint and elab take under a minute together and
-hold no slot either. The long rows (``throughput``, ``ratio`` and the
-``detect`` rows) and the longest proof tasks (``FORMAL_LONG`` in
+hold no slot either. The long rows (``throughput``, ``ratio``, the
+``detect`` rows, ``pasid_throughput`` and the ``pasid_random`` rows) and the
+longest proof tasks (``FORMAL_LONG`` in
 ``formal/formal.mk``) look for a free slot twenty times as often as other
 jobs, so they take a freed slot first.
 
