@@ -88,11 +88,13 @@ Changes since release 1.0.1:
   reads 0x00010100 and `CAPABILITY[24]` shows the PASID registers.
 - The testbench gains an IOMMU model per instance, with a page table per
   PASID and one for untagged traffic, walk latency and fault termination,
-  and checks the PASID of every request against its queue. Twelve top-level
-  test rows were added: `pasid_regs`, `axi_idle`, `pasid_spaces`,
-  `pasid_faults`, `pasid_rings`, `pasid_share`, `pasid_walk`, three rows of
-  `pasid_random`, and the PASID forms of the throughput and latency
-  measurements (`pasid_throughput`, `pasid_latency`).
+  and checks the PASID of every request against its queue. Eighteen
+  top-level test rows were added: `pasid_regs`, `axi_idle` (two seeds),
+  `pasid_spaces` (three seeds), `pasid_faults`, `pasid_rings`, `pasid_share`,
+  `pasid_walk`, `pasid_random` (five seeds), the PASID forms of the
+  throughput and latency measurements (`pasid_throughput`, `pasid_latency`),
+  and `verify_err`, in which the verify pass fails on a changed output
+  (before, only a verify read error reached `VERIFY_ERR`).
 - Each proof task runs in a work folder of its own, because tasks that
   shared a status database could stop without a verdict on a loaded
   machine.
