@@ -25,6 +25,8 @@ Burst checker       ``tb_axi_burst_check``    AXI burst framing, response order 
                                               outstanding limits on each port
 Memory              ``tb_memory.svh``         sparse 48-bit memory, allowed regions, error
                                               injection rules
+IOMMU               ``tb_iommu.svh``          page tables per PASID and untagged, walk
+                                              latency, fault termination, one per instance
 AXI port            ``tb_axi_port.svh``       one subordinate port per instance
 APB driver          ``tb_apb_driver.svh``     APB4 transfers, access in the first cycle
                                               after reset
@@ -56,6 +58,30 @@ ID than the last beat whenever one is due. Write data becomes visible when its
 B response is given, and a burst answered with an error writes nothing.
 Listeners on the port see every read burst as it is accepted and every read
 beat as it is taken, besides the write bursts and their responses.
+
+Each port translates every burst through its instance's IOMMU model before
+it reaches memory. The model keeps a 4 KB-granule page table for each PASID
+and one for untagged requests, which by default passes I/O addresses through
+unchanged, so that tests without PASIDs run as before. A request misses when
+its page has no entry in the model's translation cache and then waits the
+walk latency that the test sets (0 unless a test sets it). A burst on an
+unmapped page, or one whose rights forbid it, ends with ``SLVERR`` or
+``DECERR``. All its read beats carry the response, and its write data is
+accepted and dropped. Write data of a burst whose translation is pending is
+accepted and held, as the specification requires of the IOMMU. The host
+allocates the rings and buffers of a PASID queue at I/O addresses of that
+PASID, maps them to physical pages of its own choice, and reads results
+through the same tables, so the scoreboard checks every byte at its
+physical place and the memory's region check catches a byte written
+anywhere else.
+
+The reference model predicts the outcome of a job whose buffers meet an
+unmapped page: ``RD_ERR`` or ``WR_ERR`` and the fault address, which is the
+start of the first burst that touches the first unmapped page in issue
+order, ``max(buffer start rounded down to 32 bytes, page start)``. Where the
+page tables allow both a read and a write fault, the scoreboard accepts
+either status, each with its own address, because which one is detected
+first depends on timing.
 
 A test can hold the B responses of chosen write IDs, so that completion
 records queue up behind their held responses. An error rule names an
@@ -196,6 +222,16 @@ Assertion                           Rule
 ``a_w_ahead_tracked``               fewer than 64 W bursts are ahead of their AWs
 ==================================  ================================================
 
+The AXI interface of each instance (``tb_axi_if.sv``) also checks that every
+AR and AW request carries the PASID, the valid bit and the privileged bit of
+the queue it serves (``a_ar_space_match``, ``a_aw_space_match``), and a
+PASID of 0 whenever the valid bit is low (``a_ar_untagged_zero``,
+``a_aw_untagged_zero``). The queue is found from the request's address within
+the request's own address space: a ring address for descriptor reads and
+record writes, a job's buffer for data. A request whose address matches no
+ring or buffer of its space is not checked by this rule, and the region check
+and the data checks report it instead.
+
 The counts are cleared in reset, so a response to a request made before a
 reset finds no open burst and is reported. The specification does not keep W
 behind AW, so W beats that arrive first are held to the longest burst and
@@ -283,7 +319,7 @@ AXI error responses                               ``axi_err``, ``verify``
 watchdog                                          ``watchdog``
 abort and drain                                   ``abort``, ``abort_decomp``, ``drain``,
                                                   ``regs``
-verify mode                                       ``verify``, ``dual``
+verify mode                                       ``verify``, ``verify_err``, ``dual``
 weighted round-robin                              ``wrr``
 interrupt coalescing                              ``irq``, ``irq_pending``, ``random``,
                                                   and the sink in every test
@@ -308,6 +344,14 @@ read errors on source bursts beside the other     ``fill_read``, ``axi_err``
 job of a lane, under full read interleaving
 every compression ending on all lanes and both    ``lane_mix``, ``lane_stops``
 page slots at once, with long write holds
+``PASID`` register rules, ``AXI_IDLE``             ``pasid_regs``, ``axi_idle``
+queues in different address spaces with the same  ``pasid_spaces``, ``pasid_random``
+I/O addresses, beside untagged queues
+data faults: ``RD_ERR`` and ``WR_ERR`` with the    ``pasid_faults``, ``pasid_random``,
+fault address, resubmission                       ``axi_err``, ``verify``
+ring faults of a PASID queue                      ``pasid_rings``
+two PASIDs in one compression lane, one faulting  ``pasid_share``
+a table walk on one lane's write                  ``pasid_walk``
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
@@ -426,37 +470,44 @@ Each target test prints its figures on ``FIGURE`` lines and fails when the
 target is missed. All run at a fixed memory latency of 80 cycles with no
 backpressure, on corpus seed 1.
 
-=================  ==============  ============================================
-Target             Test            Measurement
-=================  ==============  ============================================
-throughput         ``throughput``  512 corpus pages of 4 KB over four queues,
-                                   first in byte mode, then in word mode. Input
-                                   bytes divided by the cycles from the first
-                                   SQ doorbell to the last record seen (at least
-                                   12 in byte mode and 26 in word mode).
-latency            ``latency``     One corpus page of each kind whose byte-mode
-                                   stream is within 10% of 2,048 bytes, one at
-                                   a time on an idle instance, from the cycle
-                                   the ``SQ_TAIL`` write starts to the B
-                                   response of the record. The start is up to
-                                   two cycles early, which can only overstate.
-                                   The worst page must take at most 700 cycles.
-ratio              ``ratio``       The same 512 pages in byte mode with the limit
-                                   at the page size against
-                                   ``LZ4_compress_default``. Pattern pages are
-                                   left out and an incompressible page counts
-                                   as 4,096 bytes on both sides. The engine's
-                                   total must be at most 1.08 times the
-                                   library's.
-detection          ``detect``      20,000 corrupted streams of 64 corpus pages
-                                   (single and multiple bit flips, truncations,
-                                   splices of two streams) decompressed on both
-                                   instances with the original stream CRC and
-                                   page CRC. Each is counted by what flagged it
-                                   (parser, stream CRC, page CRC), and every
-                                   miss is printed. At least 99.9% must be
-                                   flagged.
-=================  ==============  ============================================
+=================  ======================  ============================================
+Target             Test                    Measurement
+=================  ======================  ============================================
+throughput         ``throughput``          512 corpus pages of 4 KB over four queues,
+                                           first in byte mode, then in word mode. Input
+                                           bytes divided by the cycles from the first
+                                           SQ doorbell to the last record seen (at least
+                                           12 in byte mode and 26 in word mode).
+latency            ``latency``             One corpus page of each kind whose byte-mode
+                                           stream is within 10% of 2,048 bytes, one at
+                                           a time on an idle instance, from the cycle
+                                           the ``SQ_TAIL`` write starts to the B
+                                           response of the record. The start is up to
+                                           two cycles early, which can only overstate.
+                                           The worst page must take at most 700 cycles.
+ratio              ``ratio``               The same 512 pages in byte mode with the limit
+                                           at the page size against
+                                           ``LZ4_compress_default``. Pattern pages are
+                                           left out and an incompressible page counts
+                                           as 4,096 bytes on both sides. The engine's
+                                           total must be at most 1.08 times the
+                                           library's.
+PASID throughput   ``pasid_throughput``    As ``throughput``, with each of the four
+                                           queues bound to a PASID of its own, the
+                                           buffers and rings mapped, and no walk
+                                           latency.
+PASID latency      ``pasid_latency``       As ``latency``, on a queue bound to a PASID,
+                                           with no walk latency, so translation adds
+                                           no cycles.
+detection          ``detect``              20,000 corrupted streams of 64 corpus pages
+                                           (single and multiple bit flips, truncations,
+                                           splices of two streams) decompressed on both
+                                           instances with the original stream CRC and
+                                           page CRC. Each is counted by what flagged it
+                                           (parser, stream CRC, page CRC), and every
+                                           miss is printed. At least 99.9% must be
+                                           flagged.
+=================  ======================  ============================================
 
 Completion writer rate
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -537,8 +588,9 @@ figures again from the data of the last run.
 
 The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
-pages, 2,000 of the 20,000 in all, and ``throughput`` and ``ratio`` run on
-128 of their 512 pages, with their targets still checked. The ``top_detect``
+pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
+and ``ratio`` run on 128 of their 512 pages, with their targets still
+checked. The ``top_detect``
 total, which needs all 20,000 pages, is listed as not run. In the coverage
 build the full rows took about 35 CPU-minutes (``detect``) and 9
 (``throughput``). On the release RTL the short rows reached 878 of the 884
@@ -601,6 +653,8 @@ detail 0
 ``VERIFY_ERR`` with detail 4 or 5      2      an abort or a watchdog expiry during
                                               verify ends the job as ``ABORTED`` or
                                               ``TIMEOUT``
+``VERIFY_ERR`` with detail 6          1      a read error of the verify pass ends
+                                              the job ``RD_ERR``
 compression with status 9, 10, 11      3      decode and CRC results belong to
                                               decompression
 decompression with status 1, 2, 12     3      pattern, output limit and verify
@@ -668,8 +722,9 @@ to one job a core on any machine, and none waits for another to end. The
 coverage build of the top level holds no slot. It starts at once and
 compiles on every core, because it and the coverage runs after it form the
 longest chain of the run. Lint and elab take under a minute together and
-hold no slot either. The long rows (``throughput``, ``ratio`` and the
-``detect`` rows) and the longest proof tasks (``FORMAL_LONG`` in
+hold no slot either. The long rows (``throughput``, ``ratio``, the
+``detect`` rows, ``pasid_throughput`` and the ``pasid_random`` rows) and the
+longest proof tasks (``FORMAL_LONG`` in
 ``formal/formal.mk``) look for a free slot twenty times as often as other
 jobs, so they take a freed slot first.
 
