@@ -653,7 +653,7 @@ detail 0
 ``VERIFY_ERR`` with detail 4 or 5      2      an abort or a watchdog expiry during
                                               verify ends the job as ``ABORTED`` or
                                               ``TIMEOUT``
-``VERIFY_ERR`` with detail 6          1      a read error of the verify pass ends
+``VERIFY_ERR`` with detail 6           1      a read error of the verify pass ends
                                               the job ``RD_ERR``
 compression with status 9, 10, 11      3      decode and CRC results belong to
                                               decompression
@@ -1140,3 +1140,79 @@ and ``wrr`` sweeps and the four unit sweeps were repeated on the RTL of the
 release in the same way, and each of these 58 runs printed the same log on
 both. Verilator, coverage, the proofs and the mutant runs were not run on
 this commit.
+
+PASID-tagged queues
+~~~~~~~~~~~~~~~~~~~
+
+These runs are on the RTL of commit a37d9c8, in the simulator, with the
+testbench as it stood at each run. Every row of ``make test`` passed at
+commit 0f34b79 (``87 passed, 0 failed``, with ``JOBS=6`` at a load of about
+10). The figures below come from the row logs of that run and of earlier
+runs of the same rows.
+
+=====================  ==========================================================  =======
+Test                   Result                                                      Verdict
+=====================  ==========================================================  =======
+``pasid_regs``         82 register writes accepted and 10 refused (queue enabled,  pass
+                       draining, aborting, a job on a lane, a descriptor read in
+                       flight, a record write awaiting its response), one
+                       accepted in the first cycle after reset
+``axi_idle``           about 6,300 ``STATUS`` reads compared with the port; the     pass
+                       bit seen clear with each kind of transaction open alone,
+                       and set at most 17 cycles after the last response; reset
+                       with the bit set, then correct traffic
+``pasid_spaces``       16 jobs in four spaces at identical I/O addresses; no       pass
+                       stray byte; 0 faults with every page mapped
+``pasid_faults``       26 jobs faulting at the first, a middle and the last        pass
+                       burst of a read, the first burst and last beat of a
+                       write and the verify read, each with its fault address;
+                       each posted again after mapping ends ``SUCCESS``
+``pasid_rings``        SQ fault halts with cause 1, CQ fault with cause 2 and      pass
+                       3 records lost; other queues unaffected
+``pasid_share``        8 rounds of two PASIDs in one compression lane, one job     pass
+                       faulting and the other ``SUCCESS``
+``pasid_walk``         a 1,500-cycle walk on one queue's write delayed it by       pass
+                       1,490 cycles and 41 other writes by 0 cycles
+``pasid_random``       200 jobs, 6 aborted batches, about 25 ``RD_ERR`` and 10     pass
+                       ``WR_ERR`` records a run, each with its fault address
+``verify_err``         12 verify jobs whose output was changed after its writes;   pass
+                       7 ``DECODE_ERR`` and 5 ``STREAM_CRC_ERR`` as the model
+                       predicts, one with a later verify read error that still
+                       ends ``VERIFY_ERR``
+``pasid_throughput``   13.44 (byte mode) and 29.17 (word mode) input bytes a       pass
+                       cycle, the untagged figures
+``pasid_latency``      worst page 666 cycles, each page as untagged                pass
+=====================  ==========================================================  =======
+
+``make seeds`` then ran the new tests outside CI. Seeds 34 and 36 of
+``pasid_spaces`` met a pattern page and a page that word mode cannot
+compress, which the test had counted as failures. Seeds 41 and 42 of
+``pasid_random`` unmapped a page that held queue 7's completion ring, and a
+page shared with another job's buffer in the untagged space, which passes
+addresses through. Seeds 40 and 41 of ``axi_idle`` read ``AXI_IDLE`` clear in
+the cycle a record write request was raised, two cycles before it reached
+the port. Each was a fault of the test, and each was fixed, and these seeds
+are now rows of ``dv/tests/top_tests.txt``. The engine met the specification
+in every one.
+
+=====================  ===========  ======  ==============================
+Test                   Seeds        Failed  Note
+=====================  ===========  ======  ==============================
+``pasid_spaces``       30 to 41     none    after the page choice was fixed
+``pasid_random``       40 to 51     none    after both fixes
+``axi_idle``           32 to 43     none    after the issue window was added
+``pasid_faults``       40 to 42     none
+``pasid_share``        40 to 42     none
+``pasid_rings``        40 to 42     none
+``pasid_walk``         40 to 42     none
+``pasid_regs``         40 to 42     none
+=====================  ===========  ======  ==============================
+
+The lane, scheduler and control unit testbenches ran on further seeds in
+their own branches (``clane_unit`` 1 to 8 and 1 to 20 in Verilator,
+``dlane_unit`` 1 to 8, ``sched_unit`` 1 to 24, ``ctl_unit`` 2 to 6 and 11),
+and each passed. The twelve mutant rows M31 to M42 were drawn with
+``python3 dv/mutants.py draw --since 70ab066 --count 12 --seed pasid`` over
+the lines changed for this feature, and ``python3 dv/mutants.py follow``
+moved the earlier rows to the lines that now hold their text. All twelve are
+killed by their unit tests.
