@@ -572,7 +572,11 @@ Target                                 Test                     Result  Time    
 All three runs were made on the netlist of the RTL of commit 87a2e96, one
 thread each, on a shared machine with a load of 22 to 27. On the netlist of
 release 1.1 (``make synth`` at commit a37d9c8), ``make gate-reset`` passed
-in 13 s and ``make gate-smoke`` in 55 s. The same three
+in 13 s, ``make gate-smoke`` in 55 s, ``make gate-top-verify GATE_SEED=10``
+in 68 s and ``make gate-top-pasid_spaces GATE_SEED=30`` in 43 s, with the
+testbench of the release. An earlier run of ``pasid_spaces`` on seed 34
+failed on the netlist as on the RTL, on a fault of the test that was then
+fixed (see ``doc/verification.rst``). The same three
 passed on the netlists of commits 4dc2279 and 1ebbc60. Times are wall times
 of the make target, and include the build of the netlist in the simulator
 wherever its cache did not already hold it.

@@ -806,6 +806,20 @@ Coverage in that run reached 920 of 926 line points (99.4%) and 1,184 of
 bin with its reason. Every mutant was killed or waived (``30 passed, 0
 failed``).
 
+With PASID-tagged queues, ``.ci/run`` in a clean clone with an empty
+``HOME`` on eight cores took 22 minutes 18 seconds at commit 7a076e5 and 165
+CPU-minutes, with every step passing and ``215 passed, 1 failed`` (again
+``ram_1r1w`` in Verilator). Formal ended after 1,078 s, test after 1,124 s,
+mutants after 1,096 s and coverage after 1,335 s. Coverage reached 925 of
+932 line points (99.2%) and 1,211 of 1,222 branch points (99.1%), and 136 of
+the 209 bins were hit, each empty bin with its reason. All 42 mutants were
+killed, waived or proved equivalent. On two cores the same command with
+``taskset -c 0,1`` took 67 minutes 39 seconds at commit 1b13aa3, which had
+four top-level rows fewer, while other simulations ran on the remaining
+cores for its first 50 minutes. Its coverage step failed there, on the three
+``VERIFY_ERR`` bins that the ``verify_err`` test and one reason now cover,
+and every other step passed (``207 passed, 1 failed``, 133 CPU-minutes).
+
 Before this schedule, formal ran on six make jobs and mutants on two beside
 test and coverage, outside the slots, and the tasks of one proof file
 started together in one ``sby`` call. The coverage step ran the target rows

@@ -145,21 +145,21 @@ the release RTL (commit a37d9c8, or a later commit with the same RTL).
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.4% (920 of 926 points) | `make coverage` |
-| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.0% (1,184 of 1,196 points) | `make coverage` |
-| Cover points of the test plan | every bin hit or given a reason | 137 of 209 hit, 72 empty, each with a reason | `make coverage` |
+| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (925 of 932 points) | `make coverage` |
+| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,211 of 1,222 points) | `make coverage` |
+| Cover points of the test plan | every bin hit or given a reason | 136 of 209 hit, 73 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 14 min 53 s at commit 012019d (167 passed, 1 known failure) | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | 48 min 5 s at commit 012019d (167 passed, 1 known failure) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 18 s at commit 7a076e5 (215 passed, 1 known failure) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | 67 min 39 s at commit 1b13aa3, four rows fewer than the release (207 passed, 1 failed) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met with 53 ps to spare (3 ps beyond the 50 ps margin held back) | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit with the 50 ps margin held back (least 1 ps beyond it, `tmc_dlane`) | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 175 ps beyond the margin, worst hold 10 ps) | `make pnr`, `make pnr-report` |
+| Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 144 ps beyond the margin, worst hold 14 ps) | `make pnr`, `make pnr-report` |
 | Routed units equal to their RTL | proof | proved for all six | `make equiv` |
-| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_verify` pass; reset check passes | `make gate-smoke`, `make gate-reset` |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke`, `top_verify` and `top_pasid_spaces` pass; reset check passes | `make gate-smoke`, `make gate-top-verify`, `make gate-top-pasid_spaces`, `make gate-reset` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
