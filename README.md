@@ -99,6 +99,31 @@ Changes since release 1.0.1:
   shared a status database could stop without a verdict on a loaded
   machine.
 
+Release 1.0.1 (RTL of commit 87a2e96) changed these since release 1.0:
+
+- The decompression parser chooses each step from its state, the token
+  nibbles, the window fill and the judgement of a second sequence alone,
+  apart from its bound checks, and holds the literal chunk in a register
+  formed a cycle ahead. Its window loop no longer waits for the checks.
+- Paths in the dispatcher's round-robin search, the job table's ranking of
+  lane faults, the fetcher's ring index, the segment queue's room flag, and
+  the match finder's anchor compares and hash queue were shortened the same
+  way. The compression lane drives its done and error reports and its write
+  beats from register copies that feed the ports alone.
+- The timing constraints hold back 50 ps of setup margin on every path,
+  because synthesis gives any time beyond the constraints back as area.
+- None of these changes behaviour at a port. Every result and figure line
+  of the 69 test rows, cycle counts included, is the same on the RTL of both
+  releases (the test step of `make ci` at commit 012019d, and `make test`
+  with the same testbench on the RTL of release 1.0).
+- CI draws every job of every step from one set of slots, one per core, runs
+  each proof task on its own, and runs the target rows on fewer pages in the
+  coverage step only. It fits a two-core machine.
+- Four top-level tests were added: `parse_pairs` and `parse_bounds` (literal
+  and match length edges at every beat alignment, and one-byte stream faults),
+  and `lane_mix` and `lane_stops` (compression lane endings that meet under
+  held writes, aborts and time-outs).
+
 ## Layout
 
 | Folder | Contents |
