@@ -819,6 +819,10 @@ four top-level rows fewer, while other simulations ran on the remaining
 cores for its first 50 minutes. Its coverage step failed there, on the three
 ``VERIFY_ERR`` bins that the ``verify_err`` test and one reason now cover,
 and every other step passed (``207 passed, 1 failed``, 133 CPU-minutes).
+The release was then run the same way on two cores at commit 5c76014, whose
+RTL, tests and scripts are those of 7a076e5, with nothing else running. It
+took 63 minutes 16 seconds and 125 CPU-minutes, with every step passing
+and ``215 passed, 1 failed`` (``ram_1r1w`` in Verilator).
 
 Before this schedule, formal ran on six make jobs and mutants on two beside
 test and coverage, outside the slots, and the tasks of one proof file
