@@ -525,7 +525,7 @@ module tmc_disp_fv
 
   always_comb begin
     for (int l = 0; l < NUM_CLANES; l++) begin
-      offer_16k[l]  = cjob_valid[l] && cjob.page_16k;
+      offer_16k[l]  = cjob_valid[l] && (cjob.page != PG_4K);
       offer_held[l] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         offer_held[l] |= cjob_valid[l] && cused_r[l][s] && cjob_r[l][s] == cjob.job;
@@ -599,10 +599,10 @@ module tmc_disp_fv
     beside_taken = 1'b0;
     early_16k_taken = 1'b0;
     for (int l = 0; l < NUM_CLANES; l++) begin
-      resv_16k_taken |= cfire[l] && cjob.page_16k && u_sched.u_dispatch.resv_valid_r &&
+      resv_16k_taken |= cfire[l] && (cjob.page != PG_4K) && u_sched.u_dispatch.resv_valid_r &&
                         u_sched.u_dispatch.resv_lane_r == 2'(l);
       beside_taken |= cfire[l] && cused_r[l] != '0;
-      early_16k_taken |= cfire[l] && cjob.page_16k && cdone_valid_r[l];
+      early_16k_taken |= cfire[l] && (cjob.page != PG_4K) && cdone_valid_r[l];
     end
   end
 
@@ -634,7 +634,7 @@ module tmc_disp_fv
       slot_class = u_desc_fetch.pf_class_r[a/PREFETCH_DEPTH][a%PREFETCH_DEPTH];
       slot_16k = (u_desc_fetch.u_pf_ram.g_macro.g_row[0].g_column[0].g_rf64x64.u_macro.mem_r[a]
                   & PAGE_16K_MASK) != '0;
-      ram_match &= (slot_class != CLASS_COMP_16K || slot_16k) &&
+      ram_match &= (slot_class != CLASS_COMP_BIG || slot_16k) &&
                    (slot_class != CLASS_COMP_4K || !slot_16k);
     end
   end

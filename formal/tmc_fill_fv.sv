@@ -191,7 +191,7 @@ module tmc_fill_fv
     if (init_r) begin
       assume (!i_rst_n);
     end
-    if (i_job_valid && job_ready && i_job.page_16k) begin
+    if (i_job_valid && job_ready && (i_job.page != PG_4K)) begin
       assume (idle);
     end
     for (int slot = 0; slot < 2; slot++) begin

@@ -124,7 +124,7 @@ module tmc_clane
   assign o_job_ready = live_r && !(used_r[0] && used_r[1]) && !(used_r[0] && big_r[0]);
   assign o_idle = (used_r == '0);
   assign job_fire = i_job_valid && o_job_ready;
-  assign job_slot = !i_job.page_16k && used_r[0];
+  assign job_slot = !(i_job.page != PG_4K) && used_r[0];
 
   // read requests in page order, one job after the other
   logic                     rdq_valid_r;
@@ -757,7 +757,7 @@ module tmc_clane
         end
         if (job_fire && job_slot == 1'(slot)) begin
           used_r[slot] <= 1'b1;
-          big_r[slot] <= i_job.page_16k;
+          big_r[slot] <= (i_job.page != PG_4K);
           job_r[slot] <= i_job;
           rd_next_r[slot] <= '0;
           rx_r[slot] <= '0;
@@ -799,7 +799,7 @@ module tmc_clane
   // the burst address is formed with an or, which needs a page-aligned source
   a_source_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_fire |-> i_job.src_addr[11:0] == '0 && (!i_job.page_16k || i_job.src_addr[13:12] == '0));
+    job_fire |-> i_job.src_addr[11:0] == '0 && (!(i_job.page != PG_4K) || i_job.src_addr[13:12] == '0));
 
   a_rd_inside_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -820,11 +820,11 @@ module tmc_clane
 
   a_job_into_free_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_fire |-> !used_r[job_slot] && (!i_job.page_16k || used_r == '0));
+    job_fire |-> !used_r[job_slot] && (!(i_job.page != PG_4K) || used_r == '0));
 
   a_job_ids_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_fire && !i_job.page_16k && used_r[!job_slot] |-> job_r[!job_slot].job != i_job.job);
+    job_fire && !(i_job.page != PG_4K) && used_r[!job_slot] |-> job_r[!job_slot].job != i_job.job);
 
   a_page_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

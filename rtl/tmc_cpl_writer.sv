@@ -211,7 +211,8 @@ module tmc_cpl_writer
     record.sq_index   = cpl_r.sq_index;
     record.status     = cpl_r.status;
     record.detail     = cpl_r.detail;
-    record.out_size   = cpl_r.out_size;
+    record.out_size   = cpl_r.out_size[14:0];
+    record.out_size_hi = cpl_r.out_size[SIZE_W-1:15];
     record.phase      = wr_phase_r[cpl_r.queue];
     record.page_crc   = cpl_r.result[31:0];
     record.stream_crc = cpl_r.result[63:32];

@@ -174,7 +174,7 @@ module tmc_dispatch
       end
       unique case (i_pf_class[q])
         CLASS_COMP_4K:  can_start[q] = |c4_ok;
-        CLASS_COMP_16K: can_start[q] = |c16_q;
+        CLASS_COMP_BIG: can_start[q] = |c16_q;
         CLASS_DECOMP:   can_start[q] = |d_ok;
         CLASS_ERR:      can_start[q] = 1'b1;
         // only an unknown class before reset reaches this
@@ -184,7 +184,7 @@ module tmc_dispatch
       endcase
       eligible[q] = i_pf_valid[q] && (i_q_aborting[q] || (i_cfg_enable && can_start[q]));
       blocked_16k[q] = i_pf_valid[q] && !i_q_aborting[q] && i_cfg_enable &&
-                       i_pf_class[q] == CLASS_COMP_16K && !(|c16_q);
+                       i_pf_class[q] == CLASS_COMP_BIG && !(|c16_q);
     end
   end
 
@@ -289,7 +289,7 @@ module tmc_dispatch
             iss_kind_nxt = ISSUE_COMP;
             iss_lane_nxt = LANE_W'(pick_c4);
           end
-          CLASS_COMP_16K: begin
+          CLASS_COMP_BIG: begin
             iss_kind_nxt = ISSUE_COMP;
             iss_lane_nxt = LANE_W'(pick_c16);
           end
@@ -364,10 +364,10 @@ module tmc_dispatch
     o_cjob.job = iss_slot_r;
     o_cjob.pasid = iss_pasid;
     o_cjob.word_mode = i_pf_desc.word_mode;
-    o_cjob.page_16k = i_pf_desc.page_16k;
+    o_cjob.page = desc_page(i_pf_desc);
     o_cjob.src_addr = i_pf_desc.src_addr;
     o_cjob.dst_addr = i_pf_desc.dst_addr;
-    o_cjob.limit = i_pf_desc.length;
+    o_cjob.limit = desc_length(i_pf_desc);
   end
 
   always_comb begin
@@ -377,10 +377,10 @@ module tmc_dispatch
       o_djob.job = iss_slot_r;
       o_djob.pasid = iss_pasid;
       o_djob.verify = 1'b0;
-      o_djob.page_16k = i_pf_desc.page_16k;
+      o_djob.page = desc_page(i_pf_desc);
       o_djob.stream_crc_en = i_pf_desc.stream_crc_en;
       o_djob.src_addr = i_pf_desc.src_addr;
-      o_djob.src_len = i_pf_desc.length;
+      o_djob.src_len = desc_length(i_pf_desc);
       o_djob.dst_addr = i_pf_desc.dst_addr;
       o_djob.page_crc = i_pf_desc.page_crc;
       o_djob.stream_crc = i_pf_desc.stream_crc;
@@ -510,7 +510,7 @@ module tmc_dispatch
   logic pick_d_lane;
 
   assign pick_comp = iss_load && iss_kind_nxt == ISSUE_COMP;
-  assign pick_16k = pick_comp && grant_class == CLASS_COMP_16K;
+  assign pick_16k = pick_comp && grant_class == CLASS_COMP_BIG;
   assign pick_d_lane = iss_load && (iss_kind_nxt == ISSUE_DECOMP || iss_kind_nxt == ISSUE_VERIFY);
 
   a_pop_valid_head :
@@ -550,7 +550,7 @@ module tmc_dispatch
 
   a_cjob_16k_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (o_cjob_valid & i_cjob_ready) != '0 && o_cjob.page_16k |-> (o_cjob_valid & i_clane_idle) != '0);
+    (o_cjob_valid & i_cjob_ready) != '0 && o_cjob.page != PG_4K |-> (o_cjob_valid & i_clane_idle) != '0);
 
   a_cjob_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

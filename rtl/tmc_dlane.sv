@@ -115,7 +115,7 @@ module tmc_dlane
   logic       [               3:0] new_detail;
   logic                            decoded;
 
-  assign page_size = job_r.page_16k ? SIZE_W'(PAGE_16K) : SIZE_W'(PAGE_4K);
+  assign page_size = SIZE_W'(page_bytes(job_r.page));
   assign start = (state_r == LS_START);
   assign drain = (state_r == LS_DRAIN);
   assign stop_hit = i_stop_valid && (i_stop_job == job_r.job) && (state_r != LS_IDLE)

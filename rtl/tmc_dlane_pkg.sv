@@ -23,7 +23,7 @@ package tmc_dlane_pkg;
   localparam int unsigned LINE_W = 8 * LINE_BYTES;
   localparam int unsigned LINE_IDX_W = 8;
   localparam int unsigned LINE_WORDS = LINE_BYTES / 8;
-  localparam int unsigned BANK_DEPTH = PAGE_MAX / LINE_BYTES / 2;
+  localparam int unsigned BANK_DEPTH = PAGE_16K / LINE_BYTES / 2;
   localparam int unsigned BANK_ADDR_W = 7;
   localparam int unsigned BANK_W = LINE_WORDS * ECC_CODE_W;
   localparam int unsigned PAIR_W = 2 * LINE_W;

@@ -259,8 +259,7 @@ module tmc_dparse
   // The offset of a second sequence is checked in the next cycle, before
   // anything behind it. A failure there drops the pushes still held in the
   // queue and ends the job with that sequence's cause.
-  assign late_err  = bchk_r && ((bchk_off_r == '0) || (SIZE_W'(bchk_off_r) > bchk_op_r)
-                                || (bchk_off_r[OFFSET_W-1:SIZE_W] != '0));
+  assign late_err  = bchk_r && ((bchk_off_r == '0) || (SIZE_W'(bchk_off_r) > bchk_op_r));
   assign o_retract = late_err && !i_halt;
 
   // extension bytes and literal chunks

@@ -327,7 +327,7 @@ module tmc_job_table
             info_nxt[s].lane = i_issue_lane;
             info_nxt[s].comp = (i_pf_desc.opcode == OP_COMPRESS);
             info_nxt[s].verify = i_pf_desc.verify;
-            info_nxt[s].page_16k = i_pf_desc.page_16k;
+            info_nxt[s].page = desc_page(i_pf_desc);
             info_nxt[s].pasid = i_issue_pasid;
             info_nxt[s].dst_addr = i_pf_desc.dst_addr;
             info_nxt[s].has_lane = 1'b1;
@@ -432,7 +432,7 @@ module tmc_job_table
     o_verify_job.job = i_verify_slot;
     o_verify_job.pasid = info.pasid;
     o_verify_job.verify = 1'b1;
-    o_verify_job.page_16k = info.page_16k;
+    o_verify_job.page = info.page;
     o_verify_job.stream_crc_en = 1'b1;
     o_verify_job.src_addr = info.dst_addr;
     o_verify_job.src_len = LEN_W'(info.out_size);
@@ -465,7 +465,7 @@ module tmc_job_table
     status_e           status;
     info = info_r[cpl_slot];
     ctl = ctl_r[cpl_slot];
-    page_size = page_bytes(info.page_16k);
+    page_size = page_bytes(info.page);
     if (ctl.fault_valid) begin
       status = info.fault_status;
     end else if (ctl.verify_fault_valid) begin

@@ -34,15 +34,16 @@ package tmc_pkg;
   localparam int unsigned APB_ADDR_W = 12;
   localparam int unsigned PASID_W = 20;
   // beat offset of a write burst from the first beat of its job's buffer
-  localparam int unsigned BEAT_IDX_W = 10;
+  localparam int unsigned BEAT_IDX_W = 12;
 
   // pages and lengths
   localparam int unsigned PAGE_4K = 4096;
   localparam int unsigned PAGE_16K = 16384;
-  localparam int unsigned PAGE_MAX = PAGE_16K;
-  localparam int unsigned POS_W = 14;
-  localparam int unsigned SIZE_W = 15;
-  localparam int unsigned LEN_W = 16;
+  localparam int unsigned PAGE_64K = 65536;
+  localparam int unsigned PAGE_MAX = PAGE_64K;
+  localparam int unsigned POS_W = 16;
+  localparam int unsigned SIZE_W = 17;
+  localparam int unsigned LEN_W = 17;
   localparam int unsigned RING_IDX_W = 12;
   localparam int unsigned RING_LOG2_MIN = 1;
   localparam int unsigned RING_LOG2_MAX = 12;
@@ -50,6 +51,7 @@ package tmc_pkg;
   // largest lz4 block for a page: size + size / 255 + 16
   localparam int unsigned BOUND_4K = PAGE_4K + PAGE_4K / 255 + 16;
   localparam int unsigned BOUND_16K = PAGE_16K + PAGE_16K / 255 + 16;
+  localparam int unsigned BOUND_64K = PAGE_64K + PAGE_64K / 255 + 16;
 
   // lz4 block format
   localparam int unsigned MIN_MATCH = 4;
@@ -71,11 +73,17 @@ package tmc_pkg;
   localparam logic [48:0] ADDR_LIMIT = 49'h1_0000_0000_0000;
   localparam logic [31:0] CRC32_POLY_REFLECTED = 32'hEDB8_8320;
   localparam logic [31:0] ID_VALUE = 32'h544D_4345;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0100;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0200;
 
   typedef logic [ADDR_W-1:0] addr_t;
   typedef logic [JOB_W-1:0] job_id_t;
   typedef logic [QUEUE_W-1:0] queue_id_t;
+
+  typedef enum logic [1:0] {
+    PG_4K  = 2'd0,
+    PG_16K = 2'd1,
+    PG_64K = 2'd2
+  } page_size_e;
 
   // address space of a queue, carried by every request made for it; the
   // pasid field is zero while valid is low
@@ -143,10 +151,13 @@ package tmc_pkg;
     logic [47:0] dst_addr;
     logic [15:0] rsvd_src;
     logic [47:0] src_addr;
-    logic [15:0] rsvd_len;
+    logic [14:0] rsvd_len;
+    // length bit 16 with page_64k, reserved otherwise
+    logic        length_hi;
     logic [15:0] length;
     logic [15:0] tag;
-    logic [3:0]  rsvd_flags;
+    logic [2:0]  rsvd_flags;
+    logic        page_64k;
     logic        stream_crc_en;
     logic        verify;
     logic        page_16k;
@@ -161,7 +172,8 @@ package tmc_pkg;
     logic [31:0] page_crc;
     logic        phase;
     logic [14:0] out_size;
-    logic [11:0] rsvd;
+    logic [1:0]  out_size_hi;
+    logic [9:0]  rsvd;
     logic [3:0]  detail;
     logic [3:0]  status;
     logic [11:0] sq_index;
@@ -172,7 +184,8 @@ package tmc_pkg;
   typedef enum logic [1:0] {
     CLASS_ERR      = 2'd0,
     CLASS_COMP_4K  = 2'd1,
-    CLASS_COMP_16K = 2'd2,
+    // 16 KB or 64 KB, which needs an empty lane
+    CLASS_COMP_BIG = 2'd2,
     CLASS_DECOMP   = 2'd3
   } desc_class_e;
 
@@ -181,7 +194,7 @@ package tmc_pkg;
     job_id_t          job;
     pasid_t           pasid;
     logic             word_mode;
-    logic             page_16k;
+    page_size_e       page;
     addr_t            src_addr;
     addr_t            dst_addr;
     logic [LEN_W-1:0] limit;
@@ -192,7 +205,7 @@ package tmc_pkg;
     job_id_t          job;
     pasid_t           pasid;
     logic             verify;
-    logic             page_16k;
+    page_size_e       page;
     logic             stream_crc_en;
     addr_t            src_addr;
     logic [LEN_W-1:0] src_len;
@@ -282,39 +295,74 @@ package tmc_pkg;
     EVT_CPL_WR_ERR  = 4'd5
   } evt_e;
 
-  function automatic logic [31:0] page_bytes(input logic page_16k);
-    return page_16k ? 32'(PAGE_16K) : 32'(PAGE_4K);
+  function automatic logic [31:0] page_bytes(input page_size_e page);
+    case (page)
+      PG_16K:  return 32'(PAGE_16K);
+      PG_64K:  return 32'(PAGE_64K);
+      default: return 32'(PAGE_4K);
+    endcase
   endfunction
 
-  function automatic logic [31:0] page_bound(input logic page_16k);
-    return page_16k ? 32'(BOUND_16K) : 32'(BOUND_4K);
+  function automatic logic [31:0] page_bound(input page_size_e page);
+    case (page)
+      PG_16K:  return 32'(BOUND_16K);
+      PG_64K:  return 32'(BOUND_64K);
+      default: return 32'(BOUND_4K);
+    endcase
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // both take a whole descriptor and read two or three of its bits
+  // with both size flags set the descriptor fails its flag check first
+  function automatic page_size_e desc_page(input desc_t d);
+    if (d.page_64k) begin
+      return PG_64K;
+    end
+    return d.page_16k ? PG_16K : PG_4K;
+  endfunction
+
+  function automatic logic [LEN_W-1:0] desc_length(input desc_t d);
+    return {d.page_64k & d.length_hi, d.length};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // page address bits below the page size
+  function automatic logic [15:0] page_offset_mask(input page_size_e page);
+    case (page)
+      PG_16K:  return 16'h3FFF;
+      PG_64K:  return 16'hFFFF;
+      default: return 16'h0FFF;
+    endcase
   endfunction
 
   // descriptor checks, first failing rule wins
   // verilator lint_off UNUSEDSIGNAL
   // the tag and the crc fields take no part in the checks
   function automatic desc_err_e desc_check(input desc_t d);
-    logic [48:0] src_end;
-    logic [48:0] dst_end;
-    logic        comp;
+    logic [48:0]      src_end;
+    logic [48:0]      dst_end;
+    logic             comp;
+    page_size_e       page;
+    logic [LEN_W-1:0] length;
     comp = (d.opcode == OP_COMPRESS);
-    src_end = {1'b0, d.src_addr} + (comp ? 49'(page_bytes(d.page_16k)) : 49'(d.length));
-    dst_end = {1'b0, d.dst_addr} + (comp ? 49'(d.length) : 49'(page_bytes(d.page_16k)));
+    page = desc_page(d);
+    length = desc_length(d);
+    src_end = {1'b0, d.src_addr} + (comp ? 49'(page_bytes(page)) : 49'(length));
+    dst_end = {1'b0, d.dst_addr} + (comp ? 49'(length) : 49'(page_bytes(page)));
     if (d.opcode != OP_COMPRESS && d.opcode != OP_DECOMPRESS) begin
       return DERR_OPCODE;
     end
     if (d.rsvd_op != '0 || d.rsvd_flags != '0 || d.rsvd_len != '0 ||
-        d.rsvd_src != '0 || d.rsvd_dst != '0) begin
+        (d.length_hi && !d.page_64k) || d.rsvd_src != '0 || d.rsvd_dst != '0) begin
       return DERR_RESERVED;
     end
-    if (comp ? d.stream_crc_en : (d.word_mode || d.verify)) begin
+    if ((d.page_16k && d.page_64k) || (comp ? d.stream_crc_en : (d.word_mode || d.verify))) begin
       return DERR_FLAGS;
     end
-    if (comp ? (d.src_addr[11:0] != '0 || (d.page_16k && d.src_addr[13:12] != '0))
-             : (d.dst_addr[11:0] != '0 || (d.page_16k && d.dst_addr[13:12] != '0))) begin
+    if (((comp ? d.src_addr[15:0] : d.dst_addr[15:0]) & page_offset_mask(page)) != '0) begin
       return DERR_ALIGN;
     end
-    if (d.length == '0 || 32'(d.length) > page_bound(d.page_16k)) begin
+    if (length == '0 || 32'(length) > page_bound(page)) begin
       return DERR_LENGTH;
     end
     if (src_end > ADDR_LIMIT || dst_end > ADDR_LIMIT) begin
@@ -331,7 +379,7 @@ package tmc_pkg;
     if (d.opcode == OP_DECOMPRESS) begin
       return CLASS_DECOMP;
     end
-    return d.page_16k ? CLASS_COMP_16K : CLASS_COMP_4K;
+    return (d.page_16k || d.page_64k) ? CLASS_COMP_BIG : CLASS_COMP_4K;
   endfunction
 
   // one-level xor fold of a little-endian 32-bit word

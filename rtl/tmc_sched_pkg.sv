@@ -48,7 +48,7 @@ package tmc_sched_pkg;
     logic [LANE_W-1:0] lane;
     logic              comp;
     logic              verify;
-    logic              page_16k;
+    page_size_e        page;
     pasid_t            pasid;
     addr_t             dst_addr;
     status_e           fault_status;

@@ -415,7 +415,7 @@ module tmc_clane_tb;
     job_in.job <= job_id_t'(id);
     job_in.pasid <= jobs[id].pasid;
     job_in.word_mode <= jobs[id].word;
-    job_in.page_16k <= jobs[id].big;
+    job_in.page <= jobs[id].big ? PG_16K : PG_4K;
     job_in.src_addr <= addr_t'(SRC_BASE + longint'(id) * JOB_SPAN);
     job_in.dst_addr <= addr_t'(jobs[id].dst);
     job_in.limit <= LEN_W'(jobs[id].limit);

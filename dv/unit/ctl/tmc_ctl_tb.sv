@@ -919,7 +919,7 @@ module tmc_ctl_tb;
   function automatic desc_class_e kind_class(input int kind);
     case (kind)
       KIND_COMP:   return CLASS_COMP_4K;
-      KIND_COMP16: return CLASS_COMP_16K;
+      KIND_COMP16: return CLASS_COMP_BIG;
       KIND_DECOMP: return CLASS_DECOMP;
       default:     return CLASS_ERR;
     endcase

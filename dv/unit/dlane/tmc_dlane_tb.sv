@@ -538,7 +538,7 @@ module tmc_dlane_tb;
     job.job = job_id_t'(jobs_run);
     job.pasid = cur_pasid;
     job.verify = verify;
-    job.page_16k = (size == PAGE_16K);
+    job.page = (size == PAGE_16K) ? PG_16K : PG_4K;
     job.stream_crc_en = crc_en;
     job.src_addr = cur_src;
     job.src_len = LEN_W'(len);

@@ -307,7 +307,7 @@ module tmc_sched_tb;
         tag = int'(cur_desc.tag);
         check(
             cjob.src_addr == cur_desc.src_addr && cjob.dst_addr == cur_desc.dst_addr &&
-              cjob.limit == cur_desc.length && cjob.page_16k == cur_desc.page_16k &&
+              cjob.limit == cur_desc.length && cjob.page == desc_page(cur_desc) &&
               cjob.word_mode == cur_desc.word_mode,
             "cjob fields differ from the descriptor");
         check(cur_desc.opcode == OP_COMPRESS, "cjob for a non-compression descriptor");
@@ -357,7 +357,7 @@ module tmc_sched_tb;
           check(int'(djob.src_len) == plan[tag].size, "verify length is not the output size");
           check(djob.page_crc == plan[tag].res[31:0] && djob.stream_crc == plan[tag].res[63:32],
                 "verify CRCs differ from the compression result");
-          check(djob.stream_crc_en && djob.page_16k == plan[tag].desc.page_16k, "verify flags");
+          check(djob.stream_crc_en && djob.page == desc_page(plan[tag].desc), "verify flags");
           check(accept_pasid.exists(tag) && djob.pasid == accept_pasid[tag], $sformatf(
                 "tag %0d verify PASID %h is not the one its compression job got", tag, djob.pasid));
           lj.t_done = cycle + plan[tag].v_dur;
