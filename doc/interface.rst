@@ -88,11 +88,12 @@ Global registers
 Offset      Name                Access  Reset       Fields
 ==========  ==================  ======  ==========  ============================================
 ``0x000``   ``ID``              RO      0x544D4345  identification
-``0x004``   ``VERSION``         RO      0x00010100  version
-``0x008``   ``CAPABILITY``      RO      0x01204410  ``[7:0]`` queues, ``[11:8]`` compression
+``0x004``   ``VERSION``         RO      0x00010200  version
+``0x008``   ``CAPABILITY``      RO      0x03204410  ``[7:0]`` queues, ``[11:8]`` compression
                                                     lanes, ``[15:12]`` decompression lanes,
                                                     ``[23:16]`` job slots, ``[24]`` PASID
-                                                    registers present
+                                                    registers present, ``[25]`` 64 KB page
+                                                    mode
 ``0x00C``   ``CTRL``            RW      0           ``[0]`` ENABLE: descriptor reads and
                                                     dispatch are allowed
 ``0x010``   ``STATUS``          RO      0x3         ``[0]`` IDLE: no job held, no read or write
@@ -268,14 +269,16 @@ Bits           Field               Meaning
 ``[3:0]``      opcode              1 compress, 2 decompress
 ``[7:4]``      reserved            must be 0
 ``[8]``        word mode           compress in word mode
-``[9]``        page 16K            page is 16 KB, otherwise 4 KB
+``[9]``        page 16K            page is 16 KB
 ``[10]``       verify              compress, then decompress the output and check it
 ``[11]``       stream CRC valid    decompress: check ``stream_crc``
-``[15:12]``    reserved            must be 0
+``[12]``       page 64K            page is 64 KB
+``[15:13]``    reserved            must be 0
 ``[31:16]``    tag                 returned in the completion
-``[47:32]``    length              compress: output limit in bytes;
-                                   decompress: compressed length in bytes
-``[63:48]``    reserved            must be 0
+``[47:32]``    length              bits 15:0 of the length. Compress: output limit
+                                   in bytes; decompress: compressed length in bytes
+``[48]``       length bit 16       with page 64K; otherwise reserved, must be 0
+``[63:49]``    reserved            must be 0
 ``[111:64]``   source address      compress: page; decompress: compressed data
 ``[127:112]``  reserved            must be 0
 ``[175:128]``  destination         compress: compressed output; decompress: page
@@ -289,18 +292,51 @@ memory access, for the first of these that applies (detail code in
 parentheses):
 
 1. opcode not 1 or 2 (1);
-2. a reserved bit set (2);
-3. compress with stream CRC valid, or decompress with word mode or verify (3);
+2. a reserved bit set, which includes bit 48 without page 64K (2);
+3. page 16K and page 64K both set, compress with stream CRC valid, or
+   decompress with word mode or verify (3);
 4. the page address (compress source, decompress destination) not aligned to
    the page size (4);
-5. length 0, or above the page size's bound of 4,128 (4 KB) or 16,464 (16 KB)
-   bytes (5);
+5. length 0, or above the page size's bound of 4,128 (4 KB), 16,464 (16 KB)
+   or 65,809 (64 KB) bytes (5);
 6. a buffer that ends above ``2^48`` (6). The source covers the page
    (compress) or ``length`` bytes (decompress); the destination covers
    ``length`` bytes (compress) or the page (decompress).
 
+The page is 4 KB when neither page 16K nor page 64K is set. The length has 17
+bits with page 64K and 16 bits otherwise. The bound of an ``N``-byte page is
+``N + N / 255 + 16`` bytes, rounded down, as for the lz4 library's worst case.
+
 For compression the CRC fields are ignored. Compressed data can start at any
 byte address.
+
+Page sizes
+----------
+
+A job's page is 4 KB, 16 KB or 64 KB, and every lane of both kinds takes
+every size. A compression lane holds two 4 KB jobs, or one 16 KB or 64 KB
+job, which starts only once the lane is empty. A decompression lane holds one
+job of any size. A 4 KB or 16 KB job gives the same output bytes, status,
+size and CRCs whatever other sizes run beside it.
+
+When the job at the head of the dispatch order is a 16 KB or 64 KB
+compression and no compression lane is empty, one lane is reserved for it
+and takes no new job until it empties. One reservation is held at a time.
+The lane is chosen in this order, the lowest lane number first within a
+rule: a lane that holds one 4 KB job, then a lane that holds two 4 KB jobs,
+and a lane that holds a 16 KB or 64 KB job only when every lane in service
+holds one.
+
+A decompression job leaves its lane within ``L + N + 96`` cycles not spent
+waiting on memory, where ``L`` is the stated length and ``N`` the page size,
+so within 131,441 such cycles for a 64 KB page. A compression job of a 64 KB
+page takes about 16,400 cycles in byte mode and 4,100 in word mode when it
+does not wait on memory. ``WDOG_LIMIT`` counts from the hand-off to the
+first lane until the lane result, which includes a verify job's wait for a
+decompression lane and its verify pass. Where 64 KB jobs are present, it
+must cover a 64 KB compression, a 64 KB decompression ahead of its verify
+pass and the verify pass itself, with the memory waits of all three. A limit
+of 524,288 cycles plus that memory wait does so.
 
 Completion record
 -----------------
@@ -314,12 +350,16 @@ Bits           Field         Meaning
 ``[27:16]``    SQ index      ring index of the descriptor
 ``[31:28]``    status        see below
 ``[35:32]``    detail        cause, AXI response or check that failed
-``[47:36]``    reserved      0
-``[62:48]``    size          output size in bytes
+``[45:36]``    reserved      0
+``[47:46]``    size 16:15    output size bits 16:15
+``[62:48]``    size 14:0     output size bits 14:0
 ``[63]``       phase         1 on the first pass through the ring, then alternating
 ``[95:64]``    page CRC      CRC-32 of the page, or pattern bits 31:0
 ``[127:96]``   stream CRC    CRC-32 of the compressed bytes, or pattern bits 63:32
 =============  ============  ======================================================
+
+Sizes of 4 KB and 16 KB jobs fit 15 bits, so their records have bits 47:46
+zero. A size of 32,768 bytes or more occurs only for a 64 KB job.
 
 The phase bit of a record is the phase of the ring pass its slot falls in.
 A slot holds a new record when its phase bit equals the phase that software

@@ -21,10 +21,11 @@
 #define TMC_LOG_POP            0x048u
 
 #define TMC_ID_VALUE           0x544D4345u
-#define TMC_VERSION_VALUE      0x00010100u
-#define TMC_CAPABILITY_VALUE   0x01204410u
+#define TMC_VERSION_VALUE      0x00010200u
+#define TMC_CAPABILITY_VALUE   0x03204410u
 
 #define TMC_CAPABILITY_PASID   (1u << 24)
+#define TMC_CAPABILITY_PAGE_64K (1u << 25)
 #define TMC_CTRL_ENABLE        (1u << 0)
 #define TMC_STATUS_IDLE        (1u << 0)
 #define TMC_STATUS_AXI_IDLE    (1u << 1)
@@ -85,10 +86,11 @@ enum tmc_opcode {
 #define TMC_DESC_PAGE_16K      (1u << 9)
 #define TMC_DESC_VERIFY        (1u << 10)
 #define TMC_DESC_STREAM_CRC    (1u << 11)
+#define TMC_DESC_PAGE_64K      (1u << 12)
 
 struct tmc_desc {
   uint32_t control;      /* opcode [3:0], flags [11:8], tag [31:16] */
-  uint32_t length;       /* [15:0] */
+  uint32_t length;       /* [15:0], [16] with TMC_DESC_PAGE_64K */
   uint64_t src_addr;     /* [47:0] */
   uint64_t dst_addr;     /* [47:0] */
   uint32_t page_crc;
@@ -123,7 +125,7 @@ enum tmc_cause {
 
 struct tmc_cpl {
   uint32_t word0;        /* tag [15:0], SQ index [27:16], status [31:28] */
-  uint32_t word1;        /* detail [3:0], size [30:16], phase [31] */
+  uint32_t word1;        /* detail [3:0], size bits 16:15 [15:14], size bits 14:0 [30:16], phase [31] */
   uint32_t page_crc;     /* or pattern bits 31:0, or fault address bits 31:0 */
   uint32_t stream_crc;   /* or pattern bits 63:32, or fault address bits 47:32 */
 };
@@ -132,7 +134,7 @@ struct tmc_cpl {
 #define TMC_CPL_SQ_INDEX(c)  (((c)->word0 >> 16) & 0xFFFu)
 #define TMC_CPL_STATUS(c)    (((c)->word0 >> 28) & 0xFu)
 #define TMC_CPL_DETAIL(c)    ((c)->word1 & 0xFu)
-#define TMC_CPL_SIZE(c)      (((c)->word1 >> 16) & 0x7FFFu)
+#define TMC_CPL_SIZE(c)      ((((c)->word1 >> 16) & 0x7FFFu) | ((((c)->word1 >> 14) & 0x3u) << 15))
 #define TMC_CPL_PHASE(c)     (((c)->word1 >> 31) & 0x1u)
 /* RD_ERR and WR_ERR only */
 #define TMC_CPL_FAULT_ADDR(c) \

@@ -57,8 +57,9 @@ module tmc_regs
   localparam logic [APB_ADDR_W-1:0] QUEUE_BASE = 12'h100;
   localparam logic [APB_ADDR_W-1:0] QUEUE_END = 12'h500;
   localparam logic CAP_PASID = 1'b1;
+  localparam logic CAP_PAGE_64K = 1'b1;
   localparam logic [31:0] CAPABILITY_VALUE = {
-    7'h00, CAP_PASID, 8'(NUM_JOBS), 4'(NUM_DLANES), 4'(NUM_CLANES), 8'(NUM_QUEUES)
+    6'h00, CAP_PAGE_64K, CAP_PASID, 8'(NUM_JOBS), 4'(NUM_DLANES), 4'(NUM_CLANES), 8'(NUM_QUEUES)
   };
 
   typedef enum logic [APB_ADDR_W-1:0] {
