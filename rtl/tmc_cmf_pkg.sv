@@ -8,10 +8,10 @@ package tmc_cmf_pkg;
   localparam int unsigned LINE_WORDS = LINE_W / ECC_DATA_W;
   localparam int unsigned LINE_CODE_W = LINE_WORDS * ECC_CODE_W;
   localparam int unsigned PBUF_BANKS = 2;
-  localparam int unsigned PBUF_ROWS = 128;
-  localparam int unsigned ROW_W = 7;
-  localparam int unsigned LINE_IDX_W = 8;
-  localparam int unsigned LINE_CNT_W = 9;
+  localparam int unsigned PBUF_ROWS = 512;
+  localparam int unsigned ROW_W = 9;
+  localparam int unsigned LINE_IDX_W = 10;
+  localparam int unsigned LINE_CNT_W = 11;
   localparam int unsigned SLOT_LINES = PAGE_4K / LINE_BYTES;
 
   // scan groups and the data carried with them
