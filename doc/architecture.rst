@@ -1,8 +1,8 @@
 Architecture
 ============
 
-Tellurite-MCE compresses and decompresses 4 KB and 16 KB memory pages in the
-LZ4 block format. Software posts 32-byte descriptors on 16 submission rings in
+Tellurite-MCE compresses and decompresses 4 KB, 16 KB and 64 KB memory pages
+in the LZ4 block format. Software posts 32-byte descriptors on 16 submission rings in
 host memory and rings a doorbell over APB. The engine fetches the descriptors,
 runs each job on one of four compression lanes or four decompression lanes,
 moves all data over one 256-bit AXI4 manager port and writes a 16-byte
@@ -82,7 +82,7 @@ that burst. A compression lane holds two jobs and counts for each.
 
 A write request carries ``beat_idx``, the offset in beats of its first beat
 from the first beat of the job's write buffer (0 for record writes). The
-write engine keeps it beside the job tag of every outstanding burst, ten bits
+write engine keeps it beside the job tag of every outstanding burst, twelve bits
 a burst in the per-ID tag FIFOs, and returns it with the burst's B response on
 ``o_b_beat_idx``. The job table records the first failing response of a job
 and forms the ``WR_ERR`` address from the slot's destination address. No
@@ -94,6 +94,36 @@ request waiting. An engine counts a burst from its grant, through the request
 slice, the bus and its W beats, until its last R beat or its B response has
 been taken, so the bit is low whenever a transaction is outstanding at the
 port.
+
+Page sizes
+----------
+
+Every lane of both kinds takes every page size, so a kernel built with 64 KB
+base pages, which submits nothing else, keeps all eight lanes busy, and each
+lane runs a 64 KB page at about its 16 KB rate. A compression lane's page
+buffer holds 64 KB as two 4 KB slots, the first 16 KB, or the whole buffer.
+A 4 KB job takes a free slot, and a 16 KB or 64 KB job waits for an empty
+lane, under the one reservation that the dispatcher holds at a time. A lane
+that holds one 4 KB job is reserved first, then one that holds two, and a
+lane with a 16 KB or 64 KB job only when every lane in service holds one, so
+a 16 KB job does not wait behind a whole 64 KB job while 4 KB lanes turn
+over.
+
+The encoder writes a sequence's literals only after its token, whose literal
+length is known only at the next match, so the whole page must stay in the
+buffer until the page is done, and the buffer cannot be smaller than the
+page. For the same reason of history, a decompression lane keeps the whole
+page: LZ4 offsets reach 65,535 bytes. Its history is two copies, so that each
+of a cycle's two far matches reads its own copy. Copy A holds the whole page
+and copy B only the first 16 KB, so 4 KB and 16 KB jobs see the history of
+release 1.1. In a 64 KB job a far read of a line at or above 16 KB uses copy A,
+and when both far reads of a cycle need the same bank of copy A the second
+waits one cycle. Such reads are a small share of a 64 KB page's copies.
+
+Counters and fields that count page bytes, beats or bursts are sized for
+64 KB pages: byte positions have 16 bits, sizes and lengths 17 bits (up to the
+bound of 65,809), and a job reads up to 259 bursts and writes up to 2,058
+beats.
 
 Clock and reset
 ---------------
@@ -109,15 +139,15 @@ The compressed bytes are a deterministic function of the page and the mode.
 The rules below are exact: the reference model implements them one position
 at a time, and the RTL pipeline must give the same result.
 
-Notation. ``P[i]`` is byte ``i`` of the page, ``N`` is the page size (4,096 or
-16,384), and ``W(p)`` is the 32-bit little-endian word
+Notation. ``P[i]`` is byte ``i`` of the page, ``N`` is the page size (4,096,
+16,384 or 65,536), and ``W(p)`` is the 32-bit little-endian word
 ``P[p] | P[p+1] << 8 | P[p+2] << 16 | P[p+3] << 24``. The granule ``G`` is 1 in
 byte mode and 4 in word mode.
 
 Hash. ``h(p) = W(p)[11:0] ^ W(p)[23:12] ^ {W(p)[31:24], 4'b0}``, so
 every hash bit is the XOR of at most three bits of the word. Bits
 ``h[1:0]`` select one of four banks and ``h[11:2]`` the entry within the
-bank, so the table holds 4,096 entries. Each entry holds a position (14 bits),
+bank, so the table holds 4,096 entries. Each entry holds a position (16 bits),
 the word found there (32 bits), one parity bit over both, and a valid bit. The
 valid bits are cleared at the start of every page.
 
@@ -168,6 +198,9 @@ nibble, the literal-length extension bytes (runs of 255 ended by a byte below
 255, present when the nibble is 15), the literals, the 2-byte little-endian
 offset, and the match-length extension bytes. The final sequence has a token
 with a low nibble of 0, its extension bytes and its literals, and no offset.
+On a 64 KB page a literal field of 65,295 or more, or a match length field of
+65,299 or more, needs 256 or more bytes of 255, which the encoder counts
+exactly up to the bound.
 
 Pattern pages. When every 64-bit little-endian word of the page equals the
 first, the page is reported as ``PATTERN`` with that word, and no data is
