@@ -85,7 +85,7 @@ module tmc_dispatch
   logic        [  WEIGHT_W-1:0] count_cur;
   logic                         turn_last;
 
-  // 16 KB reservation
+  // reservation for a 16 KB or 64 KB head
   logic                         resv_valid_r;
   logic                         resv_valid_nxt;
   logic        [   CLANE_W-1:0] resv_lane_r;
@@ -94,11 +94,19 @@ module tmc_dispatch
   queue_id_t                    resv_queue_nxt;
   logic                         resv_release;
   logic        [NUM_CLANES-1:0] resv_mask;
-  logic        [NUM_QUEUES-1:0] blocked_16k_r;
+  logic        [NUM_QUEUES-1:0] blocked_big_r;
   logic                         resv_pick_found_r;
   logic        [   CLANE_W-1:0] resv_pick_r;
   logic                         popped_r;
   queue_id_t                    popped_queue_r;
+
+  // lane contents
+  logic        [NUM_CLANES-1:0] lane_big_r;
+  logic        [NUM_CLANES-1:0] lane_big_nxt;
+  logic        [NUM_CLANES-1:0] hold_one;
+  logic        [NUM_CLANES-1:0] hold_two;
+  logic        [NUM_CLANES-1:0] hold_big;
+  logic                         every_big;
 
   // lane availability
   logic        [NUM_CLANES-1:0] oos_c;
@@ -107,15 +115,15 @@ module tmc_dispatch
   logic        [NUM_DLANES-1:0] pend_d;
   logic        [NUM_CLANES-1:0] c_base;
   logic        [NUM_CLANES-1:0] c4_ok;
-  logic        [NUM_CLANES-1:0] c16_ok;
+  logic        [NUM_CLANES-1:0] big_ok;
   logic        [NUM_DLANES-1:0] d_ok;
-  logic        [NUM_CLANES-1:0] c16_grant;
+  logic        [NUM_CLANES-1:0] big_grant;
 
   // queue selection
   logic        [NUM_QUEUES-1:0] can_start;
   logic        [NUM_QUEUES-1:0] eligible;
   logic        [NUM_QUEUES-1:0] eligible_upper;
-  logic        [NUM_QUEUES-1:0] blocked_16k;
+  logic        [NUM_QUEUES-1:0] blocked_big;
   logic                         grant_found;
   queue_id_t                    grant;
   logic                         blocked_found;
@@ -126,14 +134,12 @@ module tmc_dispatch
 
   // lane picks
   logic        [   CLANE_W-1:0] pick_c4;
-  logic        [   CLANE_W-1:0] pick_c16;
+  logic        [   CLANE_W-1:0] pick_big;
   logic        [   DLANE_W-1:0] pick_d;
   logic                         pick_c4_idle_found;
   logic        [   CLANE_W-1:0] pick_c4_idle;
   logic        [   CLANE_W-1:0] resv_pick;
   logic                         resv_pick_found;
-  logic                         resv_pick_ready_found;
-  logic        [   CLANE_W-1:0] resv_pick_ready;
 
   assign oos_c = i_cfg_lane_oos[NUM_CLANES-1:0];
   assign oos_d = i_cfg_lane_oos[NUM_LANES-1:NUM_CLANES];
@@ -161,20 +167,20 @@ module tmc_dispatch
 
   assign c_base = i_cjob_ready & ~oos_c & ~pend_c;
   assign c4_ok  = c_base & ~resv_mask;
-  assign c16_ok = c_base & i_clane_idle;
+  assign big_ok = c_base & i_clane_idle;
   assign d_ok   = i_djob_ready & i_dlane_idle & ~oos_d & ~pend_d;
 
   // heads that can start now
   always_comb begin
-    logic [NUM_CLANES-1:0] c16_q;
+    logic [NUM_CLANES-1:0] big_q;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      c16_q = c16_ok;
+      big_q = big_ok;
       if (!(resv_valid_r && resv_queue_r == QUEUE_W'(q))) begin
-        c16_q = c16_ok & ~resv_mask;
+        big_q = big_ok & ~resv_mask;
       end
       unique case (i_pf_class[q])
         CLASS_COMP_4K:  can_start[q] = |c4_ok;
-        CLASS_COMP_BIG: can_start[q] = |c16_q;
+        CLASS_COMP_BIG: can_start[q] = |big_q;
         CLASS_DECOMP:   can_start[q] = |d_ok;
         CLASS_ERR:      can_start[q] = 1'b1;
         // only an unknown class before reset reaches this
@@ -183,8 +189,8 @@ module tmc_dispatch
         // verilator coverage_on
       endcase
       eligible[q] = i_pf_valid[q] && (i_q_aborting[q] || (i_cfg_enable && can_start[q]));
-      blocked_16k[q] = i_pf_valid[q] && !i_q_aborting[q] && i_cfg_enable &&
-                       i_pf_class[q] == CLASS_COMP_BIG && !(|c16_q);
+      blocked_big[q] = i_pf_valid[q] && !i_q_aborting[q] && i_cfg_enable &&
+                       i_pf_class[q] == CLASS_COMP_BIG && !(|big_q);
     end
   end
 
@@ -213,7 +219,7 @@ module tmc_dispatch
     blocked_queue = '0;
     for (int k = 0; k < NUM_QUEUES; k++) begin
       q = rr_ptr_r + QUEUE_W'(k);
-      if (!blocked_found && blocked_16k_r[q]) begin
+      if (!blocked_found && blocked_big_r[q]) begin
         blocked_found = 1'b1;
         blocked_queue = q;
       end
@@ -228,9 +234,9 @@ module tmc_dispatch
 
   // lane picks: idle lanes first for 4 KB jobs to spread the load
   always_comb begin
-    c16_grant = c16_ok;
+    big_grant = big_ok;
     if (!(resv_valid_r && resv_queue_r == grant)) begin
-      c16_grant = c16_ok & ~resv_mask;
+      big_grant = big_ok & ~resv_mask;
     end
   end
 
@@ -238,7 +244,7 @@ module tmc_dispatch
     pick_c4 = '0;
     pick_c4_idle = '0;
     pick_c4_idle_found = 1'b0;
-    pick_c16 = '0;
+    pick_big = '0;
     for (int l = NUM_CLANES - 1; l >= 0; l--) begin
       if (c4_ok[l]) begin
         pick_c4 = CLANE_W'(l);
@@ -247,15 +253,15 @@ module tmc_dispatch
         pick_c4_idle = CLANE_W'(l);
         pick_c4_idle_found = 1'b1;
       end
-      if (c16_grant[l]) begin
-        pick_c16 = CLANE_W'(l);
+      if (big_grant[l]) begin
+        pick_big = CLANE_W'(l);
       end
     end
     if (pick_c4_idle_found) begin
       pick_c4 = pick_c4_idle;
     end
-    if (resv_valid_r && resv_queue_r == grant && c16_ok[resv_lane_r]) begin
-      pick_c16 = resv_lane_r;
+    if (resv_valid_r && resv_queue_r == grant && big_ok[resv_lane_r]) begin
+      pick_big = resv_lane_r;
     end
   end
 
@@ -291,7 +297,7 @@ module tmc_dispatch
           end
           CLASS_COMP_BIG: begin
             iss_kind_nxt = ISSUE_COMP;
-            iss_lane_nxt = LANE_W'(pick_c16);
+            iss_lane_nxt = LANE_W'(pick_big);
           end
           CLASS_DECOMP: begin
             iss_kind_nxt = ISSUE_DECOMP;
@@ -434,24 +440,57 @@ module tmc_dispatch
     end
   end
 
-  // reservation lane: one holding a single job if any, else the lowest in service
+  // A lane that took a 16 KB or 64 KB job is marked until it is idle again.
+  // Such a lane is never ready, so the ready output tells one 4 KB job from
+  // two only on the other lanes.
   always_comb begin
-    resv_pick = '0;
-    resv_pick_found = 1'b0;
-    resv_pick_ready = '0;
-    resv_pick_ready_found = 1'b0;
-    for (int l = NUM_CLANES - 1; l >= 0; l--) begin
-      if (!oos_c[l]) begin
-        resv_pick = CLANE_W'(l);
-        resv_pick_found = 1'b1;
-      end
-      if (!oos_c[l] && i_cjob_ready[l]) begin
-        resv_pick_ready = CLANE_W'(l);
-        resv_pick_ready_found = 1'b1;
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      lane_big_nxt[l] = lane_big_r[l] && !i_clane_idle[l];
+      if (o_cjob_valid[l] && i_cjob_ready[l]) begin
+        lane_big_nxt[l] = (o_cjob.page != PG_4K);
       end
     end
-    if (resv_pick_ready_found) begin
-      resv_pick = resv_pick_ready;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_big_r <= '0;
+    end else begin
+      lane_big_r <= lane_big_nxt;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      hold_big[l] = !oos_c[l] && !i_clane_idle[l] && lane_big_r[l];
+      hold_one[l] = !oos_c[l] && !i_clane_idle[l] && !lane_big_r[l] && i_cjob_ready[l];
+      hold_two[l] = !oos_c[l] && !i_clane_idle[l] && !lane_big_r[l] && !i_cjob_ready[l];
+    end
+  end
+
+  assign every_big = (hold_big != '0) && (hold_big == ~oos_c);
+
+  function automatic logic [CLANE_W-1:0] lowest_lane(input logic [NUM_CLANES-1:0] lanes);
+    logic [CLANE_W-1:0] lowest;
+    lowest = '0;
+    for (int l = NUM_CLANES - 1; l >= 0; l--) begin
+      if (lanes[l]) begin
+        lowest = CLANE_W'(l);
+      end
+    end
+    return lowest;
+  endfunction
+
+  // reservation lane: one 4 KB job, then two, then a big job only if every lane holds one
+  always_comb begin
+    resv_pick_found = 1'b1;
+    if (hold_one != '0) begin
+      resv_pick = lowest_lane(hold_one);
+    end else if (hold_two != '0) begin
+      resv_pick = lowest_lane(hold_two);
+    end else begin
+      resv_pick = lowest_lane(hold_big);
+      resv_pick_found = every_big;
     end
   end
 
@@ -461,13 +500,13 @@ module tmc_dispatch
   // a cycle later.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      blocked_16k_r     <= '0;
+      blocked_big_r     <= '0;
       resv_pick_found_r <= 1'b0;
       resv_pick_r       <= '0;
       popped_r          <= 1'b0;
       popped_queue_r    <= '0;
     end else begin
-      blocked_16k_r     <= blocked_16k;
+      blocked_big_r     <= blocked_big;
       resv_pick_found_r <= resv_pick_found;
       resv_pick_r       <= resv_pick;
       popped_r          <= pop_go;
@@ -505,12 +544,19 @@ module tmc_dispatch
   end
 
 `ifndef SYNTHESIS
-  logic pick_comp;
-  logic pick_16k;
-  logic pick_d_lane;
+  logic                  pick_comp;
+  logic                  pick_big_job;
+  logic                  pick_d_lane;
+  logic                  resv_made;
+  logic                  resv_rule_ok;
+  logic [NUM_CLANES-1:0] hold_one_q;
+  logic [NUM_CLANES-1:0] hold_two_q;
+  logic [NUM_CLANES-1:0] hold_big_q;
+  logic [NUM_CLANES-1:0] in_service_q;
+  logic [NUM_CLANES-1:0] below_resv;
 
   assign pick_comp = iss_load && iss_kind_nxt == ISSUE_COMP;
-  assign pick_16k = pick_comp && grant_class == CLASS_COMP_BIG;
+  assign pick_big_job = pick_comp && grant_class == CLASS_COMP_BIG;
   assign pick_d_lane = iss_load && (iss_kind_nxt == ISSUE_DECOMP || iss_kind_nxt == ISSUE_VERIFY);
 
   a_pop_valid_head :
@@ -530,12 +576,12 @@ module tmc_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_comp |-> i_cjob_ready[CLANE_W'(iss_lane_nxt)] && !oos_c[CLANE_W'(iss_lane_nxt)]);
 
-  a_pick_16k_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_16k |-> i_clane_idle[CLANE_W'(iss_lane_nxt)]);
+  a_pick_big_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_big_job |-> i_clane_idle[CLANE_W'(iss_lane_nxt)]);
 
   a_pick_4k_not_reserved :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pick_comp && !pick_16k && resv_valid_r |-> CLANE_W'(iss_lane_nxt) != resv_lane_r);
+    pick_comp && !pick_big_job && resv_valid_r |-> CLANE_W'(iss_lane_nxt) != resv_lane_r);
 
   a_pick_decomp_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -548,9 +594,12 @@ module tmc_dispatch
   a_djob_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_djob_valid));
 
-  a_cjob_16k_idle :
+  a_cjob_big_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_cjob_valid & i_cjob_ready) != '0 && o_cjob.page != PG_4K |-> (o_cjob_valid & i_clane_idle) != '0);
+
+  a_big_lane_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_big_r & ~i_clane_idle & i_cjob_ready) == '0);
 
   a_cjob_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -577,7 +626,32 @@ module tmc_dispatch
     resv_valid_r && popped_r && popped_queue_r == resv_queue_r |=> !resv_valid_r);
 
   a_blocked_not_popped :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_go |-> !blocked_16k[grant]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop_go |-> !blocked_big[grant]);
+
+  // reservation order, checked against the lane contents of the cycle the pick was taken in
+  always_ff @(posedge i_clk) begin
+    hold_one_q   <= hold_one;
+    hold_two_q   <= hold_two;
+    hold_big_q   <= hold_big;
+    in_service_q <= ~oos_c;
+  end
+
+  assign resv_made  = !resv_valid_r && resv_valid_nxt;
+  assign below_resv = (NUM_CLANES'(1) << resv_lane_nxt) - NUM_CLANES'(1);
+
+  always_comb begin
+    if (hold_one_q != '0) begin
+      resv_rule_ok = hold_one_q[resv_lane_nxt] && (hold_one_q & below_resv) == '0;
+    end else if (hold_two_q != '0) begin
+      resv_rule_ok = hold_two_q[resv_lane_nxt] && (hold_two_q & below_resv) == '0;
+    end else begin
+      resv_rule_ok = hold_big_q[resv_lane_nxt] && (hold_big_q & below_resv) == '0 &&
+                     hold_big_q == in_service_q;
+    end
+  end
+
+  a_resv_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_made |-> resv_rule_ok);
 `endif
 
 endmodule
