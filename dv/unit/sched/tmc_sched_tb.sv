@@ -43,6 +43,7 @@ module tmc_sched_tb;
     int t_done;
     bit verify;
     bit stopped;
+    bit big;
   } lane_job_t;
 
   typedef struct {
@@ -236,6 +237,11 @@ module tmc_sched_tb;
   int                         lane_accepts     [ NUM_LANES];
   int                         djob_order       [         $];
   int                         stops_total;
+  int                         resv_expect      [int];
+  int                         resv_expect_rule [int];
+  bit                         resv_seen;
+  int                         resv_lane_seen;
+  int                         resv_rule_hits   [       1:3];
   int                         pushed;
   int                         cpl_ready_mode;
   int                         release_min;
@@ -280,7 +286,46 @@ module tmc_sched_tb;
   endfunction
 
   function automatic int page_size(input desc_t d);
-    return d.page_16k ? 16384 : 4096;
+    return d.page_64k ? 65536 : d.page_16k ? 16384 : 4096;
+  endfunction
+
+  // the length field takes bit 48 as its bit 16 only on a 64 KB page
+  function automatic int desc_len(input desc_t d);
+    return d.page_64k ? int'({d.length_hi, d.length}) : int'(d.length);
+  endfunction
+
+  // Reservation order of the specification, from the stand-in lanes: one
+  // 4 KB job, then two, then a 16 KB or 64 KB job only when every lane in
+  // service holds one, lowest lane first. -1 when no lane qualifies.
+  function automatic int expected_resv_lane(output int rule);
+    int lowest_big;
+    int in_service;
+    bit every_big;
+    for (int want = 1; want <= 2; want++) begin
+      for (int c = 0; c < NUM_CLANES; c++) begin
+        if (!cfg_lane_oos[c] && lanes[c].size() == want && !lanes[c][0].big) begin
+          rule = want;
+          return c;
+        end
+      end
+    end
+    rule = 3;
+    lowest_big = -1;
+    in_service = 0;
+    every_big = 1'b1;
+    for (int c = 0; c < NUM_CLANES; c++) begin
+      if (!cfg_lane_oos[c]) begin
+        in_service++;
+        if (lanes[c].size() == 1 && lanes[c][0].big) begin
+          if (lowest_big < 0) begin
+            lowest_big = c;
+          end
+        end else begin
+          every_big = 1'b0;
+        end
+      end
+    end
+    return (in_service > 0 && every_big) ? lowest_big : -1;
   endfunction
 
   // model of ctl and lanes, sampled at the edge and driven just after it
@@ -301,14 +346,21 @@ module tmc_sched_tb;
     int tag;
     lane_job_t lj;
 
+    // lane contents as the dispatcher saw them in this cycle
+    begin
+      int rule;
+      resv_expect[cycle] = expected_resv_lane(rule);
+      resv_expect_rule[cycle] = rule;
+    end
+
     // lane job handshakes, against the descriptor presented now
     for (int c = 0; c < NUM_CLANES; c++) begin
       if (cjob_valid[c] && cjob_ready[c]) begin
         tag = int'(cur_desc.tag);
         check(
             cjob.src_addr == cur_desc.src_addr && cjob.dst_addr == cur_desc.dst_addr &&
-              cjob.limit == cur_desc.length && cjob.page == desc_page(cur_desc) &&
-              cjob.word_mode == cur_desc.word_mode,
+              int'(cjob.limit) == desc_len(
+            cur_desc) && cjob.page == desc_page(cur_desc) && cjob.word_mode == cur_desc.word_mode,
             "cjob fields differ from the descriptor");
         check(cur_desc.opcode == OP_COMPRESS, "cjob for a non-compression descriptor");
         check(cjob.pasid == cfg_pasid[plan[tag].queue], $sformatf(
@@ -321,9 +373,11 @@ module tmc_sched_tb;
         accept_pasid[tag] = cjob.pasid;
         check(!cfg_lane_oos[c], $sformatf("cjob to out-of-service lane %0d", c));
         check(lanes[c].size() < 2, "cjob to a full compression lane");
-        if (cur_desc.page_16k) begin
-          check(lanes[c].size() == 0, "16 KB job to a non-idle lane");
+        if (cur_desc.page_16k || cur_desc.page_64k) begin
+          check(lanes[c].size() == 0, $sformatf(
+                "%0d KB job to a non-idle lane", page_size(cur_desc) / 1024));
         end
+        lj.big = cur_desc.page_16k || cur_desc.page_64k;
         lj.job = int'(cjob.job);
         lj.tag = tag;
         lj.t_acc = cycle;
@@ -349,6 +403,7 @@ module tmc_sched_tb;
         check(lanes[l].size() == 0, "djob to a busy decompression lane");
         lj.job = int'(djob.job);
         lj.verify = djob.verify;
+        lj.big = 1'b0;
         lj.t_acc = cycle;
         lj.stopped = 1'b0;
         if (djob.verify) begin
@@ -367,8 +422,9 @@ module tmc_sched_tb;
           check(cur_desc.opcode == OP_DECOMPRESS, "djob for a non-decompression descriptor");
           check(
               djob.src_addr == cur_desc.src_addr && djob.dst_addr == cur_desc.dst_addr &&
-                djob.src_len == cur_desc.length && djob.page_crc == cur_desc.page_crc &&
-                djob.stream_crc == cur_desc.stream_crc,
+                int'(djob.src_len) == desc_len(
+              cur_desc) && djob.page == desc_page(cur_desc
+              ) && djob.page_crc == cur_desc.page_crc && djob.stream_crc == cur_desc.stream_crc,
               "djob fields differ from the descriptor");
           check(djob.pasid == cfg_pasid[plan[tag].queue], $sformatf(
                 "tag %0d djob PASID %h, queue %0d has %h",
@@ -393,6 +449,24 @@ module tmc_sched_tb;
         slot_on_lane[lj.job] = 1'b1;
       end
     end
+
+    // reservation order, against the lane contents two cycles back
+    if (u_dut.u_dispatch.resv_valid_r && !resv_seen) begin
+      resv_lane_seen = int'(u_dut.u_dispatch.resv_lane_r);
+      check(resv_expect.exists(cycle - 2) && resv_expect[cycle-2] == resv_lane_seen, $sformatf(
+            "lane %0d reserved, the order gives %0d",
+            resv_lane_seen,
+            resv_expect.exists(
+                cycle - 2
+            ) ? resv_expect[cycle-2] : -2
+            ));
+      if (resv_expect_rule.exists(cycle - 2)) begin
+        resv_rule_hits[resv_expect_rule[cycle-2]]++;
+      end
+    end
+    resv_seen = u_dut.u_dispatch.resv_valid_r;
+    resv_expect.delete(cycle - 4);
+    resv_expect_rule.delete(cycle - 4);
 
     // pop of a prefetch slot
     if (pf_pop_valid) begin
@@ -564,7 +638,8 @@ module tmc_sched_tb;
       end
     end
     for (int c = 0; c < NUM_CLANES; c++) begin
-      cjob_ready[c] = (lanes[c].size() < 2) && !ready_hold[c];
+      cjob_ready[c] = (lanes[c].size() == 0 || (lanes[c].size() == 1 && !lanes[c][0].big)) &&
+                      !ready_hold[c];
       clane_idle[c] = (lanes[c].size() == 0);
     end
     for (int d = 0; d < NUM_DLANES; d++) begin
@@ -670,6 +745,9 @@ module tmc_sched_tb;
     releases.delete();
     djob_order.delete();
     stops_total = 0;
+    resv_expect.delete();
+    resv_expect_rule.delete();
+    resv_seen = 1'b0;
     pushed = 0;
     cpl_ready_mode = 0;
     release_min = 1;
@@ -741,6 +819,20 @@ module tmc_sched_tb;
     return d;
   endfunction
 
+  // a 64 KB page: page addresses 64 KB aligned, length bit 16 in bit 48
+  function automatic desc_t make_desc_64k(input int tag, input logic [3:0] opcode,
+                                          input bit verify);
+    desc_t d;
+    int length;
+    d = make_desc(tag, opcode, 0, verify);
+    d.page_64k = 1'b1;
+    d.src_addr = 48'h30_0000_0000 + 48'(tag) * 48'h1_0000;
+    d.dst_addr = 48'h40_0000_0000 + 48'(tag) * 48'h1_0000;
+    length = (opcode == OP_COMPRESS) ? 65809 : 30000 + (tag * 37) % 35000;
+    {d.length_hi, d.length} = 17'(length);
+    return d;
+  endfunction
+
   // a job that succeeds after dur cycles; the record follows the completion table
   function automatic plan_t make_plan(input int queue, input desc_t d, input int dur);
     plan_t p;
@@ -750,7 +842,8 @@ module tmc_sched_tb;
     p.dur = dur;
     p.st = ST_SUCCESS;
     p.det = '0;
-    p.size = (d.opcode == OP_COMPRESS) ? 1000 + int'(d.tag) % 2000 : page_size(d);
+    p.size = (d.opcode != OP_COMPRESS) ? page_size(d) :
+        d.page_64k ? 32700 + (int'(d.tag) * 131) % 33000 : 1000 + int'(d.tag) % 2000;
     p.res = {16'hA5A5, d.tag, 16'h5A5A, d.tag};
     p.err_at = -1;
     p.err_st = ST_SUCCESS;
@@ -766,7 +859,7 @@ module tmc_sched_tb;
     p.x_res = p.res;
     p.may_abort = 1'b0;
     p.rd_addr = d.src_addr + 48'h100 * 48'(int'(d.tag) % 13);
-    p.b_idx = (int'(d.tag) * 7) % 128;
+    p.b_idx = d.page_64k ? (int'(d.tag) * 97) % 2058 : (int'(d.tag) * 7) % 128;
     p.v_err_at = -1;
     p.v_det = '0;
     p.v_addr = d.dst_addr + 48'h100 * 48'(int'(d.tag) % 5);
@@ -863,9 +956,84 @@ module tmc_sched_tb;
     d.length = 16'd4096;
     push(2, make_plan(2, d, 10));
 
-    drain(400, "desc_err");
-    for (int l = 0; l < NUM_LANES; l++) begin
-      check(lane_accepts[l] == ((l == 0) ? 1 : 0), "a malformed descriptor reached a lane");
+    // bit 48 is reserved unless the page is 64 KB, even where it would make the length wrong
+    d = make_desc(9, OP_COMPRESS, 0, 0);
+    d.length_hi = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd2);
+    push(2, p);
+
+    d = make_desc(15, OP_DECOMPRESS, 1, 0);
+    d.length_hi = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd2);
+    push(2, p);
+
+    d = make_desc(16, OP_COMPRESS, 0, 0);
+    d.length_hi = 1'b1;
+    d.length = 16'd0;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd2);
+    push(2, p);
+
+    // both page size flags
+    d = make_desc_64k(17, OP_COMPRESS, 0);
+    d.page_16k = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd3);
+    push(2, p);
+
+    // 64 KB pages aligned to 16 KB only
+    d = make_desc_64k(18, OP_COMPRESS, 0);
+    d.src_addr[14] = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd4);
+    push(2, p);
+
+    d = make_desc_64k(19, OP_DECOMPRESS, 0);
+    d.dst_addr[15] = 1'b1;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd4);
+    push(2, p);
+
+    // 64 KB lengths: one past the bound of 65,809, and 0
+    d = make_desc_64k(24, OP_DECOMPRESS, 0);
+    {d.length_hi, d.length} = 17'd65810;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd5);
+    push(2, p);
+
+    d = make_desc_64k(25, OP_COMPRESS, 0);
+    {d.length_hi, d.length} = 17'd0;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd5);
+    push(2, p);
+
+    // output limit past 2^48
+    d = make_desc_64k(26, OP_COMPRESS, 0);
+    d.dst_addr = 48'hFFFF_FFFF_0000;
+    p = make_plan(2, d, 10);
+    expect_fault(p, ST_DESC_ERR, 4'd6);
+    push(2, p);
+
+    // good 64 KB jobs at the bound and ending exactly at 2^48
+    d = make_desc_64k(27, OP_DECOMPRESS, 0);
+    {d.length_hi, d.length} = 17'd65809;
+    d.dst_addr = 48'hFFFF_FFFF_0000;
+    push(2, make_plan(2, d, 10));
+
+    d = make_desc_64k(28, OP_COMPRESS, 0);
+    {d.length_hi, d.length} = 17'd65536;
+    d.src_addr = 48'hFFFF_FFFF_0000;
+    push(2, make_plan(2, d, 10));
+
+    drain(600, "desc_err");
+    check(
+        lane_accepts[0] + lane_accepts[1] + lane_accepts[2] + lane_accepts[3] == 2 &&
+              lane_accepts[NUM_CLANES] == 1,
+        "a malformed descriptor reached a lane, or a good one did not");
+    for (int l = NUM_CLANES + 1; l < NUM_LANES; l++) begin
+      check(lane_accepts[l] == 0, "a malformed descriptor reached a lane");
     end
   endtask
 
@@ -1001,9 +1169,12 @@ module tmc_sched_tb;
       if (kind < 5) begin
         d = make_desc(tag, OP_COMPRESS, 0, 0);
       end else if (kind < 6) begin
-        d = make_desc(tag, OP_COMPRESS, 1, 0);
+        d = ($urandom_range(1, 0) == 0) ? make_desc(tag, OP_COMPRESS, 1, 0) :
+            make_desc_64k(tag, OP_COMPRESS, $urandom_range(1, 0));
       end else if (kind < 7) begin
         d = make_desc(tag, OP_COMPRESS, 0, 1);
+      end else if (kind < 8) begin
+        d = make_desc_64k(tag, OP_DECOMPRESS, 0);
       end else begin
         d = make_desc(tag, OP_DECOMPRESS, ($urandom_range(3, 0) == 0), 0);
       end
@@ -1036,8 +1207,12 @@ module tmc_sched_tb;
       kind  = $urandom_range(9, 0);
       if (kind < 5) begin
         d = make_desc(tag, OP_COMPRESS, ($urandom_range(4, 0) == 0), 0);
+      end else if (kind < 6) begin
+        d = make_desc_64k(tag, OP_COMPRESS, $urandom_range(1, 0));
       end else if (kind < 7) begin
         d = make_desc(tag, OP_COMPRESS, 0, 1);
+      end else if (kind < 8) begin
+        d = make_desc_64k(tag, OP_DECOMPRESS, 0);
       end else begin
         d = make_desc(tag, OP_DECOMPRESS, 0, 0);
       end
@@ -1223,7 +1398,8 @@ module tmc_sched_tb;
     return u_dut.u_dispatch.resv_valid_r ? int'(u_dut.u_dispatch.resv_lane_r) : -1;
   endfunction
 
-  task automatic wait_start(input int tag, input int limit, input string what);
+  task automatic wait_start(input int tag, input int limit, input string what,
+                            input int bound = 120);
     int from;
     from = cycle;
     while (!accept_edge.exists(
@@ -1231,12 +1407,10 @@ module tmc_sched_tb;
     ) && cycle < from + limit) begin
       step(1);
     end
-    check(accept_edge.exists(tag), {what, ": 16 KB job never started"});
+    check(accept_edge.exists(tag), {what, ": head never started"});
     if (accept_edge.exists(tag)) begin
-      check(
-          accept_edge[tag] - from <= 120, $sformatf(
-          "%s: 16 KB job started %0d cycles after reaching the head", what, accept_edge[tag] - from
-          ));
+      check(accept_edge[tag] - from <= bound, $sformatf(
+            "%s: head started %0d cycles after reaching the head", what, accept_edge[tag] - from));
     end
   endtask
 
@@ -1264,7 +1438,7 @@ module tmc_sched_tb;
     stream_4k(0, 2000, 600, 40);
     step(30);
     d = make_desc(3000, OP_COMPRESS, 1, 0);
-    push(1, make_plan(1, d, 60));
+    push(1, make_plan(1, d, 2000));
     for (int i = 0; i < 2; i++) begin
       d = make_desc(3001 + i, OP_DECOMPRESS, 0, 0);
       push(1, make_plan(1, d, 30));
@@ -1288,12 +1462,12 @@ module tmc_sched_tb;
       for (int c = 0; c < NUM_CLANES; c++) begin
         if (c == held) begin
           check(lane_accepts[c] == previous[c], "reserved lane took a 4 KB job");
-        end else begin
+        end else if (accept_lane[3000] != c) begin
           check(lane_accepts[c] > previous[c], $sformatf("lane %0d idle during the reservation", c
                 ));
         end
       end
-      check(!accept_edge.exists(3010), "16 KB head started on a busy lane");
+      check(!accept_edge.exists(3010), "16 KB head started while the reservation held");
       abort_req[2] = 1'b1;
       step(5);
       check(reserved_lane() < 0, "reservation kept after its head was aborted");
@@ -1332,6 +1506,154 @@ module tmc_sched_tb;
       cfg_lane_oos[held] = 1'b0;
     end
     drain(40000, "reservation");
+  endtask
+
+  task automatic wait_lanes(input int counts[NUM_CLANES], input int limit, input string what);
+    int from;
+    bit match;
+    from = cycle;
+    do begin
+      step(1);
+      match = 1'b1;
+      for (int c = 0; c < NUM_CLANES; c++) begin
+        match &= (counts[c] < 0 || lanes[c].size() == counts[c]);
+      end
+    end while (!match && cycle < from + limit);
+    check(match, {what, ": the lanes never reached the planned contents"});
+  endtask
+
+  task automatic expect_reserved(input int lane, input string what);
+    int held;
+    wait_reserved(held);
+    check(held == lane, $sformatf("%s: lane %0d reserved, expected %0d", what, held, lane));
+  endtask
+
+  // KR-2: a 64 KB job alone on one lane while 4 KB jobs turn over on the others
+  task automatic test_reservation_64k();
+    desc_t d;
+    plan_t p;
+    int from;
+    int counts[NUM_CLANES];
+    reset_dut();
+    release_max = 3;
+    cpl_ready_mode = 1;
+    for (int r = 1; r <= 3; r++) begin
+      resv_rule_hits[r] = 0;
+    end
+
+    // the 64 KB job takes lane 0, the 4 KB stream fills lanes 1 to 3
+    d = make_desc_64k(4000, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 20000));
+    step(4);
+    check(accept_edge.exists(4000) && accept_lane[4000] == 0, "64 KB job not on lane 0");
+    stream_4k(2, 4100, 60, 300);
+    counts = '{1, 2, 2, 2};
+    wait_lanes(counts, 100, "64 KB beside 4 KB");
+
+    // a 16 KB head with a decompression job behind it
+    d = make_desc(4001, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 500));
+    d = make_desc(4002, OP_DECOMPRESS, 0, 0);
+    push(1, make_plan(1, d, 50));
+    wait_start(4001, 400, "16 KB beside 64 KB", 330);
+    if (accept_edge.exists(4001)) begin
+      check(accept_lane[4001] != 0, "16 KB job waited for the 64 KB job");
+    end
+
+    // a 64 KB head in the same mix also gets a 4 KB lane
+    d = make_desc_64k(4003, OP_COMPRESS, 0);
+    push(3, make_plan(3, d, 400));
+    wait_start(4003, 400, "64 KB beside 64 KB", 330);
+    if (accept_edge.exists(4003)) begin
+      check(accept_lane[4003] != 0, "64 KB head waited for the 64 KB job");
+    end
+    lane_delay(0, 5);
+    drain(20000, "64 KB and 4 KB stream");
+
+    // rule 1: a lane with one 4 KB job goes before lanes with two
+    d = make_desc_64k(4010, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 4000));
+    step(4);
+    stream_4k(2, 4400, 5, 3000);
+    counts = '{1, 2, 2, 1};
+    wait_lanes(counts, 40, "rule 1 set-up");
+    d = make_desc(4011, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(3, "one 4 KB job");
+    wait_start(4011, 3100, "one 4 KB job", 3030);
+    if (accept_edge.exists(4011)) begin
+      check(accept_lane[4011] == 3, "16 KB job not on the lane with one 4 KB job");
+    end
+    drain(20000, "rule 1");
+
+    // rule 2: lanes with two 4 KB jobs, the lowest first
+    d = make_desc_64k(4020, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 4000));
+    step(4);
+    stream_4k(2, 4500, 6, 2000);
+    counts = '{1, 2, 2, 2};
+    wait_lanes(counts, 40, "rule 2 set-up");
+    d = make_desc_64k(4021, OP_COMPRESS, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(1, "two 4 KB jobs");
+    wait_start(4021, 2100, "two 4 KB jobs", 2030);
+    drain(20000, "rule 2");
+
+    // rule 3: every lane in service holds a big job, the lowest is reserved and
+    // the head starts on whichever lane empties first
+    d = make_desc_64k(4030, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 2000));
+    d = make_desc(4031, OP_COMPRESS, 1, 0);
+    push(0, make_plan(0, d, 1200));
+    d = make_desc_64k(4032, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 900));
+    d = make_desc_64k(4033, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 2500));
+    counts = '{1, 1, 1, 1};
+    wait_lanes(counts, 40, "rule 3 set-up");
+    d = make_desc(4034, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(0, "every lane big");
+    wait_start(4034, 1000, "every lane big", 930);
+    if (accept_edge.exists(4034)) begin
+      check(accept_lane[4034] == 2, "16 KB job not on the first lane to empty");
+    end
+    drain(20000, "rule 3");
+
+    // rule 3 counts the lanes in service only, and a 4 KB lane among big ones wins
+    cfg_lane_oos[0] = 1'b1;
+    d = make_desc_64k(4040, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 1500));
+    d = make_desc_64k(4041, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 1500));
+    d = make_desc_64k(4042, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 1500));
+    counts = '{0, 1, 1, 1};
+    wait_lanes(counts, 40, "out of service set-up");
+    d = make_desc(4043, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(1, "lane 0 out of service");
+    drain(20000, "lane 0 out of service");
+    cfg_lane_oos[0] = 1'b0;
+
+    cfg_lane_oos[3] = 1'b1;
+    d = make_desc_64k(4050, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 1500));
+    d = make_desc_64k(4051, OP_COMPRESS, 0);
+    push(0, make_plan(0, d, 1500));
+    d = make_desc(4052, OP_COMPRESS, 0, 0);
+    push(0, make_plan(0, d, 1500));
+    counts = '{1, 1, 1, 0};
+    wait_lanes(counts, 40, "4 KB among big set-up");
+    d = make_desc_64k(4053, OP_COMPRESS, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(2, "4 KB lane among big ones");
+    drain(20000, "4 KB lane among big ones");
+    cfg_lane_oos[3] = 1'b0;
+
+    for (int r = 1; r <= 3; r++) begin
+      check(resv_rule_hits[r] > 0, $sformatf("no reservation under rule %0d", r));
+    end
   endtask
 
   task automatic test_watchdog();
@@ -1383,6 +1705,13 @@ module tmc_sched_tb;
     p.v_st = ST_STREAM_CRC_ERR;
     p.x_st = ST_VERIFY_ERR;
     p.x_det = 4'(ST_STREAM_CRC_ERR);
+    push(0, p);
+
+    // a 64 KB page verified with its output size above 32,767
+    d = make_desc_64k(69, OP_COMPRESS, 1);
+    p = make_plan(0, d, 20);
+    p.size = 65000;
+    p.x_size = 65000;
     push(0, p);
 
     // a write error stops verify from running
@@ -1526,6 +1855,29 @@ module tmc_sched_tb;
     p.b_resp = RESP_SLVERR;
     expect_fault(p, ST_WR_ERR, 4'd2);
     push(3, p);
+
+    // the last beat of a 64 KB job's largest output, from an unaligned buffer
+    d = make_desc_64k(390, OP_COMPRESS, 0);
+    d.dst_addr = 48'h0000_7FFF_F01D;
+    p = make_plan(4, d, 20);
+    p.wr_tail = 30;
+    p.b_at = 25;
+    p.b_idx = 2057;
+    p.b_resp = RESP_SLVERR;
+    expect_fault(p, ST_WR_ERR, 4'd2);
+    check(p.x_res == 64'h0000_0000_8000_F120, "64 KB write fault address of the plan");
+    push(4, p);
+
+    // a read error on the last burst of a 64 KB decompression input
+    d = make_desc_64k(391, OP_DECOMPRESS, 0);
+    {d.length_hi, d.length} = 17'd65809;
+    p = make_plan(5, d, 40);
+    p.err_at = 30;
+    p.err_st = ST_RD_ERR;
+    p.err_det = 4'd3;
+    p.rd_addr = {d.src_addr[47:5] + 43'(65808 / 32), 5'd0};
+    expect_fault(p, ST_RD_ERR, 4'd3);
+    push(5, p);
 
     // write error first, then a read error with its own address: WR_ERR
     d = make_desc(304, OP_COMPRESS, 0, 0);
@@ -1856,6 +2208,7 @@ module tmc_sched_tb;
     test_wrr();
     test_abort_three_lanes();
     test_reservation();
+    test_reservation_64k();
     test_watchdog();
     test_verify();
     test_pasid();
