@@ -37,6 +37,9 @@ module tmc_ctl_tb;
   localparam int unsigned KIND_DECOMP = 1;
   localparam int unsigned KIND_BAD = 2;
   localparam int unsigned KIND_COMP16 = 3;
+  localparam int unsigned KIND_COMP64 = 4;
+  localparam int unsigned KIND_DECOMP64 = 5;
+  localparam int unsigned KIND_BAD_LEN_HI = 6;
 
   logic                             clk;
   logic                             rst_n;
@@ -351,8 +354,8 @@ module tmc_ctl_tb;
           fetch_model[q] = (first + beats) % sq_size[q];
           ar_descs[q] += beats;
           check(rd_req.pasid == pasid_expect(q), $sformatf(
-                "q%0d descriptor read with pasid %h, expected %h", q, rd_req.pasid,
-                pasid_expect(q)));
+                "q%0d descriptor read with pasid %h, expected %h", q, rd_req.pasid, pasid_expect(q)
+                ));
           pasid_reads[q]++;
         end
         rd_pending.push_back(burst);
@@ -442,7 +445,7 @@ module tmc_ctl_tb;
     check(rec.status == exp.status, "record status");
     check(rec.detail == exp.detail, "record detail");
     check(rec.rsvd == '0, "record reserved bits");
-    check(rec.out_size == exp.out_size, "record size");
+    check({rec.out_size_hi, rec.out_size} == exp.out_size, "record size");
     check(rec.page_crc == exp.result[31:0], "record page crc");
     check(rec.stream_crc == exp.result[63:32], "record stream crc");
     check(rec.phase == !((abs_index / cq_size[q]) % 2), $sformatf(
@@ -707,7 +710,7 @@ module tmc_ctl_tb;
         end else begin
           job_cpl[j].status   = ST_SUCCESS;
           job_cpl[j].detail   = '0;
-          job_cpl[j].out_size = SIZE_W'($urandom_range(4096, 1));
+          job_cpl[j].out_size = random_size();
           job_cpl[j].result   = {$urandom, $urandom};
         end
         next_pop[q] = (next_pop[q] + 1) % sq_size[q];
@@ -753,7 +756,7 @@ module tmc_ctl_tb;
         job_cpl[j].tag = 16'(seq_counter);
         job_cpl[j].sq_index = 12'(seq_counter);
         job_cpl[j].status = ST_SUCCESS;
-        job_cpl[j].out_size = SIZE_W'($urandom_range(4096, 1));
+        job_cpl[j].out_size = random_size();
         job_cpl[j].result = {$urandom, $urandom};
         job_ready_at[j] = cycle;
         jobs_held[q]++;
@@ -909,6 +912,28 @@ module tmc_ctl_tb;
         d.dst_addr = 48'h40_0000_0000 + 48'(seq) * 48'h1000;
         d.page_crc = $urandom;
       end
+      KIND_COMP64: begin
+        d.opcode = OP_COMPRESS;
+        d.page_64k = 1'b1;
+        {d.length_hi, d.length} = 17'd65809;
+        d.src_addr = 48'h50_0000_0000 + 48'(seq) * 48'h1_0000;
+        d.dst_addr = 48'h60_0000_0000 + 48'(seq) * 48'h1_0000;
+      end
+      KIND_DECOMP64: begin
+        d.opcode = OP_DECOMPRESS;
+        d.page_64k = 1'b1;
+        {d.length_hi, d.length} = 17'd65536 + 17'(seq % 200);
+        d.src_addr = 48'h70_0000_0000 + 48'(seq) * 48'h2_0000;
+        d.dst_addr = 48'h80_0000_0000 + 48'(seq) * 48'h1_0000;
+        d.page_crc = $urandom;
+      end
+      // bit 48 is reserved on a 4 KB page
+      KIND_BAD_LEN_HI: begin
+        d.opcode    = OP_COMPRESS;
+        d.length_hi = 1'b1;
+        d.src_addr  = 48'h10_0000_0000 + 48'(seq) * 48'h1000;
+        d.dst_addr  = 48'h20_0000_0000 + 48'(seq) * 48'h1000;
+      end
       default: begin
         d.opcode = 4'd7;
       end
@@ -916,12 +941,22 @@ module tmc_ctl_tb;
     return d;
   endfunction
 
+  // sizes of all three page sizes, a quarter of them past 15 bits
+  function automatic logic [SIZE_W-1:0] random_size();
+    if ($urandom_range(3, 0) == 0) begin
+      return SIZE_W'($urandom_range(65809, 32768));
+    end
+    return SIZE_W'($urandom_range(16384, 1));
+  endfunction
+
   function automatic desc_class_e kind_class(input int kind);
     case (kind)
-      KIND_COMP:   return CLASS_COMP_4K;
-      KIND_COMP16: return CLASS_COMP_BIG;
-      KIND_DECOMP: return CLASS_DECOMP;
-      default:     return CLASS_ERR;
+      KIND_COMP:     return CLASS_COMP_4K;
+      KIND_COMP16:   return CLASS_COMP_BIG;
+      KIND_COMP64:   return CLASS_COMP_BIG;
+      KIND_DECOMP64: return CLASS_DECOMP;
+      KIND_DECOMP:   return CLASS_DECOMP;
+      default:       return CLASS_ERR;
     endcase
   endfunction
 

@@ -145,8 +145,8 @@ task automatic t_reset_values();
   first_cycle_access(1'b0, 'h014, 32'h0, 32'h0);
 
   expect_rd('h000, 32'h544D_4345);
-  expect_rd('h004, 32'h0001_0100);
-  expect_rd('h008, 32'h0120_4410);
+  expect_rd('h004, 32'h0001_0200);
+  expect_rd('h008, 32'h0320_4410);
   expect_rd('h00C, 32'h0);
   expect_rd('h010, 32'h3);
   expect_rd('h014, 32'h0);
@@ -984,7 +984,7 @@ task automatic t_random(input int iterations);
       used = (sw_tail[q] - head[11:0] + sq_size[q]) % sq_size[q];
       room = sq_size[q] - 1 - used;
       if (room != 0) begin
-        post(q, $urandom_range(room, 1), $urandom_range(3));
+        post(q, $urandom_range(room, 1), $urandom_range(6));
       end
     end else if (action < 7) begin
       consume(q);
