@@ -651,31 +651,41 @@ Dispatch to Compression Lanes
 -----------------------------
 
 ``tmc_disp_fv`` proves the two rules that the fill proof assumes, stated at
-the job port of each compression lane:
+the job port of each compression lane, and the order in which a lane is
+reserved:
 
-- ``a_offer_16k_idle``: in every cycle in which the job offer to lane l is
-  valid and is a 16 KB job (``o_cjob_valid[l]`` and ``o_cjob.page_16k``),
-  that lane's ``o_idle`` is high.
+- ``a_offer_big_idle``: in every cycle in which the job offer to lane l is
+  valid and is a 16 KB or 64 KB job (``o_cjob_valid[l]`` and ``o_cjob.page``
+  not ``PG_4K``), that lane's ``o_idle`` is high. Before the 64 KB mode this
+  assertion was ``a_offer_16k_idle`` on ``o_cjob.page_16k``, and the runs
+  recorded below on older RTL use that name.
 - ``a_offer_id_free``: in every cycle in which the job offer to lane l is
   valid, its job ID differs from the ID of every job that lane holds. A lane
   holds a job while the slot that took it is in use (``used_r`` of
   ``tmc_clane``), from the cycle after it takes the job to the cycle before
   its done report is presented.
+- ``a_resv_order``: in every cycle in which the dispatcher makes a
+  reservation, the lane it reserves is the lowest lane in service that held
+  one 4 KB job in the cycle before, else the lowest that held two, else,
+  only when every lane in service held a 16 KB or 64 KB job, the lowest of
+  those. The harness computes this from its own lanes' slots, not from the
+  dispatcher's signals.
 
-Both are checked in every cycle after the first, reset cycles included,
-because a lane can take a job in the first cycle of a reset. Neither depends
-on the lane's ready, so both are stronger than the assumptions of
-``tmc_fill_fv``, which apply only while the lane is ready.
+The first two are checked in every cycle after the first, reset cycles
+included, because a lane can take a job in the first cycle of a reset.
+Neither depends on the lane's ready, so both are stronger than the
+assumptions of ``tmc_fill_fv``, which apply only while the lane is ready.
+``a_resv_order`` is checked outside reset.
 
 In ``tmc_top`` the lanes' ``o_idle`` and ``o_job_ready`` reach the
 dispatcher as wires, and the offer comes from the dispatcher's issue stage
-register. The lane of a 16 KB job is picked in the pop cycle from the idle
+register. The lane of a 16 KB or 64 KB job is picked in the pop cycle from the idle
 flags of that cycle and offered from the next cycle on, for as many cycles
 as the lane keeps its ready low. The pick excludes the lane that the issue
 stage holds in the pop cycle, so no job can reach the picked lane between
 the pick and the offer. The descriptor offered is read from the prefetch RAM
 in the pop cycle, so the proof also covers the agreement between the class
-used for the pick and the page size bit seen by the lane.
+used for the pick and the page size bits seen by the lane.
 
 The lanes' done and error reports reach the scheduler through one register
 stage in ``tmc_top`` (``cdone_valid_r``, ``cdone_r``, ``cerr_valid_r`` and
@@ -695,7 +705,7 @@ slots a queue. Two of the 16 queues are driven, with rings of eight
 descriptors, and the others are held empty. Queue enables, aborts, halts
 after descriptor read errors, restarts, queue weights from 0 to 3, lanes
 taken out of service and returned in any cycle, watchdog expiries and reset
-in any cycle after the first are free, so the 16 KB reservation is followed
+in any cycle after the first are free, so the reservation is followed
 through all of them. Descriptor contents are free, as are write responses,
 write busy flags and completion ready.
 
@@ -706,9 +716,11 @@ is one of the abstract lane's.
 ====================  ============================================================
 Lane                  Behaviour
 ====================  ============================================================
-Compression           Two slots, as in ``tmc_clane``. Ready is a free input,
-                      forced low while both slots are held. An offered job is
-                      taken when ready is high, into the lowest free slot.
+Compression           Two slots, as in ``tmc_clane``. Ready is a free input
+                      while no slot is held, high while one 4 KB job is
+                      held, and low while both slots or a 16 KB or 64 KB
+                      job are held. An offered job is taken when ready is
+                      high, into the lowest free slot.
                       ``o_idle`` is high exactly while no slot is held, so it
                       falls only in the cycle after a job is taken. In any
                       cycle the lane can end any job it holds, and its slot is
@@ -721,9 +733,13 @@ Decompression         One job. Ready is free while the lane is empty, and done
 ====================  ============================================================
 
 The real compression lane takes no job in the cycle after reset, none
-beside a 16 KB job and none beside two jobs, and it ends a job only after
-its reads, classification and output, so its ready is one value of the free
-ready and its idle flag rises no earlier than the abstract lane's can. The
+beside a 16 KB or 64 KB job and none beside two jobs, takes one whenever
+it holds a single 4 KB job, and it ends a job only after its reads,
+classification and output. Its ready is therefore one value of the abstract
+lane's, and its idle flag rises no earlier than the abstract lane's can.
+Before the 64 KB mode the abstract lane could also refuse a job while it
+held one 4 KB job. That freedom was removed because the reservation order
+tells one 4 KB job from two by the lane's ready. The
 seam rules are those of ``tmc_once_fv``: a queue is restarted only when it
 has nothing fetched, held or running, descriptor beats come only while the
 memory owes beats, the completion writer releases only a slot whose record
@@ -736,15 +752,19 @@ model returns as X.
 ``disp.sby`` has four tasks. ``formal-disp`` runs ``idle``, ``ids`` and
 ``cover``, and ``bmc`` is run on faulty copies only.
 
-- ``idle`` proves ``a_offer_16k_idle`` by k-induction with one lemma,
-  ``l_ram_class``: the page size bit in every row of the prefetch RAM agrees
-  with the class kept beside it. The job table's free slot and the RAS
+- ``idle`` proves ``a_offer_big_idle`` and ``a_resv_order`` by k-induction
+  with three lemmas. ``l_ram_class``: the page size bits in every row of the
+  prefetch RAM agree with the class kept beside it. ``l_lane_big``: a lane
+  that holds a job holds a 16 KB or 64 KB job exactly when the dispatcher's
+  ``lane_big_r`` of that lane is set, and then holds no other. ``l_resv_pick``:
+  the dispatcher's registered reservation pick equals the harness's registered
+  expectation. The job table's free slot and the RAS
   controller's verify request are replaced by free values (``cutpoint``),
   and the two seam rules that refer to the job table are dropped, so any
   slot allocation and any verify traffic is covered. The prefetch RAM is
   kept with its macro model.
-- ``ids`` proves ``a_offer_id_free`` by k-induction. The prefetch RAM's read
-  data is free. Its lemmas state that every job held by a lane, reported by
+- ``ids`` proves ``a_offer_id_free`` by k-induction, without the assertions
+  and lemmas of ``idle``. The prefetch RAM's read data is free. Its lemmas state that every job held by a lane, reported by
   a lane or registered by the job table and not yet merged is in
   ``SLOT_RUN`` (or ``SLOT_VRUN`` on a decompression lane) and that no two of
   them are the same job (``l_owners_run``, ``l_owners_differ``), and that the
@@ -755,21 +775,24 @@ model returns as X.
   from that of a job whose done report is presented, waits in the report
   register or waits in the job table's input register, so the rule holds
   until the report is taken.
-- ``cover`` reaches a 16 KB job taken by the reserved lane, a 4 KB job
-  taken beside another, and a 16 KB job taken by a lane while the done
-  report of its last job still waits in the report register
+- ``cover`` reaches a 16 KB or 64 KB job taken by the reserved lane, a 4 KB
+  job taken beside another, and a 16 KB or 64 KB job taken by a lane while
+  the done report of its last job still waits in the report register
   (``c_early_16k``).
 - ``bmc`` checks both rules without lemmas for a bounded number of cycles.
 
 ========================================  =======  ===========================  ==========  ======
 Property                                  Task     Engine                       Depth       Result
 ========================================  =======  ===========================  ==========  ======
-``a_offer_16k_idle``, four lanes          idle     k-induction, smtbmc yices    unbounded   pass
+``a_offer_big_idle``, four lanes          idle     k-induction, smtbmc yices    unbounded   pass
+``a_resv_order``, four lanes              idle     k-induction, smtbmc yices    unbounded   pass
 ``a_offer_id_free``, four lanes           ids      k-induction, smtbmc          unbounded   pass
                                                    bitwuzla
-16 KB job taken by the reserved lane      cover    smtbmc yices                 24 cycles   step 11
+16 KB or 64 KB job taken by the reserved  cover    smtbmc yices                 24 cycles   step 13
+lane
 4 KB job taken beside another             cover    smtbmc yices                 24 cycles   step 12
-16 KB job taken, last report registered   cover    smtbmc yices                 24 cycles   step 13
+16 KB or 64 KB job taken, last report     cover    smtbmc yices                 24 cycles   step 13
+registered
 ========================================  =======  ===========================  ==========  ======
 
 Both induction tasks run at depth 2. The harness's first cycle is forced
@@ -810,20 +833,36 @@ flags of the cycle before) was run again on the RTL of commit 3255d6f. The
 ``a_offer_16k_idle``, so ``formal-disp`` fails, and the ``bmc`` task fails
 ``a_offer_16k_idle`` at step 11.
 
+With the reservation order, a copy of the dispatcher that reserves a lane
+holding a 16 KB or 64 KB job whenever no lane holds a 4 KB job, without
+checking that every lane in service holds one (``resv_pick_found = hold_big
+!= '0;`` in place of ``resv_pick_found = every_big;``), was run against the
+``idle`` task. Its induction fails on ``l_resv_pick``, so the task ends
+without a proof and ``formal-disp`` fails.
+
 The simulation testbench ``tmc_fv_disp_tb`` drives the harness for 40,000
 cycles with two queues of mostly compression descriptors, a third of them
-16 KB, and some decompression and malformed ones. Lanes stall and finish
+16 KB and a sixth of them 64 KB, and some decompression and malformed ones. Lanes stall and finish
 jobs at random, queues are aborted, halted and restarted, lanes leave and
 rejoin service, and reset is pulsed. It fails unless the lanes took at
-least 100 16 KB jobs, 100 jobs beside another and 20 16 KB jobs while the
-done report of the lane's last job was in the report register, and the
-dispatcher made at least 20 reservations. With seed 1 the lanes take 1,410
-16 KB jobs, 685 of them before the last report is seen, and 2,185 jobs
-beside another, the dispatcher makes 1,091 reservations, and reset is held
-for 12 cycles in all.
+least 100 16 KB or 64 KB jobs, 100 jobs beside another and 20 16 KB or
+64 KB jobs while the done report of the lane's last job was in the report
+register, and the dispatcher made at least 20 reservations, with at least
+one under each rule of the order. With seed 1 the lanes take 1,999 16 KB or
+64 KB jobs, 927 of them before the last report is seen, and 1,121 jobs
+beside another, the dispatcher makes 1,440 reservations (906 of a lane with
+one 4 KB job, 292 of a lane with two and 242 of a lane with a 16 KB or
+64 KB job), and reset is held for 12 cycles in all. Seeds 2 and 3 also pass.
+Before the 64 KB mode the same seed gave 1,410 16 KB jobs and 2,185 jobs
+beside another, when the abstract lane still took a 4 KB job beside a 16 KB
+one.
 
 The results in the table are those of ``make formal-disp`` on the RTL of
-commit 3255d6f, with the report register in the harness. The three tasks
+the 64 KB mode (the dispatcher of commit 91c605d), each task run alone with
+``make formal-disp.TASK`` on the shared machine at a load average between
+17 and 51. The ``idle`` task took 212 s, ``ids`` 427 s and ``cover`` 879 s.
+The figures that follow are those of the RTL of commit 3255d6f, with the
+report register in the harness. The three tasks
 ran side by side, each with a limit of 1,800 s, on the shared eight-core
 machine with a load average between 11 and 44, and the target took 630 s.
 The ``idle`` task took 161 s, ``ids`` 529 s and ``cover`` 629 s. Reading,

@@ -17,7 +17,7 @@ FORMAL_PROOFS += rd_burst
 FORMAL_SIMS += tmc_fv_rd_burst_tb
 FORMAL_TASKS_rd_burst := prove cover
 
-# 16 KB jobs only to idle compression lanes, and job IDs the lane does not hold
+# 16 KB and 64 KB jobs only to idle compression lanes, the reservation order, and job IDs the lane does not hold
 FORMAL_PROOFS += disp
 FORMAL_SIMS += tmc_fv_disp_tb
 FORMAL_TASKS_disp := idle ids cover

@@ -314,8 +314,12 @@ module tmc_disp_fv
   // and takes a job into its lowest free slot whenever it is ready. It can
   // finish or fail any job it holds in any cycle, and its idle flag and
   // reports follow the slot registers as in the real lane, so a lane's
-  // idle flag falls only after it takes a job.
+  // idle flag falls only after it takes a job. As in the real lane, it may
+  // refuse a job only while it is empty, and never takes one beside a 16 KB
+  // or 64 KB job.
   logic    [NUM_CLANES-1:0][SLOTS-1:0] cused_r;
+  logic    [NUM_CLANES-1:0][SLOTS-1:0] cbig_r;
+  logic    [NUM_CLANES-1:0]            chold_big;
   job_id_t                             cjob_r       [NUM_CLANES][SLOTS];
   logic    [NUM_CLANES-1:0]            cdone_lane_r;
   job_id_t                             cdone_job_r  [NUM_CLANES];
@@ -330,7 +334,8 @@ module tmc_disp_fv
   always_comb begin
     for (int l = 0; l < NUM_CLANES; l++) begin
       clane_idle[l] = (cused_r[l] == '0);
-      cjob_ready[l] = i_cready[l] && (cused_r[l] != '1);
+      chold_big[l] = (cused_r[l] & cbig_r[l]) != '0;
+      cjob_ready[l] = clane_idle[l] ? i_cready[l] : (cused_r[l] != '1 && !chold_big[l]);
       cfire[l] = cjob_valid[l] && cjob_ready[l];
       cfire_slot[l] = cused_r[l][0];
       cfinish[l] = i_cdone[l] && cused_r[l][i_cdone_slot[l]];
@@ -348,6 +353,7 @@ module tmc_disp_fv
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cused_r      <= '0;
+      cbig_r       <= '0;
       cdone_lane_r <= '0;
       cerr_lane_r  <= '0;
       for (int l = 0; l < NUM_CLANES; l++) begin
@@ -372,6 +378,7 @@ module tmc_disp_fv
         end
         if (cfire[l]) begin
           cused_r[l][cfire_slot[l]] <= 1'b1;
+          cbig_r[l][cfire_slot[l]]  <= (cjob.page != PG_4K);
           cjob_r[l][cfire_slot[l]]  <= cjob.job;
         end
       end
@@ -514,7 +521,7 @@ module tmc_disp_fv
   // The rules hold in every cycle after the first, reset cycles included,
   // because a lane can take a job in the first cycle of a reset.
   logic                  started_r;
-  logic [NUM_CLANES-1:0] offer_16k;
+  logic [NUM_CLANES-1:0] offer_big;
   logic [NUM_CLANES-1:0] offer_held;
 
   always_ff @(posedge i_clk) begin
@@ -525,13 +532,73 @@ module tmc_disp_fv
 
   always_comb begin
     for (int l = 0; l < NUM_CLANES; l++) begin
-      offer_16k[l]  = cjob_valid[l] && (cjob.page != PG_4K);
+      offer_big[l]  = cjob_valid[l] && (cjob.page != PG_4K);
       offer_held[l] = 1'b0;
       for (int s = 0; s < SLOTS; s++) begin
         offer_held[l] |= cjob_valid[l] && cused_r[l][s] && cjob_r[l][s] == cjob.job;
       end
     end
   end
+
+  // Reservation order from the lanes' own contents: one 4 KB job, then two,
+  // then a 16 KB or 64 KB job only when every lane in service holds one,
+  // lowest lane first. The dispatcher takes its pick a cycle before the
+  // reservation is made, so the expectation is registered once.
+  logic [NUM_CLANES-1:0] hold_one;
+  logic [NUM_CLANES-1:0] hold_two;
+  logic [NUM_CLANES-1:0] hold_big;
+  logic [NUM_CLANES-1:0] in_service;
+  logic                  expect_found;
+  logic [           1:0] expect_lane;
+  logic [           1:0] expect_rule;
+  logic                  expect_found_r;
+  logic [           1:0] expect_lane_r;
+  logic [           1:0] expect_rule_r;
+  logic                  resv_made;
+
+  function automatic logic [1:0] lowest(input logic [NUM_CLANES-1:0] lanes);
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      if (lanes[l]) begin
+        return 2'(l);
+      end
+    end
+    return '0;
+  endfunction
+
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      in_service[l] = !i_lane_oos[l];
+      hold_one[l] = in_service[l] && ^cused_r[l] && !chold_big[l];
+      hold_two[l] = in_service[l] && cused_r[l] == '1 && !chold_big[l];
+      hold_big[l] = in_service[l] && chold_big[l];
+    end
+    expect_found = 1'b1;
+    if (hold_one != '0) begin
+      expect_lane = lowest(hold_one);
+      expect_rule = 2'd1;
+    end else if (hold_two != '0) begin
+      expect_lane = lowest(hold_two);
+      expect_rule = 2'd2;
+    end else begin
+      expect_lane = lowest(hold_big);
+      expect_rule = 2'd3;
+      expect_found = hold_big != '0 && hold_big == in_service;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      expect_found_r <= 1'b0;
+      expect_lane_r  <= '0;
+      expect_rule_r  <= '0;
+    end else begin
+      expect_found_r <= expect_found;
+      expect_lane_r  <= expect_lane;
+      expect_rule_r  <= expect_rule;
+    end
+  end
+
+  assign resv_made = !u_sched.u_dispatch.resv_valid_r && u_sched.u_dispatch.resv_valid_nxt;
 
 `ifdef FORMAL
   logic init_r = 1'b1;
@@ -580,12 +647,27 @@ module tmc_disp_fv
   assume property (@(posedge i_clk) !accept_valid || pf_count_accept < 3'd4);
 
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_lane
-    a_offer_16k_idle :
-    assert property (@(posedge i_clk) init_r || !offer_16k[l] || clane_idle[l]);
+    a_offer_big_idle :
+    assert property (@(posedge i_clk) init_r || !offer_big[l] || clane_idle[l]);
 
     a_offer_id_free :
     assert property (@(posedge i_clk) init_r || !offer_held[l]);
+
+    l_lane_big :
+    assert property (@(posedge i_clk)
+      init_r || cused_r[l] == '0 ||
+      (u_sched.u_dispatch.lane_big_r[l] == chold_big[l] && (!chold_big[l] || ^cused_r[l])));
   end
+
+  a_resv_order :
+  assert property (@(posedge i_clk)
+    init_r || !i_rst_n || !resv_made ||
+    (expect_found_r && u_sched.u_dispatch.resv_lane_nxt == expect_lane_r));
+
+  l_resv_pick :
+  assert property (@(posedge i_clk)
+    init_r || !i_rst_n || (u_sched.u_dispatch.resv_pick_found_r == expect_found_r &&
+                           (!expect_found_r || u_sched.u_dispatch.resv_pick_r == expect_lane_r)));
 
   // Reach a 16 KB job on the reserved lane, a 4 KB job beside another, and a
   // 16 KB job taken while the report of the lane's last job is still
@@ -617,25 +699,25 @@ module tmc_disp_fv
 
   // induction lemmas
   localparam int unsigned PF_SLOTS = NUM_QUEUES * PREFETCH_DEPTH;
-  localparam logic [63:0] PAGE_16K_MASK = 64'(desc_t'{page_16k: 1'b1, default: '0});
+  localparam logic [63:0] PAGE_BIG_MASK = 64'(desc_t'{page_16k: 1'b1, page_64k: 1'b1, default: '0});
   localparam int unsigned CLANE_OWNERS = SLOTS + 3;
   localparam int unsigned DLANE_OWNERS = 4;
   localparam int unsigned DLANE_BASE = NUM_CLANES * CLANE_OWNERS;
   localparam int unsigned OWNERS = DLANE_BASE + NUM_DLANES * DLANE_OWNERS;
 
-  // the page size bit kept in the prefetch RAM agrees with the slot's class
+  // the page size bits kept in the prefetch RAM agree with the slot's class
   logic ram_match;
 
   always_comb begin
     ram_match = 1'b1;
     for (int a = 0; a < PF_SLOTS; a++) begin
       desc_class_e slot_class;
-      logic        slot_16k;
+      logic        slot_big;
       slot_class = u_desc_fetch.pf_class_r[a/PREFETCH_DEPTH][a%PREFETCH_DEPTH];
-      slot_16k = (u_desc_fetch.u_pf_ram.g_macro.g_row[0].g_column[0].g_rf64x64.u_macro.mem_r[a]
-                  & PAGE_16K_MASK) != '0;
-      ram_match &= (slot_class != CLASS_COMP_BIG || slot_16k) &&
-                   (slot_class != CLASS_COMP_4K || !slot_16k);
+      slot_big = (u_desc_fetch.u_pf_ram.g_macro.g_row[0].g_column[0].g_rf64x64.u_macro.mem_r[a]
+                  & PAGE_BIG_MASK) != '0;
+      ram_match &= (slot_class != CLASS_COMP_BIG || slot_big) &&
+                   (slot_class != CLASS_COMP_4K || !slot_big);
     end
   end
 
@@ -730,12 +812,17 @@ module tmc_disp_fv
   assert property (@(posedge i_clk) init_r || stage_match);
 `else
   for (genvar l = 0; l < NUM_CLANES; l++) begin : g_lane
-    a_offer_16k_idle :
-    assert property (@(posedge i_clk) started_r && offer_16k[l] |-> clane_idle[l]);
+    a_offer_big_idle :
+    assert property (@(posedge i_clk) started_r && offer_big[l] |-> clane_idle[l]);
 
     a_offer_id_free :
     assert property (@(posedge i_clk) started_r |-> !offer_held[l]);
   end
+
+  a_resv_order :
+  assert property (@(posedge i_clk)
+    started_r && i_rst_n && resv_made |-> expect_found_r &&
+                                          u_sched.u_dispatch.resv_lane_nxt == expect_lane_r);
 `endif
 
 endmodule

@@ -94,23 +94,25 @@ module tmc_fv_disp_tb;
     forever #5 clk = ~clk;
   end
 
-  // mostly compression, a third of it 16 KB, now and then a malformed one
+  // mostly compression, a third of it 16 KB and a sixth 64 KB, now and then a malformed one
   function automatic desc_t make_desc();
     desc_t desc;
     desc = '0;
     desc.opcode = ($urandom_range(3) != 0) ? OP_COMPRESS : OP_DECOMPRESS;
     desc.page_16k = ($urandom_range(2) == 0);
+    desc.page_64k = !desc.page_16k && ($urandom_range(3) == 0);
     desc.tag = 16'($urandom);
     desc.length = 16'($urandom_range(1, 2048));
+    desc.length_hi = desc.page_64k && ($urandom_range(3) == 0);
     if (desc.opcode == OP_COMPRESS) begin
       desc.word_mode = $urandom_range(1);
       desc.verify = ($urandom_range(5) == 0);
-      desc.src_addr = ADDR_W'($urandom_range(255)) << 14;
+      desc.src_addr = ADDR_W'($urandom_range(255)) << 16;
       desc.dst_addr = ADDR_W'($urandom) << 5;
     end else begin
       desc.stream_crc_en = $urandom_range(1);
       desc.src_addr = ADDR_W'($urandom) << 5;
-      desc.dst_addr = ADDR_W'($urandom_range(255)) << 14;
+      desc.dst_addr = ADDR_W'($urandom_range(255)) << 16;
     end
     if ($urandom_range(19) == 0) begin
       desc.rsvd_flags = 4'($urandom);
@@ -246,23 +248,27 @@ module tmc_fv_disp_tb;
   int unsigned taken_beside;
   int unsigned taken_early;
   int unsigned reservations;
+  int unsigned rule_reservations[1:3];
   int unsigned resets;
 
   always @(posedge clk) begin
     if (rst_n) begin
       for (int l = 0; l < NUM_CLANES; l++) begin
-        if (u_fv.cfire[l] && u_fv.cjob.page_16k) begin
+        if (u_fv.cfire[l] && (u_fv.cjob.page != PG_4K)) begin
           taken_16k++;
         end
         if (u_fv.cfire[l] && u_fv.cused_r[l] != '0) begin
           taken_beside++;
         end
-        if (u_fv.cfire[l] && u_fv.cjob.page_16k && u_fv.cdone_valid_r[l]) begin
+        if (u_fv.cfire[l] && (u_fv.cjob.page != PG_4K) && u_fv.cdone_valid_r[l]) begin
           taken_early++;
         end
       end
       if (u_fv.u_sched.u_dispatch.resv_valid_nxt && !u_fv.u_sched.u_dispatch.resv_valid_r) begin
         reservations++;
+        if (u_fv.expect_rule_r != 2'd0) begin
+          rule_reservations[u_fv.expect_rule_r]++;
+        end
       end
     end else begin
       resets++;
@@ -278,6 +284,7 @@ module tmc_fv_disp_tb;
     taken_beside = 0;
     taken_early = 0;
     reservations = 0;
+    rule_reservations = '{0, 0, 0};
     resets = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -286,14 +293,17 @@ module tmc_fv_disp_tb;
       @(posedge clk);
     end
     #1;
-    if (taken_16k < 100 || taken_beside < 100 || taken_early < 20 || reservations < 20) begin
-      $fatal(1, "TEST FAILED tmc_fv_disp_tb, %0d 16 KB jobs, %0d jobs beside another, %0d 16 KB jobs before the report, %0d reservations",
+    if (taken_16k < 100 || taken_beside < 100 || taken_early < 20 || reservations < 20 ||
+        rule_reservations[1] == 0 || rule_reservations[2] == 0 || rule_reservations[3] == 0) begin
+      $fatal(1, "TEST FAILED tmc_fv_disp_tb, %0d 16 KB or 64 KB jobs, %0d jobs beside another, %0d 16 KB or 64 KB jobs before the report, %0d reservations",
              taken_16k, taken_beside, taken_early, reservations);
     end
-    $display("TEST PASSED tmc_fv_disp_tb, %0d 16 KB jobs and %0d jobs beside another taken by the lanes",
+    $display("TEST PASSED tmc_fv_disp_tb, %0d 16 KB or 64 KB jobs and %0d jobs beside another taken by the lanes",
              taken_16k, taken_beside);
-    $display("%0d 16 KB jobs taken while the lane's last report was registered", taken_early);
+    $display("%0d 16 KB or 64 KB jobs taken while the lane's last report was registered", taken_early);
     $display("%0d reservations, %0d reset cycles", reservations, resets);
+    $display("reservations by rule: %0d of a lane with one 4 KB job, %0d with two, %0d with a 16 KB or 64 KB job",
+             rule_reservations[1], rule_reservations[2], rule_reservations[3]);
     $finish;
   end
 
