@@ -14,7 +14,8 @@ Its ports are those of ``u_sched`` in ``tmc_top.sv``, and its exchange with
 Module             File                    State
 =================  ======================  ==================================================
 ``tmc_dispatch``   ``tmc_dispatch.sv``     round-robin pointer and turn count, issue stage
-                                           and its queue, 16 KB reservation
+                                           and its queue, reservation, lanes holding a
+                                           16 KB or 64 KB job
 ``tmc_job_table``  ``tmc_job_table.sv``    32 job slots, completion output register
 ``tmc_ras``        ``tmc_ras.sv``          watchdog deadlines, event capture stage, 16-entry
                                            log, counters, error bit, verify round-robin
@@ -47,8 +48,8 @@ Head class             Can start when
 =====================  ===================================================================
 ``CLASS_ERR``          always, and it completes as ``DESC_ERR`` with no lane
 ``CLASS_COMP_4K``      a compression lane in service has ``o_job_ready`` and is not reserved
-``CLASS_COMP_16K``     a compression lane in service is idle, and it is not reserved for
-                       another queue
+``CLASS_COMP_BIG``     a compression lane in service is idle, and it is not reserved for
+                       another queue (16 KB and 64 KB compression)
 ``CLASS_DECOMP``       a decompression lane in service is idle
 =====================  ===================================================================
 
@@ -67,36 +68,62 @@ Under load, with every head eligible, queue ``q`` therefore receives
 count against the turn like any other pop.
 
 Lane choice. A 4 KB job goes to the lowest idle compression lane that can take
-it, otherwise to the lowest lane with a free page slot. A 16 KB job goes to its
-reserved lane when that lane is idle, otherwise to the lowest idle lane it may
-use. A decompression job or a verify goes to the lowest idle decompression
-lane. A lane whose ``LANE_CTRL`` bit is set gets no new job from the next
-pick on. A job picked in the cycle of the write is still delivered.
+it, otherwise to the lowest lane with a free page slot. A 16 KB or 64 KB
+compression job goes to its reserved lane when that lane is idle, otherwise to
+the lowest idle lane it may use. A decompression job or a verify goes to the
+lowest idle decompression lane, whatever its page size. A lane whose
+``LANE_CTRL`` bit is set gets no new job from the next pick on. A job picked
+in the cycle of the write is still delivered.
 
 Verify first. When a verify request is waiting and a decompression lane is
 free, the verify takes the cycle and no descriptor is popped, so no new
 decompression job can overtake it. Verify requests are served while
 ``CTRL.ENABLE`` is low, because they belong to jobs already running.
 
-16 KB reservation. When no reservation is held and the head of some queue is a
-16 KB compression job that cannot start, the dispatcher reserves one
-compression lane for the first such queue at or after the round-robin pointer.
-It prefers a lane in service that holds a single job, then the lowest lane in
-service. The reserved lane takes no new 4 KB job, and no 16 KB job of another
+Reservation. When no reservation is held and the head of some queue is a
+16 KB or 64 KB compression job that cannot start, the dispatcher reserves one
+compression lane for the first such queue at or after the round-robin
+pointer. The lane is chosen by what it holds, in this order, the lowest lane
+first within a rule:
+
+#. a lane in service that holds one 4 KB job;
+#. a lane in service that holds two 4 KB jobs;
+#. a lane that holds a 16 KB or 64 KB job, only when every lane in service
+   holds one.
+
+When no lane qualifies (for example while an empty lane is being handed a
+job), no reservation is made in that cycle. The choice is taken from the
+lanes' outputs of the cycle before the reservation is made. The dispatcher
+tells the lanes apart from ``o_idle``, ``o_job_ready`` and a flag per lane
+(``lane_big_r``) that is set when the lane takes a 16 KB or 64 KB job and
+cleared once the lane is idle. A lane that is not idle holds one 4 KB job
+when it is ready and two when it is not. This relies on the lane being ready
+whenever it has a free page slot and never beside a 16 KB or 64 KB job, and
+the assertion ``a_big_lane_not_ready`` checks the second half of it.
+
+The reserved lane takes no new 4 KB job, and no 16 KB or 64 KB job of another
 queue. The reservation is released in the cycle its queue's head is popped,
 for any reason (dispatch or abort flush), and in the cycle its lane is taken
-out of service. A new reservation can be made from the next cycle. A 4 KB job
-picked in the cycle the reservation is made may still land on that lane. With
-four lanes of two page slots each, a 16 KB head therefore waits at most for
-the two jobs already on its reserved lane.
+out of service. A new reservation can be made from the next cycle. A 4 KB
+job picked in the cycle the reservation is made may still land on that lane.
+
+Start bound. A 16 KB or 64 KB head that finds no empty lane starts once its
+reserved lane has finished the jobs it held when the reservation was made.
+These are at most two 4 KB jobs (counting one picked in the cycle of the
+reservation), or one 16 KB or 64 KB job when every lane in service holds
+one. The reservation holds from the second cycle after the head is first
+seen blocked. Once the lane is idle, the head is picked at its queue's next
+turn of the round-robin and offered to the lane in the cycle after. It can
+start earlier on another lane that becomes idle first. A 16 KB head
+therefore never waits behind a 64 KB job while a lane holds 4 KB jobs.
 
 Job slots
 ---------
 
 Each of the 32 slots holds the queue, tag, SQ index, lane, kind, verify flag,
 page size, PASID and destination of its job, the first fault and its detail,
-the verify status and the lane result (status, output size and the 64-bit
-result word). The PASID is the one handed to the lane, taken in the
+the verify status and the lane result (status, 17-bit output size and the
+64-bit result word). The PASID is the one handed to the lane, taken in the
 handshake cycle. The control part of a slot is reset and the payload is written before
 it is read.
 
@@ -171,10 +198,11 @@ For ``RD_ERR`` the lane computes the address and sends it in bits 47:0 of its
 done report, which the slot takes in RUN, and in VRUN only when the job's
 fault is ``RD_ERR``. For ``WR_ERR`` the job table forms
 ``{dst_addr[47:5] + i_wr_b_beat_idx, 5'b0}`` from the slot's destination in
-the cycle the response arrives, and the slot takes it with the fault. A lane
-done that follows a kept ``WR_ERR`` leaves the result field alone, and an
-error B that follows an ``RD_ERR`` changes nothing, so the address always
-belongs to the reported status.
+the cycle the response arrives (the 12-bit beat index reaches 2,057 on a
+64 KB job), and the slot takes it with the fault. A lane done that follows
+a kept ``WR_ERR`` leaves the result field alone, and an error B that follows
+an ``RD_ERR`` changes nothing, so the address always belongs to the reported
+status.
 
 Completion record
 -----------------
@@ -189,7 +217,8 @@ table of ``interface.rst``:
 Status                        Detail            Size                           Result
 ============================  ================  =============================  ==================
 ``SUCCESS``                   0                 lane size (compress),          lane result
-                                                page size (decompress)
+                                                page size (decompress,
+                                                up to 65,536)
 ``PATTERN``                   0                 0                              lane result
 ``INCOMPRESSIBLE``            0                 0                              page CRC only
 ``DESC_ERR``,                 fault detail      0                              0
@@ -212,9 +241,11 @@ Verify
 
 The RAS controller picks one waiting slot round-robin and offers it to the
 dispatcher with a verify job built from the slot. Its source is the job's
-destination and its length the compressed size. Both CRCs come from the lane
-result, ``stream_crc_en`` and ``verify`` are set, the PASID is the slot's
-copy, and the destination is 0, because a verify lane writes nothing.
+destination, its length the compressed size and its page size that of the
+job, so a 64 KB job is verified on any free decompression lane. Both CRCs
+come from the lane result, ``stream_crc_en`` and ``verify`` are set, the
+PASID is the slot's copy, and the destination is 0, because a verify lane
+writes nothing.
 
 Watchdog
 --------
@@ -296,11 +327,14 @@ Verification
 ``dv/unit/sched/tmc_sched_tb.sv`` drives ``tmc_sched`` with a stand-in for
 ``tmc_ctl`` (prefetch queues, completion acceptance with random backpressure,
 releases in random order and abort completion) and behavioural lanes (two
-page slots per compression lane, one job per decompression lane, programmable
-duration, error reports, write responses and write-busy tails). Expected
-records are written by hand from the completion table for every descriptor,
-and the scoreboard checks that each tag completes exactly once, after its
-lane's done and after its writes. The seed is set with ``+seed=N`` (7 when
+page slots per compression lane, or one 16 KB or 64 KB job, one job per
+decompression lane, programmable duration, error reports, write responses
+and write-busy tails). A monitor checks every reservation the dispatcher
+makes against the order of the Reservation paragraph, computed from the
+behavioural lanes' contents two cycles before the reservation shows in
+``resv_valid_r``. Expected records are written by hand from the completion
+table for every descriptor, and the scoreboard checks that each tag
+completes exactly once, after its lane's done and after its writes. The seed is set with ``+seed=N`` (7 when
 absent). The testbench runs in the simulator and in Verilator with the same
 source, with ``CNT_W`` set to 4.
 
@@ -308,7 +342,13 @@ source, with ``CNT_W`` set to 4.
 Test                         Checks
 ===========================  =================================================================
 ``desc_err``                 detail 1 to 6 for one descriptor each, first rule wins, no lane
-                             access, a good descriptor ending exactly at ``2^48`` runs
+                             access, a good descriptor ending exactly at ``2^48`` runs; bit 48
+                             without page 64K gives detail 2 on 4 KB and 16 KB descriptors
+                             (also with a length field of 0), both size flags give detail 3,
+                             64 KB pages aligned to 16 KB only give detail 4, 64 KB lengths
+                             of 65,810 and 0 give detail 5, a 64 KB output limit past
+                             ``2^48`` gives detail 6, and 64 KB jobs with length 65,809 and
+                             65,536 ending at ``2^48`` run
 ``record_fields``            size and result fields for ``PATTERN``, ``INCOMPRESSIBLE``,
                              decompression ``SUCCESS``, ``CRC_ERR`` and ``DECODE_ERR``
 ``first_error``              earlier lane fault beats a later error B, same-cycle tie gives
@@ -316,9 +356,11 @@ Test                         Checks
                              later lane result, error B after the lane keeps ``CRC_ERR`` or
                              turns ``SUCCESS`` into ``WR_ERR``
 ``timeout_tie``              watchdog expiry and ``RD_ERR`` in one cycle give ``TIMEOUT``
-``random_once``              300 random jobs over six queues, random durations and release
-                             order, exactly one correct record each, no stop
-``random_faults``            400 random jobs with read errors, write errors, timeouts, verify
+``random_once``              300 random jobs over six queues, 64 KB compression (some with
+                             verify) and decompression among them, random durations and
+                             release order, exactly one correct record each, no stop
+``random_faults``            400 random jobs, 64 KB ones among them, with read errors, write
+                             errors (beat indices up to 2,057 on 64 KB jobs), timeouts, verify
                              failures, verify read errors and random queue aborts
 ``wrr``                      weights 1, 2, 5 and 0 under load, shares within five pops of
                              20 full turns
@@ -328,17 +370,27 @@ Test                         Checks
 ``reservation``              16 KB head against a 4 KB stream starts within 120 cycles, the
                              held lane takes no 4 KB job, release on abort and on out of
                              service, reservation made again afterwards, quiesce
+``reservation_64k``          a 64 KB job of 20,000 cycles alone on lane 0 and 4 KB jobs of
+                             300 cycles turning over on lanes 1 to 3: a 16 KB head and then a
+                             64 KB head each start on a 4 KB lane within 330 cycles; one 4 KB
+                             job preferred to two (lane 3 reserved and used), the lowest lane
+                             with two, a lane with a 16 KB or 64 KB job only when every lane in
+                             service holds one (lane 0 reserved, head started on the first
+                             lane to empty), lanes out of service left out of the rule, and
+                             each rule taken at least once
 ``watchdog``                 stop 100 to 102 cycles after dispatch with a limit of 100, no
                              expiry inside the limit or with a limit of 0
-``verify``                   success, failure detail, no verify after ``WR_ERR``, verify after
+``verify``                   success, failure detail, a 64 KB job with a size of 65,000
+                             verified with that length, no verify after ``WR_ERR``, verify after
                              the writes, verify ahead of a waiting decompression job, abort
                              during verify, decompression lanes out of service
 ``pasid``                    every job of 48 over 16 queues carries its queue's PASID
                              (untagged and privileged queues among them), a verify job
                              carries its compression job's PASID after the register changed
 ``fault_address``            ``RD_ERR`` addresses from a compression lane, a decompression
-                             lane and the verify pass (early report or done alone),
-                             ``WR_ERR`` addresses from beat indices 5 and 1023 into unaligned
+                             lane (also on the last burst of a 65,809-byte 64 KB input) and
+                             the verify pass (early report or done alone), ``WR_ERR``
+                             addresses from beat indices 5, 1023 and 2057 into unaligned
                              buffers with a carry into bit 32, write before read, read before
                              write on the lane and after it, both in one cycle, and a verify
                              decode error that stays ``VERIFY_ERR``
@@ -377,3 +429,13 @@ overwriting a kept write address, the verify PASID taken from the issue stage,
 the verify read error left as a verify status, the verify done address
 dropped, a 9-bit beat index, the wrong queue behind the issue register, and
 the upper result bits left uncleared) were each caught by a failing check.
+
+With the 64 KB mode and the reservation order, the testbench passes with
+seeds 1 to 24 in the simulator, and with seed 3 in Verilator 5.052, where it
+hits 141 of 141 lines and 187 of 190 branches of the scheduler RTL (the
+dispatcher 53 of 53 lines and 64 of 64 branches). The three missed branches
+are the same three of the job table as before. A copy of the dispatcher
+with the earlier reservation rule (a lane with a free page slot, else the
+lowest lane in service) fails with seed 3: in ``reservation_64k`` neither
+head beside the 64 KB job starts within 400 cycles, the reservation monitor
+reports 35 wrong lanes, and ``a_resv_order`` fires.
