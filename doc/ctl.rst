@@ -271,7 +271,10 @@ count. A pop reads the head word, and ``o_pf_desc`` is the RAM output
 register. Its ring index is ``SQ_HEAD`` minus the count (modulo the SQ
 size), computed at the pop and registered beside it, so no index is stored
 per slot. The class of each slot is kept in flops and the head's class is
-driven on ``o_pf_class``. An accept and a pop of the same queue in one cycle
+driven on ``o_pf_class``. It is ``tmc_pkg::desc_class`` of the descriptor,
+so a 16 KB and a 64 KB compression share the class ``CLASS_COMP_BIG``, and a
+descriptor that fails any check of ``desc_check`` (bit 48 without page 64K
+among them) has the class ``CLASS_ERR``. An accept and a pop of the same queue in one cycle
 never touch the same word, because an accept needs a slot that was reserved
 while the head was still held.
 
@@ -306,7 +309,10 @@ queue of the completion, and advances the counter modulo the CQ size given by
 ``i_cq_log2``, toggling the phase on the wrap. The counter therefore runs
 ahead of ``CQ_TAIL`` by the records that the writer holds. Because the
 counter belongs to the writer, a record does not wait for earlier records of
-its queue to be answered. The beat address is ``CQ base + 16 * slot`` with
+its queue to be answered. The output size is 17 bits. Bits 14:0 go to
+record bits 62:48 and bits 16:15 to record bits 47:46, so a record of a
+4 KB or 16 KB job, whose size fits 15 bits, is the same as before the 64 KB
+mode. The beat address is ``CQ base + 16 * slot`` with
 the low five bits cleared. Since the base is 4 KB aligned, only the slot bits
 above bit 7 are added to the base, which is a 36-bit add after a 16-way
 select.
@@ -447,12 +453,16 @@ writer alone, and can space its offers. Its checks are written from
 
 * every descriptor read starts at the next unread ring entry, stays within
   the posted entries, the ring, four descriptors and one 256-byte block;
-* every pop returns the next posted descriptor, its ring index and its class;
+* every pop returns the next posted descriptor, its ring index and its class,
+  with 64 KB compression and decompression descriptors and 4 KB descriptors
+  with bit 48 set among the random ones;
 * every record burst stays within eight records, one queue and one 128-byte
   block, with strobes on exactly its records and ``last`` on its last beat;
 * every record is the next completion of its queue in the order the writer
   took them, at the queue's next slot with the expected phase and fields, and
-  never over a slot that software has not consumed;
+  never over a slot that software has not consumed. The 17-bit size is read
+  back from bits 62:48 and 47:46, and a quarter of the sizes are 32,768 or
+  more;
 * after a failed burst, every later record of the queue is lost and
   ``CQ_TAIL`` stays at the failed record;
 * releases follow the record responses in order, one per record;
@@ -547,3 +557,8 @@ the PASID register and paths, the testbench passed in the simulator on seeds
 two-state start of ``tmc_ctl``. It passed in Verilator on seed 1. The
 design's assertions were on in every run. Line and branch coverage were not
 measured.
+
+With the 64 KB page mode (``VERSION`` 0x00010200, ``CAPABILITY[25]``, record
+size bits 16:15, and 64 KB descriptors and 4 KB descriptors with bit 48 set
+in the random traffic), the testbench passed in the simulator on seeds 1 to
+6. It was not run in Verilator again.
