@@ -400,6 +400,16 @@ Target                      Time
 Before these three targets were added, the full ``make formal`` took four
 and a half minutes with ``make -j2`` on two cores.
 
+On the RTL of the 64 KB mode (commit 91c605d, with the widened package of
+the commits before it), every task of ``formal-once``, ``formal-cpl_once``,
+``formal-job_table``, ``formal-axi_rd``, ``formal-axi_wr`` and
+``formal-rd_burst`` passed again with its depth and bound unchanged, one
+task at a time on the shared machine at a load average near 50. The longest
+were ``once.cover`` (361 s), ``job_table.cover`` (272 s) and
+``cpl_once.jobs`` (271 s). ``formal-disp`` is described under Dispatch to
+Compression Lanes. ``formal-ddecode``, ``formal-ddecode_time`` and
+``formal-fill`` were not run with these changes.
+
 Assumptions
 -----------
 
