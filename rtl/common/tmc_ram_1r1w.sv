@@ -2,7 +2,9 @@ module tmc_ram_1r1w
   import tmc_ram_pkg::*;
 #(
     parameter int unsigned WIDTH = 64,
-    parameter int unsigned DEPTH = 64
+    parameter int unsigned DEPTH = 64,
+    // read rows picked by a one-hot register instead of a binary mux
+    parameter bit ROW_ONEHOT = 1'b0
 ) (
     input  logic                     i_clk,
     input  logic                     i_wr_en,
@@ -101,19 +103,43 @@ module tmc_ram_1r1w
       assign rd_row = '0;
       assign o_rd_data = WIDTH'(row_rd_data[0]);
     end else begin : g_rows
-      logic [ROW_W-1:0] rd_row_r;
-
       assign wr_row = i_wr_addr[$clog2(DEPTH)-1:MACRO_ADDR_W];
       assign rd_row = i_rd_addr[$clog2(DEPTH)-1:MACRO_ADDR_W];
 
-      // row of the last read, to select its data after the edge
-      always_ff @(posedge i_clk) begin
-        if (i_rd_en) begin
-          rd_row_r <= rd_row;
-        end
-      end
+      if (ROW_ONEHOT) begin : g_onehot
+        logic [ROWS-1:0] rd_hot_r;
+        logic [TILE_W-1:0] rd_data;
 
-      assign o_rd_data = WIDTH'(row_rd_data[rd_row_r]);
+        // Deep arrays keep one flop per row, so the row select after the
+        // edge is one and-or level, with no decoder in front of the data.
+        always_ff @(posedge i_clk) begin
+          if (i_rd_en) begin
+            for (int row = 0; row < ROWS; row++) begin
+              rd_hot_r[row] <= (rd_row == ROW_W'(row));
+            end
+          end
+        end
+
+        always_comb begin
+          rd_data = '0;
+          for (int row = 0; row < ROWS; row++) begin
+            rd_data = rd_data | (row_rd_data[row] & {TILE_W{rd_hot_r[row]}});
+          end
+        end
+
+        assign o_rd_data = WIDTH'(rd_data);
+      end else begin : g_binary
+        logic [ROW_W-1:0] rd_row_r;
+
+        // row of the last read, to select its data after the edge
+        always_ff @(posedge i_clk) begin
+          if (i_rd_en) begin
+            rd_row_r <= rd_row;
+          end
+        end
+
+        assign o_rd_data = WIDTH'(row_rd_data[rd_row_r]);
+      end
     end
   end
 
