@@ -72,6 +72,7 @@ module tmc_dcopy
   // job
   logic                     active_r;
   logic  [      SIZE_W-1:0] page_r;
+  logic                     big_r;
   logic  [      SIZE_W-1:0] op_r;
   logic  [  COPY_IDX_W-1:0] done_r;
   logic                     head_partial_r;
@@ -88,6 +89,12 @@ module tmc_dcopy
   logic  [COPY_COUNT_W-1:0] clipped          [       SLOTS];
   logic                     take             [       SLOTS];
   logic                     far_copy         [       SLOTS];
+  logic  [      SIZE_W-1:0] pair_base        [       SLOTS];
+  logic                     pair_high       [       SLOTS];
+  logic                     pair_edge       [       SLOTS];
+  logic                     high             [       SLOTS];
+  logic                     far_second       [       SLOTS];
+  logic                     copy_wait;
   logic  [COPY_COUNT_W-1:0] lay_count;
   logic  [PUSH_COUNT_W-1:0] lay_pops;
   logic  [  COPY_IDX_W-1:0] lay_done;
@@ -118,6 +125,8 @@ module tmc_dcopy
   logic  [             7:0] s2_lane_r        [  COPY_BYTES];
   logic  [  PAIR_WORDS-1:0] s2_used_r        [  FAR_COPIES];
   ref_t                     s2_final         [  COPY_BYTES];
+  logic                     s2_corr;
+  logic                     s2_err;
 
   // gather
   logic                     s3_valid_r;
@@ -128,11 +137,25 @@ module tmc_dcopy
   logic  [             7:0] s3_far_r         [  FAR_COPIES] [WINDOW_BYTES];
   logic  [             7:0] s3_out           [  COPY_BYTES];
   logic                     s3_line;
+  logic                     s3_corr_r;
+  logic                     s3_err_r;
   logic  [             7:0] win_r            [WINDOW_BYTES];
 
   // line write
   logic                     s4_valid_r;
   logic  [  LINE_IDX_W-1:0] s4_line_r;
+
+  // Far reads of a 64 KB page whose line pair reaches 16 KB must use copy A.
+  // The pair starts at op + placed - offset, so the test is split into a
+  // compare of registers and a 4-bit carry with the placement, which keeps
+  // the full-width sum off the layout chain.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      pair_base[s] = op_r + SIZE_W'(LINE_BYTES) - SIZE_W'(i_seg[s].offset);
+      pair_high[s] = (pair_base[s] >= SIZE_W'(PAGE_16K));
+      pair_edge[s] = (pair_base[s][SIZE_W-1:4] == (SIZE_W - 4)'((PAGE_16K - 16) >> 4));
+    end
+  end
 
   // Layout of up to four segments into 16 output bytes. Every slot is
   // placed from the clipped lengths of the slots ahead of it, so no slot
@@ -141,10 +164,13 @@ module tmc_dcopy
     logic [SIZE_W-1:0] rem;
     logic [5:0] sum;
     logic [1:0] far_count;
+    logic first_high;
     logic taking;
     sum = '0;
     far_count = '0;
+    first_high = 1'b0;
     taking = 1'b1;
+    copy_wait = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
       rem = (s == 0 && head_partial_r) ? head_rem_r : i_seg[s].len;
       rem_full[s] = rem;
@@ -153,14 +179,43 @@ module tmc_dcopy
       placed[s] = sum;
       sum = sum + 6'(rem_short[s]);
       ends_in[s] = (sum <= 6'(COPY_BYTES));
+      high[s] = big_r && i_seg[s].far_match
+              && (pair_high[s] || (pair_edge[s]
+                                    && (5'(pair_base[s][3:0]) + 5'(placed[s][3:0]) >= 5'd16)));
+      far_second[s] = i_seg[s].far_match && far_count == 2'd1;
       take[s] = taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES))
-              && !(i_seg[s].far_match && far_count == 2'd2);
-      far_copy[s] = far_count[0];
+              && !(i_seg[s].far_match && far_count == 2'd2) && !(far_second[s] && first_high && high[s]);
+      if (taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES))
+          && far_second[s] && first_high && high[s]) begin
+        copy_wait = 1'b1;
+      end
+      if (i_seg[s].far_match && far_count == 2'd0) begin
+        first_high = high[s];
+      end
       if (i_seg[s].far_match) begin
         far_count = far_count + 1'b1;
       end
       taking = take[s];
       clipped[s] = ends_in[s] ? sum[COPY_COUNT_W-1:0] : COPY_COUNT_W'(COPY_BYTES);
+    end
+  end
+
+  // The first far read takes copy A and the second copy B, unless only the
+  // second reaches 16 KB, when the two swap.
+  always_comb begin
+    logic second_high;
+    second_high = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (take[s] && far_second[s] && high[s]) begin
+        second_high = 1'b1;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (far_second[s]) begin
+        far_copy[s] = high[s] ? 1'(COPY_A) : 1'(COPY_B);
+      end else begin
+        far_copy[s] = second_high ? 1'(COPY_B) : 1'(COPY_A);
+      end
     end
   end
 
@@ -312,17 +367,23 @@ module tmc_dcopy
 
   // ecc on the words that are used
   always_comb begin
-    o_ecc_corr = 1'b0;
-    o_ecc_err  = 1'b0;
+    s2_corr = 1'b0;
+    s2_err  = 1'b0;
     for (int c = 0; c < FAR_COPIES; c++) begin
       if (s2_valid_r && ((i_rd_single[c] & s2_used_r[c]) != '0)) begin
-        o_ecc_corr = 1'b1;
+        s2_corr = 1'b1;
       end
       if (s2_valid_r && ((i_rd_double[c] & s2_used_r[c]) != '0)) begin
-        o_ecc_err = 1'b1;
+        s2_err = 1'b1;
       end
     end
   end
+
+  // The error flags leave from the gather stage. From the history read
+  // through the SECDED check into the lane's error state was the latest path
+  // of the lane, and the deeper banks of copy A lengthen its row select.
+  assign o_ecc_corr = s3_corr_r;
+  assign o_ecc_err  = s3_err_r;
 
   // gather
   always_comb begin
@@ -343,6 +404,7 @@ module tmc_dcopy
     if (!i_rst_n) begin
       active_r <= 1'b0;
       page_r <= '0;
+      big_r <= 1'b0;
       op_r <= '0;
       done_r <= '0;
       head_partial_r <= 1'b0;
@@ -351,11 +413,14 @@ module tmc_dcopy
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
+      s3_corr_r <= 1'b0;
+      s3_err_r <= 1'b0;
       s4_valid_r <= 1'b0;
       s4_line_r <= '0;
     end else if (i_start || i_flush) begin
       active_r <= i_start;
       page_r <= i_page_size;
+      big_r <= (i_page_size > SIZE_W'(PAGE_16K));
       op_r <= '0;
       done_r <= '0;
       head_partial_r <= 1'b0;
@@ -364,6 +429,8 @@ module tmc_dcopy
       s1_valid_r <= 1'b0;
       s2_valid_r <= 1'b0;
       s3_valid_r <= 1'b0;
+      s3_corr_r <= 1'b0;
+      s3_err_r <= 1'b0;
       s4_valid_r <= 1'b0;
     end else begin
       if (issue) begin
@@ -376,6 +443,8 @@ module tmc_dcopy
       s1_valid_r <= issue;
       s2_valid_r <= s1_valid_r;
       s3_valid_r <= s2_valid_r;
+      s3_corr_r <= s2_corr;
+      s3_err_r <= s2_err;
       s4_valid_r <= s3_line;
       if (s3_line) begin
         s4_line_r <= s3_op_r[POS_W-1:6];
@@ -462,6 +531,53 @@ module tmc_dcopy
 
   a_lines_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lines_inflight_r <= 3'd4);
+
+  // copy choice, checked with full-width sums
+  logic [31:0] pair_end      [SLOTS];
+  logic [31:0] s1_pair_end   [SLOTS];
+  logic        wait_pair_high;
+  logic        copies_in_order;
+  logic        copy_b_low;
+
+  always_comb begin
+    int far_seen;
+    far_seen = 0;
+    wait_pair_high = 1'b1;
+    copies_in_order = 1'b1;
+    copy_b_low = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      pair_end[s] = 32'(op_r) + 32'(placed[s]) + LINE_BYTES - 32'(i_seg[s].offset);
+      s1_pair_end[s] = 32'(s1_op_r) + 32'(s1_slot_r[s].kstart) + LINE_BYTES
+                     - 32'(s1_slot_r[s].offset);
+      if (i_seg[s].far_match && SEGQ_COUNT_W'(s) < i_seg_count && far_seen < 2) begin
+        wait_pair_high &= (pair_end[s] >= PAGE_16K);
+        copies_in_order &= !lay[s].valid || (32'(lay[s].far_copy) == far_seen);
+        far_seen++;
+      end
+      if (s1_slot_r[s].valid && s1_slot_r[s].far_match && s1_slot_r[s].far_copy == 1'(COPY_B)) begin
+        copy_b_low &= (s1_pair_end[s] < PAGE_16K);
+      end
+    end
+  end
+
+  // Copy B holds the first 16 KB only. A 4 KB or 16 KB page keeps the copy
+  // order of a page buffer with two whole copies, and only two far reads that
+  // both reach 16 KB make the second one wait.
+  a_copy_b_below_16k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> copy_b_low);
+
+  a_copy_b_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_en[COPY_B] |-> 32'(o_rd_even_addr[COPY_B]) < BANK_B_DEPTH
+                        && 32'(o_rd_odd_addr[COPY_B]) < BANK_B_DEPTH);
+
+  a_small_page_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !big_r |-> copies_in_order && !copy_wait);
+
+  a_copy_wait_high :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && copy_wait |-> big_r && wait_pair_high);
 `endif
 
 endmodule

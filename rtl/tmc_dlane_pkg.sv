@@ -18,13 +18,18 @@ package tmc_dlane_pkg;
   localparam int unsigned SEGQ_COUNT_W = 5;
   localparam int unsigned PUSH_COUNT_W = 3;
 
-  // output history, 64-byte lines in an even and an odd bank
+  // Output history, 64-byte lines in an even and an odd bank. Copy A holds
+  // the whole page and copy B only the lines below 16 KB.
   localparam int unsigned LINE_BYTES = 64;
   localparam int unsigned LINE_W = 8 * LINE_BYTES;
-  localparam int unsigned LINE_IDX_W = 8;
+  localparam int unsigned LINE_IDX_W = 10;
   localparam int unsigned LINE_WORDS = LINE_BYTES / 8;
-  localparam int unsigned BANK_DEPTH = PAGE_16K / LINE_BYTES / 2;
-  localparam int unsigned BANK_ADDR_W = 7;
+  localparam int unsigned COPY_A = 0;
+  localparam int unsigned COPY_B = 1;
+  localparam int unsigned BANK_DEPTH = PAGE_MAX / LINE_BYTES / 2;
+  localparam int unsigned BANK_ADDR_W = 9;
+  localparam int unsigned BANK_B_DEPTH = PAGE_16K / LINE_BYTES / 2;
+  localparam int unsigned BANK_B_ADDR_W = 7;
   localparam int unsigned BANK_W = LINE_WORDS * ECC_CODE_W;
   localparam int unsigned PAIR_W = 2 * LINE_W;
   localparam int unsigned PAIR_WORDS = 2 * LINE_WORDS;
@@ -38,7 +43,7 @@ package tmc_dlane_pkg;
   localparam int unsigned IBUF_BEATS = 64;
   localparam int unsigned IBUF_IDX_W = 6;
   localparam int unsigned IBUF_COUNT_W = 7;
-  localparam int unsigned RD_BEATS_W = 10;
+  localparam int unsigned RD_BEATS_W = 12;
   localparam int unsigned MAX_RD_BURSTS = 8;
 
   // parser window of two beats

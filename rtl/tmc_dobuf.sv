@@ -18,7 +18,7 @@ module tmc_dobuf
 
   logic [BANK_W-1:0] wr_code    [         2];
   logic [BANK_W-1:0] rd_code    [FAR_COPIES] [2];
-  logic [       1:0] bank_wr_en;
+  logic [       1:0] bank_wr_en [FAR_COPIES];
 
   // An even line is always in the lower half of the pair and an odd line in
   // the upper half, so each bank encodes its own half and the line select of
@@ -32,11 +32,14 @@ module tmc_dobuf
     end
   end
 
-  // Every line is written to both copies so that two far matches can read in
-  // the same cycle. Each copy is split by line parity, so a 16-byte source
-  // range that crosses a line boundary is one read of each bank.
+  // Every line is written to copy A, and the lines below 16 KB to copy B as
+  // well, so that two far matches can read in the same cycle. Each copy is
+  // split by line parity, so a 16-byte source range that crosses a line
+  // boundary is one read of each bank.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank_write
-    assign bank_wr_en[bank] = i_wr_en && (i_wr_line[0] == 1'(bank));
+    assign bank_wr_en[COPY_A][bank] = i_wr_en && (i_wr_line[0] == 1'(bank));
+    assign bank_wr_en[COPY_B][bank] = i_wr_en && (i_wr_line[0] == 1'(bank))
+                                   && (i_wr_line[LINE_IDX_W-1:BANK_B_ADDR_W+1] == '0);
   end
 
   // A far read takes a line of each bank, and one of the two may be a line
@@ -44,23 +47,28 @@ module tmc_dobuf
   // read that the macros leave undefined, so the bank skips the read and its
   // output keeps the earlier line.
   for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_copy
+    localparam int unsigned COPY_DEPTH = (copy == COPY_A) ? BANK_DEPTH : BANK_B_DEPTH;
+    localparam int unsigned COPY_ADDR_W = (copy == COPY_A) ? BANK_ADDR_W : BANK_B_ADDR_W;
+
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       logic [BANK_ADDR_W-1:0] rd_addr;
       logic                   rd_en;
 
       assign rd_addr = (bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy];
-      assign rd_en   = i_rd_en[copy] && !(bank_wr_en[bank] && i_wr_line[LINE_IDX_W-1:1] == rd_addr);
+      assign rd_en   = i_rd_en[copy]
+                    && !(bank_wr_en[copy][bank] && i_wr_line[LINE_IDX_W-1:1] == rd_addr);
 
       tmc_ram_1r1w #(
-          .WIDTH(BANK_W),
-          .DEPTH(BANK_DEPTH)
+          .WIDTH     (BANK_W),
+          .DEPTH     (COPY_DEPTH),
+          .ROW_ONEHOT(1'b1)
       ) u_ram (
           .i_clk    (i_clk),
-          .i_wr_en  (bank_wr_en[bank]),
-          .i_wr_addr(i_wr_line[LINE_IDX_W-1:1]),
+          .i_wr_en  (bank_wr_en[copy][bank]),
+          .i_wr_addr(i_wr_line[COPY_ADDR_W:1]),
           .i_wr_data(wr_code[bank]),
           .i_rd_en  (rd_en),
-          .i_rd_addr(rd_addr),
+          .i_rd_addr(rd_addr[COPY_ADDR_W-1:0]),
           .o_rd_data(rd_code[copy][bank])
       );
 
@@ -92,6 +100,11 @@ module tmc_dobuf
       i_rd_even_addr[copy] == i_rd_odd_addr[copy] ||
       i_rd_even_addr[copy] == i_rd_odd_addr[copy] + 1'b1);
   end
+
+  // copy B is never read at or above 16 KB
+  a_copy_b_range :
+  assert property (@(posedge i_clk) i_rd_en[COPY_B] |->
+    32'(i_rd_even_addr[COPY_B]) < BANK_B_DEPTH && 32'(i_rd_odd_addr[COPY_B]) < BANK_B_DEPTH);
 `endif
 
 endmodule
