@@ -85,8 +85,10 @@ module tmc_dcopy_tb;
   int unsigned  cycles;
   int unsigned  combos     [      16];
   int unsigned  chains;
+  int unsigned  copy_waits;
+  int unsigned  swaps;
 
-  byte unsigned ref_page   [PAGE_16K];
+  byte unsigned ref_page   [PAGE_64K];
   dseg_t        queue      [       $];
 
   // the testbench stands in for the segment queue
@@ -129,6 +131,22 @@ module tmc_dcopy_tb;
       end
       if (intra >= 3) begin
         chains++;
+      end
+    end
+  end
+
+  // far reads of a 64 KB page: waits for copy A, and swaps that send the
+  // first far read to copy B
+  always @(posedge clk) begin
+    if (rst_n && u_dut.issue) begin
+      if (u_dut.copy_wait) begin
+        copy_waits++;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dut.lay[s].valid && u_dut.lay[s].far_match && !u_dut.far_second[s]
+            && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
+          swaps++;
+        end
       end
     end
   end
@@ -225,6 +243,14 @@ module tmc_dcopy_tb;
           default: offset = $urandom_range(1, at);
         endcase
         if (style == 2 && offset <= 128) offset = $urandom_range(129, 1024);
+        if (style == 3) begin
+          case ($urandom_range(3))
+            0: offset = $urandom_range(129, 65535);
+            1: offset = at - $urandom_range(0, 200);
+            2: offset = $urandom_range(16300, 16500);
+            default: offset = $urandom_range(129, 4000);
+          endcase
+        end
         if (offset > at) offset = at;
         case ($urandom_range(
             3
@@ -235,6 +261,7 @@ module tmc_dcopy_tb;
           default: count = $urandom_range(20, 300);
         endcase
         if (style == 1) count = $urandom_range(1, 4);
+        if (style == 3 && $urandom_range(1) == 0) count = $urandom_range(1, 8);
         if (count > left) count = left;
         queue.push_back(match(offset, count, at));
       end
@@ -274,7 +301,6 @@ module tmc_dcopy_tb;
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_D = 64;
   localparam int unsigned MACRO_COLUMNS = (BANK_W + MACRO_W - 1) / MACRO_W;
-  localparam int unsigned MACRO_ROWS = (BANK_DEPTH + MACRO_D - 1) / MACRO_D;
 
   int unsigned flip_bank;
   int unsigned flip_row;
@@ -282,6 +308,8 @@ module tmc_dcopy_tb;
   event        flip_now;
 
   for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_flip_copy
+    localparam int unsigned MACRO_ROWS = ((copy == COPY_A) ? BANK_DEPTH : BANK_B_DEPTH) / MACRO_D;
+
     for (genvar bank = 0; bank < 2; bank++) begin : g_flip_bank
       for (genvar row = 0; row < MACRO_ROWS; row++) begin : g_flip_row
         for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
@@ -326,6 +354,76 @@ module tmc_dcopy_tb;
     queue.push_back(match(half, half, half));
     while (!(queue.size() == 0 && idle) && err_count == 0) @(negedge clk);
     repeat (4) @(negedge clk);
+  endtask
+
+  // A 64 KB page of short far pairs beyond 20 KB. Each pair reads from above
+  // or below 16 KB in all four mixes, so two reads meet on copy A, and a
+  // first read below 16 KB gives copy A to the second. The page ends with a
+  // match at offset 65,535.
+  task automatic pair_page();
+    int unsigned at;
+    queue.delete();
+    at = 0;
+    while (at < 20480) begin
+      queue.push_back(lit(16, at));
+      at += 16;
+    end
+    while (at < PAGE_64K - 64) begin
+      int unsigned mix;
+      int unsigned offset;
+      mix = $urandom_range(3);
+      for (int half = 0; half < 2; half++) begin
+        bit high;
+        high = (half == 0) ? mix[0] : mix[1];
+        queue.push_back(lit($urandom_range(1, 2), at));
+        at += queue[$].len;
+        offset = high ? $urandom_range(129, at - PAGE_16K) : at - $urandom_range(0, PAGE_16K - 200);
+        queue.push_back(match(offset, $urandom_range(4, 6), at));
+        at += queue[$].len;
+      end
+    end
+    while (at < PAGE_64K - 1) begin
+      int unsigned count;
+      count = (PAGE_64K - 1 - at > 16) ? 16 : PAGE_64K - 1 - at;
+      queue.push_back(lit(count, at));
+      at += count;
+    end
+    queue.push_back(match(PAGE_64K - 1, 1, at));
+    page_size  = SIZE_W'(PAGE_64K);
+    lines_seen = 0;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(queue.size() == 0 && idle && op == SIZE_W'(PAGE_64K))) @(negedge clk);
+    checks++;
+    if (lines_seen != PAGE_64K / LINE_BYTES) begin
+      errors++;
+      $error("%0d lines for the pair page", lines_seen);
+    end
+  endtask
+
+  // copy A damaged above 16 KB, read back from a 64 KB page
+  task automatic ecc_page_64k(input int unsigned flips);
+    int unsigned fill;
+    fill = 40960;
+    queue.delete();
+    for (int at = 0; at < int'(fill); at += 16) queue.push_back(lit(16, at));
+    page_size  = SIZE_W'(PAGE_64K);
+    lines_seen = 0;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(queue.size() == 0 && idle)) @(negedge clk);
+    for (int line = 512; line < 544; line++) flip_line(line, flips);
+    queue.push_back(match(fill - 32768, 2048, fill));
+    while (!(queue.size() == 0 && idle) && err_count == 0) @(negedge clk);
+    repeat (4) @(negedge clk);
+    // the page is left short, so the job is flushed before the next one
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
   endtask
 
   initial begin
@@ -387,6 +485,44 @@ module tmc_dcopy_tb;
     if (err_count == 0) begin
       errors++;
       $error("double flips were not reported");
+    end
+    @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+
+    // 64 KB pages with offsets up to 65,535
+    err_count = 0;
+    corr_count = 0;
+    copy_waits = 0;
+    swaps = 0;
+    for (int n = 0; n < 6; n++) begin
+      drain_pct = (n % 3 == 2) ? 15 : 100;
+      run_page(PAGE_64K, (n < 3) ? n : 3);
+    end
+    drain_pct = 100;
+    pair_page();
+    drain_pct = 20;
+    pair_page();
+    drain_pct = 100;
+    $display("64 KB pages: %0d waits for copy A, %0d first far reads on copy B", copy_waits,
+             swaps);
+    checks++;
+    if (copy_waits == 0 || swaps == 0) begin
+      errors++;
+      $error("copy A was never contended or never swapped");
+    end
+    ecc_page_64k(1);
+    checks++;
+    if (corr_count == 0 || err_count != 0) begin
+      errors++;
+      $error("64 KB single flips: %0d corrected, %0d uncorrectable", corr_count, err_count);
+    end
+    ecc_page_64k(2);
+    checks++;
+    if (err_count == 0) begin
+      errors++;
+      $error("64 KB double flips were not reported");
     end
     @(negedge clk);
     flush = 1'b1;

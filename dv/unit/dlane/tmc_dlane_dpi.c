@@ -5,10 +5,12 @@
 
 #include "tmc_model.h"
 
-static unsigned char page_buf[TMC_PAGE_16K];
-static unsigned char stream_buf[TMC_BOUND_MAX];
-static unsigned char lz4_page_buf[TMC_PAGE_16K];
-static unsigned char model_page_buf[TMC_PAGE_16K];
+#define DPI_PAGE_MAX 65536u
+
+static unsigned char page_buf[DPI_PAGE_MAX];
+static unsigned char stream_buf[TMC_BOUND(DPI_PAGE_MAX)];
+static unsigned char lz4_page_buf[DPI_PAGE_MAX];
+static unsigned char model_page_buf[DPI_PAGE_MAX];
 
 static int in_range(int index, size_t size) { return index >= 0 && (size_t)index < size; }
 
