@@ -5,11 +5,15 @@ module tmc_dlane_tb;
   // cycle watchdog: a lane that never takes the next job fails the run
   localparam longint JOB_READY_LIMIT = 200000;
 
-  localparam int unsigned MAXB = 16512;
+  localparam int unsigned MAXB = 65856;
   localparam logic [47:0] SRC_BASE = 48'h0000_1000_0000;
   localparam logic [47:0] DST_BASE = 48'h0000_2000_0000;
-  localparam int unsigned DST_SPAN = 3 * PAGE_16K;
-  localparam int unsigned SRC_SPAN = 20480;
+  localparam int unsigned DST_SPAN = 3 * PAGE_64K;
+  localparam int unsigned SRC_SPAN = 66560;
+  // jobs of 4 KB and 16 KB pages refill only these spans, so that their
+  // random draws stay those of the runs before the 64 KB pages
+  localparam int unsigned DST_SPAN_SMALL = 3 * PAGE_16K;
+  localparam int unsigned SRC_SPAN_SMALL = 20480;
 
   import "DPI-C" function void dpi_page_set(
     input int index,
@@ -109,8 +113,8 @@ module tmc_dlane_tb;
   byte unsigned           src_mem          [SRC_SPAN];
   byte unsigned           dst_mem          [DST_SPAN];
   byte unsigned           stream           [    MAXB];
-  byte unsigned           page             [PAGE_16K];
-  byte unsigned           model_page       [PAGE_16K];
+  byte unsigned           page             [PAGE_64K];
+  byte unsigned           model_page       [PAGE_64K];
 
   // memory behaviour knobs
   int unsigned            rd_latency;
@@ -142,6 +146,7 @@ module tmc_dlane_tb;
   int unsigned            w_zero_beats;
   int unsigned            err_pulses;
   job_err_t               err_seen;
+  int unsigned            copy_waits;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -310,6 +315,9 @@ module tmc_dlane_tb;
       err_pulses++;
       err_seen = err;
     end
+    if (rst_n && u_dut.u_dcopy.issue && u_dut.u_dcopy.copy_wait) begin
+      copy_waits++;
+    end
   end
 
   // stream building
@@ -441,6 +449,30 @@ module tmc_dlane_tb;
           end
         end
       end
+      6: begin
+        // runs copied from anywhere behind them, up to the largest offset
+        int i;
+        i = 0;
+        while (i < int'(size)) begin
+          int run;
+          run = $urandom_range(4, 24);
+          if (i > 64 && $urandom_range(2) != 0) begin
+            int distance;
+            distance = $urandom_range(1, (i < 65535) ? i : 65535);
+            for (int k = 0; k < run && i < int'(size); k++, i++) page[i] = page[i-distance];
+          end else begin
+            for (int k = 0; k < run && i < int'(size); k++, i++)
+            page[i] = byte'($urandom_range(255));
+          end
+        end
+      end
+      7: begin
+        // the last match of the page reaches back to byte 0, the longest
+        // offset a valid page can hold (size - 12)
+        for (int i = 0; i < 16; i++) page[i] = byte'($urandom_range(1, 255));
+        for (int i = 16; i < int'(size); i++) page[i] = 8'h00;
+        for (int i = 0; i < 12; i++) page[int'(size)-12+i] = page[i];
+      end
       default: begin
         for (int i = 0; i < int'(size); i++) begin
           page[i] = ($urandom_range(15) == 0) ? byte'($urandom_range(255)) : 8'h00;
@@ -500,6 +532,8 @@ module tmc_dlane_tb;
     int              model_page_crc;
     int              model_stream_crc;
     int unsigned     align;
+    int unsigned     src_fill;
+    int unsigned     dst_fill;
     longint unsigned start_cycle;
     longint unsigned limit;
     bit              stopped;
@@ -515,9 +549,11 @@ module tmc_dlane_tb;
     cur_len = len;
     cur_page = size;
     cur_dst = DST_BASE + 48'(size * $urandom_range(1));
-    for (int i = 0; i < SRC_SPAN; i++) src_mem[i] = byte'($urandom_range(255));
+    src_fill = (size > PAGE_16K) ? SRC_SPAN : SRC_SPAN_SMALL;
+    dst_fill = (size > PAGE_16K) ? DST_SPAN : DST_SPAN_SMALL;
+    for (int i = 0; i < int'(src_fill); i++) src_mem[i] = byte'($urandom_range(255));
     for (int i = 0; i < int'(len); i++) src_mem[align+i] = stream[i];
-    for (int i = 0; i < DST_SPAN; i++) dst_mem[i] = 8'hA5;
+    for (int i = 0; i < int'(dst_fill); i++) dst_mem[i] = 8'hA5;
     beats_seen = 0;
     bursts_seen = 0;
     fault_seen = 1'b0;
@@ -538,7 +574,7 @@ module tmc_dlane_tb;
     job.job = job_id_t'(jobs_run);
     job.pasid = cur_pasid;
     job.verify = verify;
-    job.page = (size == PAGE_16K) ? PG_16K : PG_4K;
+    job.page = (size == PAGE_64K) ? PG_64K : ((size == PAGE_16K) ? PG_16K : PG_4K);
     job.stream_crc_en = crc_en;
     job.src_addr = cur_src;
     job.src_len = LEN_W'(len);
@@ -625,7 +661,7 @@ module tmc_dlane_tb;
       $error("%s: expected SUCCESS, got %s", name, result.status.name());
     end
     if (verify) begin
-      for (int i = 0; i < DST_SPAN; i++) begin
+      for (int i = 0; i < int'(dst_fill); i++) begin
         if (dst_mem[i] != 8'hA5) begin
           errors++;
           $error("%s: verify job wrote byte %0d", name, i);
@@ -1011,7 +1047,7 @@ module tmc_dlane_tb;
       $error("stop with a burst offered: %s, %0d beats, %0d without strobes", done.status.name(),
              w_beats, w_zero_beats);
     end
-    for (int i = 0; i < DST_SPAN; i++) begin
+    for (int i = 0; i < DST_SPAN_SMALL; i++) begin
       if (dst_mem[i] != 8'hA5) begin
         errors++;
         $error("stop with a burst offered: byte %0d written", i);
@@ -1068,6 +1104,93 @@ module tmc_dlane_tb;
       stream_job($sformatf("corrupt %0d", n), PAGE_4K, 1'b1, stream_crc);
     end
 
+    // 64 KB pages, after every 4 KB and 16 KB job so that those keep their draws
+    copy_waits = 0;
+    for (int n = 0; n < 16; n++) begin
+      int unsigned kind;
+      kind = (n < 8) ? n : ((n % 2 == 0) ? 6 : 4);
+      memory_random();
+      lz4_job($sformatf("64 KB lz4 kind %0d", kind), kind, PAGE_64K, (n % 5 == 4), n[0], 1'b0);
+      if (kind >= 6) begin
+        $display("64 KB lz4 kind %0d: %0d input bytes, largest offset %0d", kind, cur_len,
+                 largest_offset(cur_len));
+      end
+    end
+    checks++;
+    if (copy_waits == 0) begin
+      errors++;
+      $error("no 64 KB far pair met on copy A");
+    end
+    $display("64 KB lz4 pages: %0d cycles with a far read waiting for copy A", copy_waits);
+    for (int n = 0; n < 3; n++) begin
+      memory_random();
+      make_edges(PAGE_64K);
+      stream_job($sformatf("64 KB edges %0d", n), PAGE_64K, 1'b0, 0);
+    end
+    memory_random();
+    page_64k_edges();
+
+    // the longest source, a literal page at byte 255 of a block (259 bursts),
+    // with a fault on its last burst, and the same length with a tail that
+    // runs to the stated 65,809
+    src_align = 255;
+    slen = 0;
+    put_seq(PAGE_64K, -1, 0);
+    memory_defaults();
+    src_align = 255;
+    stream_job("64 KB literal page at byte 255", PAGE_64K, 1'b0, 0);
+    checks++;
+    if (bursts_seen != 259 || done.status != ST_SUCCESS) begin
+      errors++;
+      $error("64 KB literal page: %0d bursts, %s", bursts_seen, done.status.name());
+    end
+    err_last_burst = 1'b1;
+    stream_job("64 KB literal page, fault on burst 259", PAGE_64K, 1'b0, 0);
+    checks++;
+    if (done.status != ST_RD_ERR || done.result != 64'(last_burst_addr)) begin
+      errors++;
+      $error("64 KB fault on the last burst: %s at %h, burst at %h", done.status.name(),
+             done.result, last_burst_addr);
+    end
+    err_last_burst = 1'b0;
+    while (slen < BOUND_64K) put($urandom_range(255));
+    stream_job("64 KB stream of 65,809 bytes with a tail", PAGE_64K, 1'b0, 0);
+    src_align = -1;
+
+    // corrupt 64 KB streams, a stop and a verify
+    for (int n = 0; n < 12; n++) begin
+      int          length;
+      logic [31:0] stream_crc;
+      memory_random();
+      make_page((n % 2 == 0) ? 6 : 4, PAGE_64K);
+      length = compress_page(PAGE_64K);
+      stream_crc = dpi_stream_crc32(length);
+      case (n % 3)
+        0: begin
+          int position;
+          position = $urandom_range(length - 1);
+          stream[position] = stream[position] ^ (8'h01 << $urandom_range(7));
+        end
+        1: length = $urandom_range(1, length - 1);
+        default: begin
+          int cut;
+          cut = $urandom_range(1, length - 1);
+          for (int i = cut; i < length; i++) stream[i] = byte'($urandom_range(255));
+        end
+      endcase
+      slen = length;
+      stream_job($sformatf("64 KB corrupt %0d", n), PAGE_64K, 1'b1, stream_crc);
+    end
+    begin
+      int length;
+      memory_random();
+      make_page(6, PAGE_64K);
+      length = compress_page(PAGE_64K);
+      run_job("64 KB stop", length, PAGE_64K, 1'b0, 1'b0, 0, 0, 3000, 1'b0, 1'b0);
+    end
+    lz4_job("64 KB verify", 6, PAGE_64K, 1'b1, 1'b1, 1'b0);
+    lz4_job("4 KB page after 64 KB pages", 4, PAGE_4K, 1'b0, 1'b1, 1'b0);
+
     repeat (10) @(posedge clk);
     if (errors != 0 || checks == 0) begin
       $fatal(1, "TEST FAILED tmc_dlane_tb, %0d errors in %0d checks, %0d jobs", errors, checks,
@@ -1076,6 +1199,120 @@ module tmc_dlane_tb;
     $display("TEST PASSED tmc_dlane_tb, %0d checks, %0d jobs", checks, jobs_run);
     $finish;
   end
+
+  // largest offset of a well-formed stream in the stream buffer
+  function automatic int unsigned largest_offset(input int unsigned length);
+    int unsigned ip;
+    int unsigned largest;
+    ip = 0;
+    largest = 0;
+    while (ip < length) begin
+      int unsigned token;
+      int unsigned literals;
+      token = stream[ip];
+      ip++;
+      literals = token >> 4;
+      if (literals == 15) begin
+        while (ip < length && stream[ip] == 255) begin
+          literals += 255;
+          ip++;
+        end
+        literals += stream[ip];
+        ip++;
+      end
+      ip += literals;
+      if (ip + 2 > length) break;
+      if ((stream[ip] | (int'(stream[ip+1]) << 8)) > largest) begin
+        largest = stream[ip] | (int'(stream[ip+1]) << 8);
+      end
+      ip += 2;
+      if ((token & 15) == 15) begin
+        while (ip < length && stream[ip] == 255) ip++;
+        ip++;
+      end
+    end
+    return largest;
+  endfunction
+
+  // the 64 KB edges of every bound check and of the length fields
+  task automatic page_64k_edges();
+    slen = 0;
+    put_seq(65000, 0, 4);
+    expect_cause("64 KB zero offset at 65,000", PAGE_64K, CAUSE_ZERO_OFFSET);
+    slen = 0;
+    put_seq(65000, 65001, 4);
+    expect_cause("64 KB offset past start by one", PAGE_64K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(65534, 65535, 4);
+    expect_cause("64 KB offset 65,535 at 65,534", PAGE_64K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(65535, 65535, 4);
+    expect_cause("64 KB offset 65,535 at 65,535", PAGE_64K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(12, 12, PAGE_64K - 12 - 12 - 8);
+    put_seq(8, 65535, 4);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB offset 65,535 at 65,524", PAGE_64K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(12, 12, PAGE_64K - 12 - 12);
+    put_seq(0, 65524, 7);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB offset 65,524 at 65,524", PAGE_64K, CAUSE_NONE);
+    slen = 0;
+    put(8'hF0);
+    put_len(PAGE_64K + 1 - 15);
+    expect_cause("64 KB literals one past the page", PAGE_64K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(8, 1, PAGE_64K - 5 - 8 + 1);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB match into the last five bytes", PAGE_64K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(8, 1, PAGE_64K - 5 - 8);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB match ending at the last five bytes", PAGE_64K, CAUSE_NONE);
+    slen = 0;
+    put_seq(PAGE_64K - 100, -1, 0);
+    slen -= 40;
+    expect_cause("64 KB literals past the input", PAGE_64K, CAUSE_IN_OVERRUN);
+    slen = 0;
+    put(8'hF0);
+    for (int i = 0; i < 256; i++) put(255);
+    expect_cause("64 KB input ends after 256 extension bytes", PAGE_64K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(65000, 1, 4);
+    slen--;
+    expect_cause("64 KB input ends inside the offset", PAGE_64K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(8, 1, PAGE_64K - 12 - 8 + 1);
+    put_seq(0, 1, 4);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB match starting past the limit", PAGE_64K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(PAGE_64K - 1, -1, 0);
+    expect_cause("64 KB output short by one", PAGE_64K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(PAGE_64K, -1, 0);
+    expect_cause("64 KB one literal run", PAGE_64K, CAUSE_NONE);
+
+    // literal fields of 65,294 and 65,295 and match length fields of 65,298
+    // and 65,299, where the extension takes 255 and 256 bytes of 255
+    slen = 0;
+    put_seq(65294, 1, PAGE_64K - 5 - 65294);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB literal field 65,294", PAGE_64K, CAUSE_NONE);
+    slen = 0;
+    put_seq(65295, 1, PAGE_64K - 5 - 65295);
+    put_seq(5, -1, 0);
+    expect_cause("64 KB literal field 65,295", PAGE_64K, CAUSE_NONE);
+    slen = 0;
+    put_seq(8, 3, 65298 + 4);
+    put_seq(PAGE_64K - 8 - 65302, -1, 0);
+    expect_cause("64 KB match field 65,298", PAGE_64K, CAUSE_NONE);
+    slen = 0;
+    put_seq(8, 3, 65299 + 4);
+    put_seq(PAGE_64K - 8 - 65303, -1, 0);
+    expect_cause("64 KB match field 65,299", PAGE_64K, CAUSE_NONE);
+  endtask
 
   task automatic lz4_job_expect_fail(input string name);
     int length;
