@@ -3,7 +3,7 @@ module tmc_dparse_tb;
   import tmc_pkg::*;
   import tmc_dlane_pkg::*;
 
-  localparam int unsigned MAXB = 16512;
+  localparam int unsigned MAXB = 65856;
 
   import "DPI-C" function void dpi_page_set(
     input int index,
@@ -75,8 +75,8 @@ module tmc_dparse_tb;
   int unsigned  errors;
   int unsigned  checks;
   byte unsigned stream      [    MAXB];
-  byte unsigned page        [PAGE_16K];
-  byte unsigned out         [PAGE_16K];
+  byte unsigned page        [PAGE_64K];
+  byte unsigned out         [PAGE_64K];
   int unsigned  out_len;
   int unsigned  slen;
   int unsigned  beat_pct;
@@ -348,6 +348,54 @@ module tmc_dparse_tb;
         endcase
       end
       run($sformatf("soup %0d", n), PAGE_4K);
+    end
+
+    // 64 KB pages: library streams, then literal runs and matches over the
+    // whole page, whose extensions take 256 bytes of 255, with the input
+    // and the page ending two bytes either side
+    for (int n = 0; n < 20; n++) begin
+      beat_pct = $urandom_range(20, 100);
+      room_pct = $urandom_range(20, 100);
+      lz4_stream(n % 4, PAGE_64K);
+      case (n % 5)
+        0: begin
+        end
+        1: stream[$urandom_range(slen-1)] ^= 8'h01 << $urandom_range(7);
+        2: slen = $urandom_range(1, slen);
+        3:
+        for (int i = $urandom_range(slen - 1); i < int'(slen); i++)
+        stream[i] = byte'($urandom_range(255));
+        default: begin
+          for (int k = 0; k < 4; k++) stream[$urandom_range(slen-1)] = byte'($urandom_range(255));
+        end
+      endcase
+      run($sformatf("64 KB stream %0d", n), PAGE_64K);
+    end
+    beat_pct = 100;
+    room_pct = 100;
+    for (int delta = -2; delta <= 2; delta++) begin
+      slen = 0;
+      put(8'hF0);
+      put_ext(PAGE_64K - 15 + delta);
+      for (int i = 0; i < int'(PAGE_64K) + delta; i++) put($urandom_range(255));
+      run($sformatf("64 KB page-long literal run %0d", delta), PAGE_64K);
+
+      slen = 0;
+      put(8'hF0);
+      put_ext(PAGE_64K - 15);
+      for (int i = 0; i < int'(PAGE_64K); i++) put($urandom_range(255));
+      slen = slen + delta;
+      run($sformatf("64 KB page-long literal run, input %0d", delta), PAGE_64K);
+
+      slen = 0;
+      put(8'h4F);
+      for (int i = 0; i < 4; i++) put($urandom_range(255));
+      put(4);
+      put(0);
+      put_ext(PAGE_64K - 5 - 4 - 19 + delta);
+      put(8'h50);
+      for (int i = 0; i < 5; i++) put($urandom_range(255));
+      run($sformatf("64 KB page-long match %0d", delta), PAGE_64K);
     end
 
     if (errors != 0 || checks == 0) begin
