@@ -1191,6 +1191,13 @@ module tmc_dlane_tb;
     lz4_job("64 KB verify", 6, PAGE_64K, 1'b1, 1'b1, 1'b0);
     lz4_job("4 KB page after 64 KB pages", 4, PAGE_4K, 1'b0, 1'b1, 1'b0);
 
+    // one 64 KB page at the 80-cycle memory of the latency pages
+    memory_defaults();
+    copy_waits = 0;
+    lz4_job("64 KB far-reference page", 6, PAGE_64K, 1'b0, 1'b1, 1'b1);
+    $display("64 KB far-reference page: %0d cycles with a far read waiting for copy A",
+             copy_waits);
+
     repeat (10) @(posedge clk);
     if (errors != 0 || checks == 0) begin
       $fatal(1, "TEST FAILED tmc_dlane_tb, %0d errors in %0d checks, %0d jobs", errors, checks,
