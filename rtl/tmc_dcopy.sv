@@ -90,8 +90,8 @@ module tmc_dcopy
   logic                     take             [       SLOTS];
   logic                     far_copy         [       SLOTS];
   logic  [      SIZE_W-1:0] pair_base        [       SLOTS];
-  logic                     pair_high       [       SLOTS];
-  logic                     pair_edge       [       SLOTS];
+  logic                     pair_high        [       SLOTS];
+  logic                     pair_edge        [       SLOTS];
   logic                     high             [       SLOTS];
   logic                     far_second       [       SLOTS];
   logic                     copy_wait;
@@ -166,6 +166,8 @@ module tmc_dcopy
     logic [1:0] far_count;
     logic first_high;
     logic taking;
+    logic fits;
+    logic waits;
     sum = '0;
     far_count = '0;
     first_high = 1'b0;
@@ -183,12 +185,10 @@ module tmc_dcopy
               && (pair_high[s] || (pair_edge[s]
                                     && (5'(pair_base[s][3:0]) + 5'(placed[s][3:0]) >= 5'd16)));
       far_second[s] = i_seg[s].far_match && far_count == 2'd1;
-      take[s] = taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES))
-              && !(i_seg[s].far_match && far_count == 2'd2) && !(far_second[s] && first_high && high[s]);
-      if (taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES))
-          && far_second[s] && first_high && high[s]) begin
-        copy_wait = 1'b1;
-      end
+      fits = taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES));
+      waits = far_second[s] && first_high && high[s];
+      take[s] = fits && !(i_seg[s].far_match && far_count == 2'd2) && !waits;
+      copy_wait = copy_wait || (fits && waits);
       if (i_seg[s].far_match && far_count == 2'd0) begin
         first_high = high[s];
       end
@@ -533,8 +533,8 @@ module tmc_dcopy
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lines_inflight_r <= 3'd4);
 
   // copy choice, checked with full-width sums
-  logic [31:0] pair_end      [SLOTS];
-  logic [31:0] s1_pair_end   [SLOTS];
+  logic [31:0] pair_end        [SLOTS];
+  logic [31:0] s1_pair_end     [SLOTS];
   logic        wait_pair_high;
   logic        copies_in_order;
   logic        copy_b_low;

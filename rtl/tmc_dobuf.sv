@@ -16,9 +16,9 @@ module tmc_dobuf
     output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_COPIES]
 );
 
-  logic [BANK_W-1:0] wr_code    [         2];
-  logic [BANK_W-1:0] rd_code    [FAR_COPIES] [2];
-  logic [       1:0] bank_wr_en [FAR_COPIES];
+  logic [BANK_W-1:0] wr_code   [         2];
+  logic [BANK_W-1:0] rd_code   [FAR_COPIES] [2];
+  logic [       1:0] bank_wr_en[FAR_COPIES];
 
   // An even line is always in the lower half of the pair and an odd line in
   // the upper half, so each bank encodes its own half and the line select of

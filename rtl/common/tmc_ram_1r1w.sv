@@ -107,7 +107,7 @@ module tmc_ram_1r1w
       assign rd_row = i_rd_addr[$clog2(DEPTH)-1:MACRO_ADDR_W];
 
       if (ROW_ONEHOT) begin : g_onehot
-        logic [ROWS-1:0] rd_hot_r;
+        logic [  ROWS-1:0] rd_hot_r;
         logic [TILE_W-1:0] rd_data;
 
         // Deep arrays keep one flop per row, so the row select after the
