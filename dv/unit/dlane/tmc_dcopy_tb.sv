@@ -244,7 +244,9 @@ module tmc_dcopy_tb;
         endcase
         if (style == 2 && offset <= 128) offset = $urandom_range(129, 1024);
         if (style == 3) begin
-          case ($urandom_range(3))
+          case ($urandom_range(
+              3
+          ))
             0: offset = $urandom_range(129, 65535);
             1: offset = at - $urandom_range(0, 200);
             2: offset = $urandom_range(16300, 16500);
@@ -505,8 +507,7 @@ module tmc_dcopy_tb;
     drain_pct = 20;
     pair_page();
     drain_pct = 100;
-    $display("64 KB pages: %0d waits for copy A, %0d first far reads on copy B", copy_waits,
-             swaps);
+    $display("64 KB pages: %0d waits for copy A, %0d first far reads on copy B", copy_waits, swaps);
     checks++;
     if (copy_waits == 0 || swaps == 0) begin
       errors++;

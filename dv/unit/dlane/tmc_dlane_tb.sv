@@ -1195,8 +1195,7 @@ module tmc_dlane_tb;
     memory_defaults();
     copy_waits = 0;
     lz4_job("64 KB far-reference page", 6, PAGE_64K, 1'b0, 1'b1, 1'b1);
-    $display("64 KB far-reference page: %0d cycles with a far read waiting for copy A",
-             copy_waits);
+    $display("64 KB far-reference page: %0d cycles with a far read waiting for copy A", copy_waits);
 
     repeat (10) @(posedge clk);
     if (errors != 0 || checks == 0) begin
