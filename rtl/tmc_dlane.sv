@@ -424,6 +424,11 @@ module tmc_dlane
   logic [ADDR_W-1:0] page_base;
   assign page_base = job_r.dst_addr;
 
+  // the scheduler hands over only the three page sizes
+  a_page_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != LS_IDLE |-> job_r.page inside {PG_4K, PG_16K, PG_64K});
+
   a_cycle_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     progress_r <= 32'(job_r.src_len) + 32'(page_size) + LANE_DEPTH);
