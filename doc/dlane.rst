@@ -1,13 +1,14 @@
 Decompression lane
 ==================
 
-A decompression lane (``tmc_dlane``) takes one job at a time. It reads the
-compressed source into an input buffer, decodes it with the parser, rebuilds
-the page 16 bytes a cycle in the history copy engine and streams every
-finished 64-byte line to the write engine and to the page CRC. A verify job
-runs the same way and writes nothing. The decoding rules, the causes and the
-CRC definitions are those of the architecture document, sections
-"Decompression rules" and "CRC".
+A decompression lane (``tmc_dlane``) takes one job at a time, of a 4 KB, 16
+KB or 64 KB page as ``djob_t.page`` gives. It reads the compressed source
+into an input buffer, decodes it with the parser, rebuilds the page 16 bytes
+a cycle in the history copy engine and streams every finished 64-byte line
+to the write engine and to the page CRC. A verify job runs the same way and
+writes nothing. The decoding rules, the causes and the CRC definitions are
+those of the architecture document, sections "Decompression rules" and
+"CRC".
 
 .. code-block:: text
 
@@ -24,7 +25,8 @@ Input buffer  ``tmc_dibuf``   read requests, 2 KB beat RAM, read-out to the pars
 Parser        ``tmc_dparse``  64-byte window, token and length decoding
 Segments      ``tmc_dsegq``   16-entry queue, four pushes and four pops a cycle
 Copy engine   ``tmc_dcopy``   layout, index resolution, gather, 128-byte window
-History       ``tmc_dobuf``   two copies of the page in even and odd line banks
+History       ``tmc_dobuf``   copy A of the page and copy B of its first 16 KB, each
+                              in even and odd line banks
 Write side    ``tmc_dwrite``  eight-line buffer, 256-byte bursts
 CRC           ``tmc_dcrc``    stream CRC on arrival, page CRC on lines
 ============  ==============  =====================================================
@@ -66,8 +68,10 @@ The source may start at any byte. Reads cover the beats from the one holding
 bursts of one to eight beats that never cross a 256-byte block. A burst is
 issued only when its beats fit in the 64-beat buffer, so every returned beat
 is written in the cycle it arrives. A 2 KB source is therefore requested at
-once. At most eight bursts are outstanding. A request that has been offered
-stays offered until it is taken, also during a drain.
+once. At most eight bursts are outstanding. The longest source, 65,809 bytes
+of a 64 KB page starting at byte 255 of a block, takes 259 bursts and 2,058
+beats, and the beat counters are 12 bits wide. A request that has been
+offered stays offered until it is taken, also during a drain.
 
 Every read request carries the ``pasid`` of the job's ``djob_t``, which the
 input buffer takes with the job and holds until the next one. A verify job
@@ -153,7 +157,8 @@ Copy engine
 
 The copy engine writes 16 bytes a cycle from up to four segments of the
 queue. A segment may be split across cycles. At most two segments of one
-cycle may be far matches (offset above 128).
+cycle may be far matches (offset above 128), and in a 64 KB job two far
+matches may take one cycle only when the copy rule below allows it.
 
 =====  ===========  ==================================================================
 Stage  Name         Work
@@ -163,7 +168,8 @@ S0     layout       places up to four segments in the 16 output bytes, waits for
                     completes a line
 S1     resolve      source of every output byte as an index, far history reads issued
 S2     compose      same-cycle references followed to their final source, SECDED
-S3     gather       bytes from literals, the 128-byte window or the far lines
+S3     gather       bytes from literals, the 128-byte window or the far lines, SECDED
+                    error flags to the lane
 S4     line         finished line written to the history, the write side and the CRC
 =====  ===========  ==================================================================
 
@@ -189,25 +195,52 @@ bytes back. A far match reads at least 129 bytes back, so no far read meets a
 line still in flight. Layout stalls only for write room, and the stages
 behind it never stall.
 
+Far reads and the two copies. A far read takes the pair of adjacent lines
+that holds its 16 source bytes, one line from each bank of its copy. The
+first far match of a cycle reads copy A and the second reads copy B. In a
+64 KB job a far read whose line pair reaches line 256 (16 KB) or above must
+read copy A. If only the second far match of the cycle reaches 16 KB, the
+two swap copies. If both reach it, they would meet on both banks of copy A,
+so layout ends the cycle before the second one, which is placed first in
+the next cycle. Each far read takes a line from both banks, so two reads of
+copy A always share a bank. The test is made at layout from the output
+position, the offset and the slot's place in the cycle. Jobs of 4 KB and
+16 KB never reach 16 KB, so they keep the copy order and timing of a
+history with two whole copies. Assertions in the copy engine check that
+copy B is never read at or above 16 KB, that 4 KB and 16 KB jobs keep that
+order, and that a far read waits only when both far reads of the cycle
+reach 16 KB.
+
 Output history
 --------------
 
 The history holds the page as 64-byte lines with SECDED on every 64-bit
-word. Each line is written to two copies, and each copy is split into an
-even-line and an odd-line bank. The 16 source bytes of one far match lie in
-at most two adjacent lines, one in each bank, so each of the two far matches
-of a cycle reads its own copy and no cycle waits for a bank.
+word. Copy A holds the whole page and copy B the lines below 16 KB. Every
+line is written to copy A, and a line below 16 KB to copy B as well. Each
+copy is split into an even-line and an odd-line bank. The 16 source bytes of
+one far match lie in at most two adjacent lines, one in each bank, so each
+of the two far matches of a cycle reads its own copy, and only a 64 KB job
+can wait for a bank, as described above.
 
-===================  ============  ========  ==========  ======================
-RAM                  Organization  Ports     Per lane    Per instance
-===================  ============  ========  ==========  ======================
-Input buffer         64 x 256      1R1W      1           4
-History bank         128 x 576     1R1W      4           16
-===================  ============  ========  ==========  ======================
+=====================  ============  ========  ========  ============  ======
+RAM                    Organization  Ports     Per lane  Per instance  Macros
+=====================  ============  ========  ========  ============  ======
+Input buffer           64 x 256      1R1W      1         4             4
+History bank, copy A   512 x 576     1R1W      2         8             72
+History bank, copy B   128 x 576     1R1W      2         8             18
+=====================  ============  ========  ========  ============  ======
 
-Errors are taken only from the words that the cycle uses. A single-bit error
-is corrected and pulses ``o_ecc_corr`` one cycle later. A double-bit error
-ends the job with ``ECC_ERR``.
+The macros column gives the ``fakeregfile_64x64`` tiles of one RAM, 184 in
+a lane. A bank of copy A is eight rows of macros deep, so its read data is
+picked by a one-hot row register (the ``ROW_ONEHOT`` option of
+``tmc_ram_1r1w``) in one and-or level, and copy B does the same.
+
+Errors are taken only from the words that the cycle uses. The copy engine
+registers the error flags in the gather stage, so the history read and the
+SECDED check do not lie on a path into the lane state. A single-bit error is
+corrected and pulses ``o_ecc_corr`` two cycles after the read data arrives.
+A double-bit error ends the job with ``ECC_ERR``, reported on ``o_err`` two
+cycles after the read data arrives.
 
 Write side
 ----------
@@ -220,7 +253,8 @@ lines to the write side.
 
 Every burst carries the job's ``pasid`` and its ``beat_idx``, the beat offset
 of its first beat from the first beat of the page. Bursts are whole aligned
-blocks, so ``beat_idx`` is eight times the burst number. It is the count of
+blocks, so ``beat_idx`` is eight times the burst number, up to 2,040 for the
+last of the 256 bursts of a 64 KB page. It is the count of
 lines already offered shifted left by one, taken straight from that register,
 so the AW request gains no logic.
 
@@ -277,54 +311,62 @@ beat of a 4 KB page:
 Page                                         Input bytes   Cycles
 ===========================================  ============  ======
 far-match page (pairs at offsets 256, 384)   2,044         282
-512 ascending 8-byte pointers                2,058         277
-text of short words                          2,023         354
-mixed literals and matches                   2,670         352
+512 ascending 8-byte pointers                2,057         276
+text of short words                          2,029         352
+mixed literals and matches                   2,651         352
 ===========================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
 the far-match page comes to about 628 cycles from doorbell to the
 completion's B response, against 700. The top-level latency test, with the
-whole engine, measured 661 cycles for the worst of its six half-size pages.
+whole engine, measured 666 cycles for the worst of its six half-size pages.
 The parser decodes two sequences in 255 of the 256 busy cycles of the
 pointer page. On segments of one to four bytes the copy engine writes 4,096
 bytes in 469 cycles, because it takes at most four segments a cycle.
+
+The 64 KB mode added no stage to the lane. Every figure above is the same
+as before it, in the lane testbench and in the top-level test. A 64 KB page
+of runs copied from up to 65,535 bytes back (39,292 input bytes, the same
+memory) takes 5,639 cycles, of which 1,101 have a far read waiting for copy
+A.
 
 Timing
 ------
 
 The lane is synthesized alone at the slow corner (ASAP7 RVT, SS) with the
-2,353 ps clock, the port budget of the top-level constraints and the RAMs as
-boxes (``make build/synth/units-balanced/tmc_dlane/summary.txt``, the lane's
-line of ``make synth-units``). It comes to about 149,000 cells and meets the
-clock with 57 ps to spare by the layout estimate. The table gives the worst
-path of each group with ideal clocks and wires, or by the layout estimate
-where it says so.
+2,353 ps clock, the 50 ps setup margin and the port budget of the top-level
+constraints, and with the RAMs as their macros (``make
+build/synth/units-balanced/tmc_dlane/summary.txt``, the lane's line of
+``make synth-units``). With the 64 KB history it comes to 161,186 cells and
+63,239 µm², of which the 184 macros take 42,196 µm², and it meets the clock
+by the layout estimate with 11 ps to spare beyond the margin. The worst path
+of each group by the estimate:
 
 ==========================================================  ==========
 Path group                                                  Slack (ps)
 ==========================================================  ==========
-copy layout to line reservation                             95
-parser token step to window fill                            186
-parser token step to next window                            200
-segment queue count, room and head                          above 266
-history read data to ``o_err`` (layout estimate)            57
-far read address to history bank (layout estimate)          97
+copy layout (``op_r``, copy A test) to segment queue fill   11
+write side ``lines_offered_r`` to ``o_wr_aw``               36
+read beat to input buffer count                             1,058
 ==========================================================  ==========
+
+The same build with the 16 KB history (commit 3580207) also met the clock by
+11 ps, and its latest path ran from the row select of a history bank through
+the SECDED check into ``state_r``. The eight-row banks of copy A would have
+lengthened that path, so the row select is a one-hot register and the error
+flags are registered in the copy engine. The history read now ends at
+registers of the copy engine and is not among the worst paths of the
+estimate. No register was needed after the row mux, so the lane gained no
+cycle. The worst path is now the copy A test of the layout, whose sum of the
+output position and the offset is built by synthesis as a ripple adder in
+front of the take decision.
 
 The loops of one cycle close without an added stage. The segment queue head
 is a register, the copy layout places all four slots from clipped lengths at
 once, and the parser forms its next window, fill, input position, room and
 output position for every kind of step beside the decoding and only picks
 one.
-
-With the PASID fields and the fault address count the lane was synthesized
-again the same way, with the setup margin of the constraint file. It came to
-153,911 cells and met the clock by the estimate with 0.2 ps to spare after
-the margin. The worst paths are the parser's window and the history read into
-``state_r`` as before, and none of the paths that the estimate lists passes
-through the new registers.
 
 Verification
 ------------
@@ -338,30 +380,58 @@ Testbench          Checks
 =================  ======================================================================
 ``tmc_dparse_tb``  library streams, corrupted streams, extension runs at the input and
                    page boundaries and short token soups against the model's cause and
-                   output, with random input gaps and queue room
-``tmc_dcopy_tb``   random segment lists on 4 KB and 16 KB pages against a byte-by-byte
-                   copy, every mix of literal and match slots, chained short offsets,
-                   offsets around 16 and 128 and far ones, write stalls, single-bit and
-                   double-bit history errors
+                   output, with random input gaps and queue room, and on 64 KB pages
+                   library streams and literal runs and matches over the whole page with
+                   the input and the page ending two bytes either side
+``tmc_dcopy_tb``   random segment lists on 4 KB, 16 KB and 64 KB pages against a
+                   byte-by-byte copy, every mix of literal and match slots, chained short
+                   offsets, offsets around 16 and 128 and far ones up to 65,535, write
+                   stalls, single-bit and double-bit history errors in both copies, and
+                   64 KB pages of short far pairs beyond 20 KB in every mix of reads above
+                   and below 16 KB, which must both wait for copy A and swap copies
 ``tmc_dlane_tb``   library streams of six page kinds, hand-made length and offset edges,
                    every cause at its boundary, causes on the second sequence of a pair,
                    bit flips, truncations and splices against the model, a decode error
                    with all reads outstanding followed by a good page, read errors,
                    stops, verify jobs, the latency pages, read faults on the first, a
                    middle and the last burst of an unaligned source and of a verify job,
-                   on the last beat of a burst and on two bursts
+                   on the last beat of a burst and on two bursts, then the 64 KB pages
+                   listed below
 =================  ======================================================================
+
+The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
+which keep their random draws, and contains:
+
+- library streams of eight page kinds, among them pages of runs copied from
+  up to 65,535 bytes back (largest offsets of 54,000 to 64,800 in the
+  streams) and a page whose last match reaches byte 0 at offset 65,524, the
+  longest offset a valid 64 KB page can hold, because no match starts after
+  ``N - 12``;
+- every decode cause at the 64 KB edges, among them offsets of 65,535 at
+  output positions 65,524, 65,534 and 65,535, and literal fields of 65,294
+  and 65,295 and match fields of 65,298 and 65,299;
+- a literal page placed at byte 255 of a block, read in 259 bursts, once
+  cleanly and once with a fault on the last burst, and a stream that runs to
+  the stated 65,809 bytes;
+- corrupt streams, a stop, a verify job and a 4 KB page after them.
+
+The lane testbench counts the cycles in which a far read waits for copy A
+and fails if the 64 KB library pages never make one wait.
 
 The lane testbench checks that no request reads past the beat of the last
 source byte and that no byte is written outside the page. Every job gets a
 PASID other than that of the job before it (now and then untagged), and the
-testbench checks it on every read and write request, and ``beat_idx`` against
-the address on every write burst. The expected fault address is the address
-of the failing burst as the lane issued it. Assertions in the lane check the
-same PASID and ``beat_idx`` rules and that a fault address lies within the
-source. Every testbench
-passed in the simulator with ``+seed`` 1 to 5 (the lane testbench 1 to 8)
-and in Verilator on seeds 1 to 3. The testbenches take their seed from the
-``+seed`` plusarg, not from the simulator's own seed option.
-Lint is Verilator ``-Wall`` and slang, both clean on the lane's files, and
-the synthesis check finds no latch, loop or undriven net.
+testbench checks it on every read and write request, and ``beat_idx``
+against the address on every write burst. The expected fault address is the
+address of the failing burst as the lane issued it. Assertions in the lane
+check the same PASID and ``beat_idx`` rules and that a fault address lies
+within the source. Every testbench passed in the simulator with ``+seed`` 1
+to 5 (the lane testbench 1 to 8), and in Verilator on seed 1, where the
+three together reach every line and branch of ``tmc_dcopy``. The testbenches
+take their seed from the ``+seed`` plusarg, not from the simulator's own
+seed option. Lint is Verilator ``-Wall`` and slang, both clean on the lane's
+files, and the synthesis check finds no latch, loop or undriven net.
+
+The decode proofs keep their 256-byte page and their depth, and pass. On
+that page no far read reaches 16 KB, so the copy A rule, the wait and the
+page-size decode are checked in simulation only, at every page size.
