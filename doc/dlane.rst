@@ -362,6 +362,23 @@ cycle. The worst path is now the copy A test of the layout, whose sum of the
 output position and the offset is built by synthesis as a ripple adder in
 front of the take decision.
 
+The lane was laid out alone from the same RTL and constraints with ``make
+pnr-tmc_dlane PNR_CORES=3``, whose synthesis run gives the same netlist
+figures, and its routed netlist was proved equal to the RTL with ``make
+equiv-tmc_dlane``.
+
+=========  ======  ==========  ===========  =============  ============  ===  ========
+Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)  DRC  Unrouted
+=========  ======  ==========  ===========  =============  ============  ===  ========
+265,124    184     70,591      33%          278            20            0    0
+=========  ======  ==========  ===========  =============  ============  ===  ========
+
+The die is 464 µm square. The worst setup path runs from ``i_wr_w_ready``
+to ``u_dwrite`` ``lines_granted_r`` and the worst hold slack is at a data
+pin of a copy B macro. Once the clock tree was built, the reset net, which
+reaches every register across the larger die, missed the clock by 457 ps
+into ``job_r``, and the timing repair of that step closed it.
+
 The loops of one cycle close without an added stage. The segment queue head
 is a register, the copy layout places all four slots from clipped lengths at
 once, and the parser forms its next window, fill, input position, room and
