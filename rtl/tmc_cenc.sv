@@ -1,5 +1,6 @@
 module tmc_cenc
   import tmc_pkg::*;
+  import tmc_cmf_pkg::*;
 #(
     parameter int unsigned LIT_DEPTH = 16,
     parameter int unsigned SEQ_DEPTH = 8
@@ -33,7 +34,7 @@ module tmc_cenc
     output logic o_idle
 );
 
-  localparam int unsigned HDR_W = 7;
+  localparam int unsigned HDR_W = EXT_RUNS_W;
   localparam int unsigned TAKE_W = BEAT_OFS_W + 1;
   localparam int unsigned LIT_PTR_W = $clog2(LIT_DEPTH);
   localparam int unsigned LIT_CNT_W = $clog2(LIT_DEPTH + 1);
@@ -59,95 +60,95 @@ module tmc_cenc
   localparam int unsigned DSEQ_W = $bits(dseq_t);
 
   // decode, first stage
-  logic                  dec1_valid_r;
-  logic  [   SIZE_W-1:0] dec1_lit_len_r;
-  logic  [          7:0] dec1_match_low_r;
-  logic  [    POS_W-1:0] dec1_offset_r;
-  logic                  dec1_last_r;
-  logic  [    POS_W-1:0] dec1_lit_pos_r;
-  logic  [          7:0] dec1_token_r;
-  logic                  dec1_lit_ext_r;
-  logic                  dec1_match_ext_r;
-  logic  [          7:0] dec1_lit_runs_r;
-  logic  [          7:0] dec1_match_runs_r;
-  logic  [   SIZE_W-1:0] anchor_r;
+  logic                   dec1_valid_r;
+  logic  [    SIZE_W-1:0] dec1_lit_len_r;
+  logic  [           7:0] dec1_match_low_r;
+  logic  [     POS_W-1:0] dec1_offset_r;
+  logic                   dec1_last_r;
+  logic  [     POS_W-1:0] dec1_lit_pos_r;
+  logic  [           7:0] dec1_token_r;
+  logic                   dec1_lit_ext_r;
+  logic                   dec1_match_ext_r;
+  logic  [EXT_RUNS_W-1:0] dec1_lit_runs_r;
+  logic  [EXT_RUNS_W-1:0] dec1_match_runs_r;
+  logic  [    SIZE_W-1:0] anchor_r;
 
   // decode, second stage
-  logic                  dec2_valid_r;
-  dseq_t                 dec2_seq_r;
-  logic  [          8:0] dec2_first_beat_r;
-  logic  [  BEATS_W-1:0] dec2_beats_r;
+  logic                   dec2_valid_r;
+  dseq_t                  dec2_seq_r;
+  logic  [           8:0] dec2_first_beat_r;
+  logic  [   BEATS_W-1:0] dec2_beats_r;
 
   // literal requester
-  logic  [          8:0] req_next_beat_r;
-  logic  [  BEATS_W-1:0] req_beats_left_r;
-  logic                  lit_req_valid_r;
-  logic  [          8:0] lit_req_beat_r;
-  logic                  lit_req_stale_r;
-  logic  [LIT_CNT_W-1:0] lit_out_r;
-  logic  [LIT_CNT_W-1:0] lit_drop_r;
+  logic  [           8:0] req_next_beat_r;
+  logic  [   BEATS_W-1:0] req_beats_left_r;
+  logic                   lit_req_valid_r;
+  logic  [           8:0] lit_req_beat_r;
+  logic                   lit_req_stale_r;
+  logic  [ LIT_CNT_W-1:0] lit_out_r;
+  logic  [ LIT_CNT_W-1:0] lit_drop_r;
 
   // literal data
-  logic  [   DATA_W-1:0] lit_data_r         [LIT_DEPTH];
-  logic  [          8:0] lit_tag_r          [LIT_DEPTH];
-  logic  [LIT_PTR_W-1:0] lit_next_head;
-  logic  [LIT_PTR_W-1:0] lit_win_lo;
-  logic  [LIT_PTR_W-1:0] lit_win_hi;
-  logic  [          8:0] head_tag_r         [        3];
-  logic                  lit_stale;
-  logic                  lit_stale_next;
-  logic  [          1:0] lit_stale_count;
-  logic                  lit_drop_all_r;
-  logic  [LIT_PTR_W-1:0] lit_head_r;
-  logic  [LIT_PTR_W-1:0] lit_tail_r;
-  logic  [LIT_CNT_W-1:0] lit_count_r;
+  logic  [    DATA_W-1:0] lit_data_r         [LIT_DEPTH];
+  logic  [           8:0] lit_tag_r          [LIT_DEPTH];
+  logic  [ LIT_PTR_W-1:0] lit_next_head;
+  logic  [ LIT_PTR_W-1:0] lit_win_lo;
+  logic  [ LIT_PTR_W-1:0] lit_win_hi;
+  logic  [           8:0] head_tag_r         [        3];
+  logic                   lit_stale;
+  logic                   lit_stale_next;
+  logic  [           1:0] lit_stale_count;
+  logic                   lit_drop_all_r;
+  logic  [ LIT_PTR_W-1:0] lit_head_r;
+  logic  [ LIT_PTR_W-1:0] lit_tail_r;
+  logic  [ LIT_CNT_W-1:0] lit_count_r;
 
   // emitter state
-  logic                  emit_active_r;
-  logic  [          7:0] emit_token_r;
-  logic  [          7:0] emit_lit_rem_r;
-  logic  [          7:0] emit_match_rem_r;
-  logic                  emit_lit_ext_r;
-  logic                  emit_match_ext_r;
-  logic  [    POS_W-1:0] emit_offset_r;
-  logic                  emit_last_r;
-  logic  [    HDR_W-1:0] emit_hdr_left_r;
-  logic  [    HDR_W-1:0] emit_hdr_pos_r;
-  logic  [   SIZE_W-1:0] emit_lit_left_r;
-  logic  [    POS_W-1:0] emit_lit_pos_r;
-  logic  [    HDR_W-1:0] emit_tail_left_r;
-  logic  [    HDR_W-1:0] emit_tail_pos_r;
+  logic                   emit_active_r;
+  logic  [           7:0] emit_token_r;
+  logic  [           7:0] emit_lit_rem_r;
+  logic  [           7:0] emit_match_rem_r;
+  logic                   emit_lit_ext_r;
+  logic                   emit_match_ext_r;
+  logic  [     POS_W-1:0] emit_offset_r;
+  logic                   emit_last_r;
+  logic  [     HDR_W-1:0] emit_hdr_left_r;
+  logic  [     HDR_W-1:0] emit_hdr_pos_r;
+  logic  [    SIZE_W-1:0] emit_lit_left_r;
+  logic  [     POS_W-1:0] emit_lit_pos_r;
+  logic  [     HDR_W-1:0] emit_tail_left_r;
+  logic  [     HDR_W-1:0] emit_tail_pos_r;
 
   // assembly stage
-  logic                  asm_valid_r;
-  logic  [   TAKE_W-1:0] asm_take_hdr_r;
-  logic  [    HDR_W-1:0] asm_hdr_pos_r;
-  logic  [    HDR_W-1:0] asm_hdr_left_r;
-  logic  [    HDR_W-1:0] asm_tail_pos_r;
-  logic  [    HDR_W-1:0] asm_tail_left_r;
-  logic  [          7:0] asm_token_r;
-  logic  [          7:0] asm_lit_rem_r;
-  logic  [          7:0] asm_match_rem_r;
-  logic                  asm_lit_ext_r;
-  logic                  asm_match_ext_r;
-  logic  [    POS_W-1:0] asm_offset_r;
-  logic  [ 2*DATA_W-1:0] asm_window_r;
-  logic  [          5:0] asm_window_shift_r;
-  logic  [     TAKE_W:0] asm_lit_edge_r;
-  logic  [     TAKE_W:0] asm_tail_edge_r;
-  logic                  asm_end_r;
+  logic                   asm_valid_r;
+  logic  [    TAKE_W-1:0] asm_take_hdr_r;
+  logic  [     HDR_W-1:0] asm_hdr_pos_r;
+  logic  [     HDR_W-1:0] asm_hdr_left_r;
+  logic  [     HDR_W-1:0] asm_tail_pos_r;
+  logic  [     HDR_W-1:0] asm_tail_left_r;
+  logic  [           7:0] asm_token_r;
+  logic  [           7:0] asm_lit_rem_r;
+  logic  [           7:0] asm_match_rem_r;
+  logic                   asm_lit_ext_r;
+  logic                   asm_match_ext_r;
+  logic  [     POS_W-1:0] asm_offset_r;
+  logic  [  2*DATA_W-1:0] asm_window_r;
+  logic  [           5:0] asm_window_shift_r;
+  logic  [      TAKE_W:0] asm_lit_edge_r;
+  logic  [      TAKE_W:0] asm_tail_edge_r;
+  logic                   asm_end_r;
 
   // output register
-  logic                  out_valid_r;
-  logic  [   DATA_W-1:0] out_data_r;
-  logic  [   TAKE_W-1:0] out_count_r;
-  logic                  out_end_r;
+  logic                   out_valid_r;
+  logic  [    DATA_W-1:0] out_data_r;
+  logic  [    TAKE_W-1:0] out_count_r;
+  logic                   out_end_r;
 
-  logic                  out_advance;
-  logic                  asm_advance;
-  logic                  dec1_advance;
-  logic                  dec2_advance;
-  logic                  req_load;
+  logic                   out_advance;
+  logic                   asm_advance;
+  logic                   dec1_advance;
+  logic                   dec2_advance;
+  logic                   req_load;
 
   // pipeline flow
   assign out_advance = !out_valid_r || i_chunk_ready;
@@ -156,18 +157,13 @@ module tmc_cenc
   // decode, first stage
   logic [SIZE_W-1:0] seq_lit_over;
   logic [SIZE_W-1:0] seq_match_over;
-  logic [      15:0] seq_lit_inc;
-  logic [      15:0] seq_match_inc;
 
   assign dec1_advance = !dec1_valid_r || dec2_advance;
   assign o_seq_ready = dec1_advance && !i_flush;
 
-  // (length - 15) / 255 is ((length - 14) + ((length - 14) >> 8)) >> 8 for every
-  // length below 40,000, which avoids a divider
+  // a 64 KB page needs up to 258 bytes of 255 in one extension
   assign seq_lit_over = i_seq.lit_len - NIBBLE_MAX;
   assign seq_match_over = i_seq.match_len - SIZE_W'(MIN_MATCH) - NIBBLE_MAX;
-  assign seq_lit_inc = 16'(seq_lit_over) + 16'd1;
-  assign seq_match_inc = 16'(seq_match_over) + 16'd1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,19 +201,19 @@ module tmc_cenc
         end else begin
           dec1_token_r[3:0] <= 4'(i_seq.match_len - SIZE_W'(MIN_MATCH));
         end
-        dec1_lit_runs_r   <= 8'((seq_lit_inc + (seq_lit_inc >> 8)) >> 8);
-        dec1_match_runs_r <= 8'((seq_match_inc + (seq_match_inc >> 8)) >> 8);
+        dec1_lit_runs_r   <= ext_runs(seq_lit_over);
+        dec1_match_runs_r <= ext_runs(seq_match_over);
       end
     end
   end
 
   // decode, second stage
-  logic  [        7:0] lit_runs;
-  logic  [        7:0] match_runs;
-  logic  [        7:0] lit_over;
-  logic  [        7:0] match_over;
-  logic  [BEATS_W-1:0] lit_end_beat;
-  dseq_t               dec_seq;
+  logic  [EXT_RUNS_W-1:0] lit_runs;
+  logic  [EXT_RUNS_W-1:0] match_runs;
+  logic  [           7:0] lit_over;
+  logic  [           7:0] match_over;
+  logic  [   BEATS_W-1:0] lit_end_beat;
+  dseq_t                  dec_seq;
 
   assign lit_runs = dec1_lit_runs_r;
   assign match_runs = dec1_match_runs_r;
@@ -233,8 +229,8 @@ module tmc_cenc
     dec_seq.token = dec1_token_r;
     dec_seq.lit_ext = dec1_lit_ext_r;
     dec_seq.match_ext = dec1_match_ext_r;
-    dec_seq.lit_rem = lit_over + lit_runs;
-    dec_seq.match_rem = match_over + match_runs;
+    dec_seq.lit_rem = lit_over + lit_runs[7:0];
+    dec_seq.match_rem = match_over + match_runs[7:0];
     dec_seq.hdr_len = dec1_lit_ext_r ? HDR_W'(lit_runs) + HDR_W'(2) : HDR_W'(1);
     if (dec1_last_r) begin
       dec_seq.tail_len = '0;
@@ -749,6 +745,36 @@ module tmc_cenc
                   lit_out_r == '0;
 
 `ifndef SYNTHESIS
+  // extension counts checked against shifts and adds: runs * 255 + rest
+  logic [SIZE_W-1:0] dec1_match_len_r;
+
+  always_ff @(posedge i_clk) begin
+    if (dec1_advance && i_seq_valid) begin
+      dec1_match_len_r <= i_seq.match_len;
+    end
+  end
+
+  function automatic logic ext_exact(input logic [SIZE_W-1:0] over,
+                                     input logic [EXT_RUNS_W-1:0] runs, input logic [7:0] rest);
+    logic [SIZE_W+1:0] whole;
+    whole = ((SIZE_W + 2)'(runs) << 8) - (SIZE_W + 2)'(runs) + (SIZE_W + 2)'(rest);
+    return rest != 8'hFF && whole == (SIZE_W + 2)'(over);
+  endfunction
+
+  a_lit_runs_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec1_valid_r && dec1_lit_ext_r |->
+    ext_exact(
+      dec1_lit_len_r - NIBBLE_MAX, lit_runs, dec_seq.lit_rem
+  ));
+
+  a_match_runs_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dec1_valid_r && dec1_match_ext_r |->
+    ext_exact(
+      dec1_match_len_r - SIZE_W'(MIN_MATCH) - NIBBLE_MAX, match_runs, dec_seq.match_rem
+  ));
+
   a_chunk_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_chunk_valid && !i_chunk_ready && !i_flush |=> o_chunk_valid && $stable(

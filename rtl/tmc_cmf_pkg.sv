@@ -59,6 +59,19 @@ package tmc_cmf_pkg;
     logic                           more;
   } cmf_hit_t;
 
+  // Count of 255 bytes in a length extension, x / 255 without a divider. The
+  // form without the third term is wrong from 65,790 on, inside the 64 KB
+  // bound. With it the count is exact up to 130,559.
+  localparam int unsigned EXT_RUNS_W = 9;
+
+  function automatic logic [EXT_RUNS_W-1:0] ext_runs(input logic [SIZE_W-1:0] over);
+    logic [SIZE_W-1:0] next;
+    logic [SIZE_W-1:0] sum;
+    next = over + 1'b1;
+    sum  = next + (next >> 8) + (next >> 16);
+    return EXT_RUNS_W'(sum >> 8);
+  endfunction
+
   // request for up to two buffer lines, which differ in bank when both are set
   function automatic pb_req_t pb_lines(input line_t line_a, input logic en_a, input line_t line_b,
                                        input logic en_b);
