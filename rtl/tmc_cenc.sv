@@ -5,10 +5,10 @@ module tmc_cenc
     parameter int unsigned LIT_DEPTH = 16,
     parameter int unsigned SEQ_DEPTH = 8
 ) (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic       i_flush,
-    input logic [8:0] i_base_beat,
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  i_flush,
+    input logic [BUF_BEAT_W-1:0] i_base_beat,
 
     // sequences from the match finder
     input  logic     i_seq_valid,
@@ -16,12 +16,12 @@ module tmc_cenc
     input  cmf_seq_t i_seq,
 
     // literal reads from the page buffer
-    output logic              o_lit_valid,
-    input  logic              i_lit_ready,
-    output logic [       8:0] o_lit_beat,
-    input  logic              i_lit_rsp_valid,
-    input  logic [DATA_W-1:0] i_lit_rsp_data,
-    input  logic              i_lit_rsp_ecc_err,
+    output logic                  o_lit_valid,
+    input  logic                  i_lit_ready,
+    output logic [BUF_BEAT_W-1:0] o_lit_beat,
+    input  logic                  i_lit_rsp_valid,
+    input  logic [    DATA_W-1:0] i_lit_rsp_data,
+    input  logic                  i_lit_rsp_ecc_err,
 
     // compressed bytes, low byte first
     output logic                o_chunk_valid,
@@ -38,7 +38,7 @@ module tmc_cenc
   localparam int unsigned TAKE_W = BEAT_OFS_W + 1;
   localparam int unsigned LIT_PTR_W = $clog2(LIT_DEPTH);
   localparam int unsigned LIT_CNT_W = $clog2(LIT_DEPTH + 1);
-  localparam int unsigned BEATS_W = 10;
+  localparam int unsigned BEATS_W = BUF_BEAT_W + 1;
   localparam logic [TAKE_W-1:0] BEAT_TAKE = TAKE_W'(BEAT_BYTES);
   localparam logic [SIZE_W-1:0] NIBBLE_MAX = SIZE_W'(15);
 
@@ -76,25 +76,25 @@ module tmc_cenc
   // decode, second stage
   logic                   dec2_valid_r;
   dseq_t                  dec2_seq_r;
-  logic  [           8:0] dec2_first_beat_r;
+  logic  [BUF_BEAT_W-1:0] dec2_first_beat_r;
   logic  [   BEATS_W-1:0] dec2_beats_r;
 
   // literal requester
-  logic  [           8:0] req_next_beat_r;
+  logic  [BUF_BEAT_W-1:0] req_next_beat_r;
   logic  [   BEATS_W-1:0] req_beats_left_r;
   logic                   lit_req_valid_r;
-  logic  [           8:0] lit_req_beat_r;
+  logic  [BUF_BEAT_W-1:0] lit_req_beat_r;
   logic                   lit_req_stale_r;
   logic  [ LIT_CNT_W-1:0] lit_out_r;
   logic  [ LIT_CNT_W-1:0] lit_drop_r;
 
   // literal data
   logic  [    DATA_W-1:0] lit_data_r         [LIT_DEPTH];
-  logic  [           8:0] lit_tag_r          [LIT_DEPTH];
+  logic  [BUF_BEAT_W-1:0] lit_tag_r          [LIT_DEPTH];
   logic  [ LIT_PTR_W-1:0] lit_next_head;
   logic  [ LIT_PTR_W-1:0] lit_win_lo;
   logic  [ LIT_PTR_W-1:0] lit_win_hi;
-  logic  [           8:0] head_tag_r         [        3];
+  logic  [BUF_BEAT_W-1:0] head_tag_r         [        3];
   logic                   lit_stale;
   logic                   lit_stale_next;
   logic  [           1:0] lit_stale_count;
@@ -287,10 +287,10 @@ module tmc_cenc
   assign emit_push = req_load;
 
   // a beat already asked for by the previous sequence of the page is not read again
-  logic       last_beat_valid_r;
-  logic [8:0] last_beat_r;
-  logic       req_last_r;
-  logic       req_reuse;
+  logic                  last_beat_valid_r;
+  logic [BUF_BEAT_W-1:0] last_beat_r;
+  logic                  req_last_r;
+  logic                  req_reuse;
 
   assign req_reuse = !req_last_r && dec2_beats_r != '0 &&
                      (lit_issue ? dec2_first_beat_r == req_next_beat_r :
@@ -324,7 +324,7 @@ module tmc_cenc
     end else if (i_flush) begin
       req_beats_left_r <= '0;
     end else if (req_load) begin
-      req_next_beat_r  <= dec2_first_beat_r + 9'(req_reuse);
+      req_next_beat_r  <= dec2_first_beat_r + BUF_BEAT_W'(req_reuse);
       req_beats_left_r <= dec2_beats_r - BEATS_W'(req_reuse);
     end else if (lit_issue) begin
       req_next_beat_r  <= req_next_beat_r + 1'b1;
@@ -367,13 +367,13 @@ module tmc_cenc
     end
   end
 
-  logic                 tag_in_ready;
-  logic                 tag_out_valid;
-  logic [          8:0] tag_head;
-  logic [LIT_CNT_W-1:0] tag_count;
+  logic                  tag_in_ready;
+  logic                  tag_out_valid;
+  logic [BUF_BEAT_W-1:0] tag_head;
+  logic [ LIT_CNT_W-1:0] tag_count;
 
   tmc_fifo #(
-      .WIDTH(9),
+      .WIDTH(BUF_BEAT_W),
       .DEPTH(LIT_DEPTH)
   ) u_tag_fifo (
       .i_clk      (i_clk),

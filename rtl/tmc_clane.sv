@@ -47,7 +47,7 @@ module tmc_clane
 );
 
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned BUF_BEAT_W = 9;
+  localparam int unsigned BUF_BEAT_W = tmc_cmf_pkg::BUF_BEAT_W;
   localparam int unsigned BEAT_CNT_W = 10;
   localparam int unsigned BURST_IDX_W = 7;
   localparam int unsigned RD_OUT_W = 7;
@@ -370,9 +370,9 @@ module tmc_clane
       .i_page_valid     (page_valid_r),
       .o_page_ready     (cmf_page_ready),
       .i_page_slot      (enc_slot_r),
-      .i_page_16k       (big_r[enc_slot_r]),
+      .i_page           (job_r[enc_slot_r].page),
       .i_page_word_mode (job_r[enc_slot_r].word_mode),
-      .i_fill_beats     (filled_r[enc_slot_r]),
+      .i_fill_beats     (tmc_cmf_pkg::BEAT_CNT_W'(filled_r[enc_slot_r])),
       .i_abort          (cmf_abort),
       .o_seq_valid      (cmf_seq_valid),
       .i_seq_ready      (enc_alive ? cenc_seq_ready : 1'b1),
