@@ -53,7 +53,14 @@ $(BUILD)/dlane/libtmc_dlane_dpi.so: dv/unit/dlane/tmc_dlane_dpi.c dv/model/tmc_m
 	@mkdir -p $(dir $@)
 	$(CC) -O2 -fPIC -shared -Idv/model -o $@ dv/unit/dlane/tmc_dlane_dpi.c dv/model/tmc_model.c -llz4 -lz
 
-test: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so
+CMF_DPI_SOURCES := dv/unit/cmf/tmc_cmf_tb.c dv/model/tmc_model.c dv/tests/cases/corpus.c
+
+$(BUILD)/cmf/libtmc_cmf_dpi.so: $(CMF_DPI_SOURCES) dv/model/tmc_model.h dv/tests/cases/corpus.h
+	@mkdir -p $(dir $@)
+	$(CC) -O2 -fPIC -shared -Idv/model -o $@ $(CMF_DPI_SOURCES) -llz4 -lz
+
+test: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so \
+      $(BUILD)/cmf/libtmc_cmf_dpi.so
 	python3 dv/regress.py --sim $(SIM_RUN) --build $(BUILD)/test --jobs $(JOBS) --only '$(ONLY)'
 
 mutants: refmodel

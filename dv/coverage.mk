@@ -7,7 +7,8 @@ COV_TOP_JOBS ?= $(COV_JOBS)
 
 .PHONY: coverage coverage-report
 
-coverage: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so
+coverage: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so \
+          $(BUILD)/cmf/libtmc_cmf_dpi.so
 	python3 dv/coverage.py --build $(COV_BUILD) --jobs $(COV_JOBS) --top-jobs $(COV_TOP_JOBS) \
 		--only '$(ONLY)'
 

@@ -84,4 +84,5 @@ test-top-verilator: $(TB_VERILOG) $(TB_ENV_BIN)
 # the model and DPI libraries that make test and make coverage load, built once
 # before CI starts both
 .PHONY: test-inputs
-test-inputs: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so
+test-inputs: refmodel $(BUILD)/regs/libtmc_regs_header.so $(BUILD)/dlane/libtmc_dlane_dpi.so \
+             $(BUILD)/cmf/libtmc_cmf_dpi.so

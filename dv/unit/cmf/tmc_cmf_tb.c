@@ -1,10 +1,14 @@
+#include <lz4.h>
 #include <stdint.h>
+#include <stdlib.h>
 #include <string.h>
 
 #include "../../model/tmc_model.h"
 #include "../../tests/cases/corpus.h"
 
-#define MAX_SEQUENCES (TMC_PAGE_16K / 4 + 16)
+#define PAGE_MAX 65536u
+#define CORPUS_PAGE 4096u
+#define MAX_SEQUENCES (PAGE_MAX / 4 + 16)
 
 struct sequence {
   int literals;
@@ -12,16 +16,27 @@ struct sequence {
   int offset;
 };
 
-static uint8_t page[TMC_PAGE_16K];
+static uint8_t page[PAGE_MAX];
 static size_t page_size = TMC_PAGE_4K;
-static uint8_t stream[TMC_BOUND_MAX];
+static uint8_t stream[TMC_BOUND(PAGE_MAX)];
 static struct sequence sequences[MAX_SEQUENCES];
 static int sequence_count;
 static struct tmc_compress_result result;
 
+/* A 64 KB page is 16 consecutive 4 KB pages of the corpus. */
 void cmf_make_page(int seed, int index, int kind, int size) {
   page_size = (size_t)size;
-  if (kind < 0) {
+  if (page_size == PAGE_MAX) {
+    for (uint32_t part = 0; part < PAGE_MAX / CORPUS_PAGE; part++) {
+      uint32_t corpus_index = 16u * (uint32_t)index + part;
+      if (kind < 0) {
+        corpus_page((uint32_t)seed, corpus_index, page + part * CORPUS_PAGE, CORPUS_PAGE);
+      } else {
+        corpus_page_of_kind((uint32_t)seed, corpus_index, kind, page + part * CORPUS_PAGE,
+                            CORPUS_PAGE);
+      }
+    }
+  } else if (kind < 0) {
     corpus_page((uint32_t)seed, (uint32_t)index, page, page_size);
   } else {
     corpus_page_of_kind((uint32_t)seed, (uint32_t)index, kind, page, page_size);
@@ -201,4 +216,90 @@ void cmf_make_same_entry_page(int seed, int word_mode, int size) {
       put_word(base + 4 * i, y ? a[i] ^ d : a[i]);
     }
   }
+}
+
+static int compare_words(const void *a, const void *b) {
+  uint32_t x = *(const uint32_t *)a;
+  uint32_t y = *(const uint32_t *)b;
+  return (x > y) - (x < y);
+}
+
+/* Random bytes with one planted match: the bytes from start on repeat those
+   offset earlier for length bytes. The bytes on both sides of the copy
+   differ from their sources, and no other two positions of the page hold
+   the same 4-byte word, so the page has exactly this one match. Redraws
+   until that holds and returns the number of draws, or -1. */
+int cmf_make_match_page(int seed, int size, int start, int offset, int length) {
+  static uint32_t words[PAGE_MAX];
+  size_t end = (size_t)start + (size_t)length;
+
+  page_size = (size_t)size;
+  craft_state = 0x2545F491u ^ (uint32_t)seed;
+  for (int draw = 1; draw <= 64; draw++) {
+    size_t count = 0;
+    int unique = 1;
+    for (size_t p = 0; p < page_size; p++) {
+      page[p] = (uint8_t)craft_next();
+    }
+    for (size_t p = (size_t)start; p < end; p++) {
+      page[p] = page[p - (size_t)offset];
+    }
+    if (start > offset && page[start - 1] == page[start - 1 - offset]) {
+      page[start - 1] ^= 0x80u;
+    }
+    if (end < page_size && page[end] == page[end - (size_t)offset]) {
+      page[end] ^= 0x80u;
+    }
+    for (size_t p = 0; p + 4 <= page_size; p++) {
+      if (p < (size_t)start || p + 4 > end) {
+        words[count++] = word_at(p);
+      }
+    }
+    qsort(words, count, sizeof(words[0]), compare_words);
+    for (size_t i = 1; i < count && unique; i++) {
+      unique = words[i] != words[i - 1];
+    }
+    if (unique) {
+      return draw;
+    }
+  }
+  return -1;
+}
+
+/* Compressed bytes from the encoder, decoded by the lz4 library. Returns 0
+   when they decode to the page and, where the model gave a stream, equal
+   its bytes; 1 when the decode fails or comes out short, 2 when the page
+   differs, 3 when the stream differs from the model's. */
+static uint8_t encoded[TMC_BOUND(PAGE_MAX)];
+static uint8_t decoded[PAGE_MAX];
+static size_t encoded_size;
+
+void cmf_stream_reset(void) { encoded_size = 0; }
+
+void cmf_stream_put(int value) {
+  if (encoded_size < sizeof(encoded)) {
+    encoded[encoded_size] = (uint8_t)value;
+  }
+  encoded_size++;
+}
+
+int cmf_stream_size(void) { return (int)encoded_size; }
+
+int cmf_stream_check(int with_model) {
+  if (encoded_size > sizeof(encoded)) {
+    return 1;
+  }
+  int produced = LZ4_decompress_safe((const char *)encoded, (char *)decoded, (int)encoded_size,
+                                     (int)page_size);
+  if (produced != (int)page_size) {
+    return 1;
+  }
+  if (memcmp(decoded, page, page_size) != 0) {
+    return 2;
+  }
+  if (with_model && (result.stream_size != encoded_size ||
+                     memcmp(stream, encoded, encoded_size) != 0)) {
+    return 3;
+  }
+  return 0;
 }

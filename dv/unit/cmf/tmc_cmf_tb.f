@@ -15,4 +15,5 @@ rtl/tmc_cmf_measure.sv
 rtl/tmc_cmf_extend.sv
 rtl/tmc_cmf_select.sv
 rtl/tmc_cmf.sv
+rtl/tmc_cenc.sv
 dv/unit/cmf/tmc_cmf_tb.sv

@@ -1,6 +1,9 @@
 module tmc_cmf_tb;
 
   import tmc_pkg::*;
+  import tmc_cmf_pkg::BUF_BEAT_W;
+  import tmc_cmf_pkg::BEAT_CNT_W;
+  import tmc_cmf_pkg::ext_runs;
 
   import "DPI-C" function void cmf_make_page(
     input int seed,
@@ -32,6 +35,17 @@ module tmc_cmf_tb;
     input int word_mode,
     input int size
   );
+  import "DPI-C" function int cmf_make_match_page(
+    input int seed,
+    input int size,
+    input int start,
+    input int offset,
+    input int length
+  );
+  import "DPI-C" function void cmf_stream_reset();
+  import "DPI-C" function void cmf_stream_put(input int value);
+  import "DPI-C" function int cmf_stream_size();
+  import "DPI-C" function int cmf_stream_check(input int with_model);
 
   localparam int unsigned SEED = 7;
   localparam int unsigned PAGE_TIMEOUT = 100000;
@@ -56,26 +70,29 @@ module tmc_cmf_tb;
   localparam int SLOT_LINES_TB = PAGE_4K / 64;
   localparam int EXT_RUN_FULL = 64;
 
-  logic                  clk;
-  logic                  rst_n;
+  logic                        clk;
+  logic                        rst_n;
 
-  logic                  fill_valid;
-  logic                  fill_ready;
-  logic     [       8:0] fill_beat;
-  logic     [DATA_W-1:0] fill_data;
-  logic                  page_valid;
-  logic                  page_ready;
-  logic                  page_slot;
-  logic                  page_16k;
-  logic                  page_word_mode;
-  logic     [       9:0] fill_beats;
-  logic                  abort;
-  logic                  seq_valid;
-  logic                  seq_ready;
-  cmf_seq_t              seq;
-  logic                  lit_valid;
-  logic                  lit_ready;
-  logic     [       8:0] lit_beat;
+  logic                        fill_valid;
+  logic                        fill_ready;
+  logic       [BUF_BEAT_W-1:0] fill_beat;
+  logic       [    DATA_W-1:0] fill_data;
+  logic                        page_valid;
+  logic                        page_ready;
+  logic                        page_slot;
+  page_size_e                  page_size;
+  logic                        page_word_mode;
+  logic       [BEAT_CNT_W-1:0] fill_beats;
+  logic                        abort;
+  logic                        seq_valid;
+  logic                        seq_ready;
+  logic                        sink_ready;
+  cmf_seq_t                    seq;
+  logic                        lit_valid;
+  logic                        lit_ready;
+  logic       [BUF_BEAT_W-1:0] lit_beat;
+  logic                        tb_lit_valid;
+  logic       [BUF_BEAT_W-1:0] tb_lit_beat;
   logic                  lit_rsp_valid;
   logic     [DATA_W-1:0] lit_rsp_data;
   logic                  lit_rsp_ecc_err;
@@ -84,7 +101,7 @@ module tmc_cmf_tb;
   logic                  parity_err;
 
   // test state
-  logic     [       7:0] image           [PAGE_16K];
+  logic     [       7:0] image           [PAGE_MAX];
   int                    fill_queue      [       $];
   int                    fill_count      [       3];
   int                    fill_gap_pct;
@@ -106,6 +123,8 @@ module tmc_cmf_tb;
   int                    lit_ecc_flags;
   longint                cycle;
   longint                skipped_total;
+  int                    decode_only;
+  int                    model_64k;
   int                    seed;
 
   tmc_cmf u_dut (
@@ -118,7 +137,7 @@ module tmc_cmf_tb;
       .i_page_valid     (page_valid),
       .o_page_ready     (page_ready),
       .i_page_slot      (page_slot),
-      .i_page_16k       (page_16k),
+      .i_page           (page_size),
       .i_page_word_mode (page_word_mode),
       .i_fill_beats     (fill_beats),
       .i_abort          (abort),
@@ -141,7 +160,74 @@ module tmc_cmf_tb;
     forever #5 clk = ~clk;
   end
 
-  assign fill_beats = 10'(fill_count[region]);
+  assign fill_beats = BEAT_CNT_W'(fill_count[region]);
+
+  // Pages of 16 KB and 64 KB both start at line 0 and share one region of
+  // the fill counts. big_page says which size a big page has.
+  page_size_e big_page;
+
+  function automatic int page_bytes_of(input bit big);
+    return big ? int'(page_bytes(big_page)) : PAGE_4K;
+  endfunction
+
+  // sequence encoder behind the finder, with the literal port, while enc_on
+  bit                      enc_on;
+  logic                    enc_seq_ready;
+  logic                    enc_lit_valid;
+  logic [BUF_BEAT_W-1:0]   enc_lit_beat;
+  logic [BUF_BEAT_W-1:0]   enc_base_beat;
+  logic                    chunk_valid;
+  logic                    chunk_ready;
+  logic [    DATA_W-1:0]   chunk_data;
+  logic [  BEAT_OFS_W:0]   chunk_count;
+  logic                    chunk_end;
+  logic                    enc_ecc_err;
+  logic                    enc_idle;
+  int                      chunk_ready_pct;
+  bit                      stream_done;
+
+  assign seq_ready = enc_on ? enc_seq_ready : sink_ready;
+  assign lit_valid = enc_on ? enc_lit_valid : tb_lit_valid;
+  assign lit_beat  = enc_on ? enc_lit_beat : tb_lit_beat;
+
+  tmc_cenc u_enc (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_flush          (abort),
+      .i_base_beat      (enc_base_beat),
+      .i_seq_valid      (seq_valid && enc_on),
+      .o_seq_ready      (enc_seq_ready),
+      .i_seq            (seq),
+      .o_lit_valid      (enc_lit_valid),
+      .i_lit_ready      (lit_ready && enc_on),
+      .o_lit_beat       (enc_lit_beat),
+      .i_lit_rsp_valid  (lit_rsp_valid && enc_on),
+      .i_lit_rsp_data   (lit_rsp_data),
+      .i_lit_rsp_ecc_err(lit_rsp_ecc_err),
+      .o_chunk_valid    (chunk_valid),
+      .i_chunk_ready    (chunk_ready),
+      .o_chunk_data     (chunk_data),
+      .o_chunk_count    (chunk_count),
+      .o_chunk_end      (chunk_end),
+      .o_ecc_err        (enc_ecc_err),
+      .o_idle           (enc_idle)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_ready <= 1'b0;
+    end else begin
+      if (chunk_valid && chunk_ready) begin
+        for (int i = 0; i < int'(chunk_count); i++) begin
+          cmf_stream_put(int'(chunk_data[8*i+:8]));
+        end
+        if (chunk_end) begin
+          stream_done = 1'b1;
+        end
+      end
+      chunk_ready <= $urandom_range(99) < chunk_ready_pct;
+    end
+  end
 
   // abort_with_odd aborts in the cycle that an odd fill beat is taken
   logic abort_req;
@@ -201,7 +287,7 @@ module tmc_cmf_tb;
           int beat;
           beat = fill_queue.pop_front();
           fill_valid <= 1'b1;
-          fill_beat  <= 9'(beat);
+          fill_beat  <= BUF_BEAT_W'(beat);
           fill_data  <= beat_data(beat);
         end
       end
@@ -211,12 +297,12 @@ module tmc_cmf_tb;
   // sequence sink
   always @(posedge clk) begin
     if (!rst_n) begin
-      seq_ready <= 1'b0;
+      sink_ready <= 1'b0;
     end else begin
       if (seq_valid && seq_ready) begin
         got.push_back(seq);
       end
-      seq_ready <= $urandom_range(99) < ready_pct;
+      sink_ready <= $urandom_range(99) < ready_pct;
     end
   end
 
@@ -231,23 +317,23 @@ module tmc_cmf_tb;
   // literal reads of filled beats of the running page
   always @(posedge clk) begin
     if (!rst_n) begin
-      lit_valid <= 1'b0;
+      tb_lit_valid <= 1'b0;
     end else begin
-      if (lit_valid && lit_ready) begin
-        lit_expect.push_back(int'(lit_beat));
-        lit_valid <= 1'b0;
+      if (tb_lit_valid && lit_ready) begin
+        lit_expect.push_back(int'(tb_lit_beat));
+        tb_lit_valid <= 1'b0;
       end
-      if ((!lit_valid || lit_ready) && lit_top() > lit_lo && $urandom_range(99) < lit_pct) begin
-        lit_valid <= 1'b1;
+      if ((!tb_lit_valid || lit_ready) && lit_top() > lit_lo && $urandom_range(99) < lit_pct) begin
+        tb_lit_valid <= 1'b1;
         // in front mode the read goes to the line written last, which may still
         // wait in the fill register
         if (lit_front) begin
-          lit_beat <= 9'(lit_top() - 1 - int'($urandom_range(1)));
+          tb_lit_beat <= BUF_BEAT_W'(lit_top() - 1 - int'($urandom_range(1)));
         end else begin
-          lit_beat <= 9'($urandom_range(lit_top() - 1, lit_lo));
+          tb_lit_beat <= BUF_BEAT_W'($urandom_range(lit_top() - 1, lit_lo));
         end
       end
-      if (lit_rsp_valid) begin
+      if (lit_rsp_valid && !enc_on) begin
         int beat;
         if (lit_expect.size() == 0) begin
           $error("literal response without a request");
@@ -349,7 +435,7 @@ module tmc_cmf_tb;
     int base;
     int size;
     base = big ? 0 : slot * PAGE_4K;
-    size = big ? PAGE_16K : PAGE_4K;
+    size = page_bytes_of(big);
     for (int i = 0; i < size; i++) begin
       image[base+i] = 8'(cmf_page_byte(i));
     end
@@ -372,8 +458,11 @@ module tmc_cmf_tb;
   task automatic start_page(input bit big, input int slot, input bit word_mode);
     page_valid <= 1'b1;
     page_slot <= big ? 1'b0 : 1'(slot);
-    page_16k <= big;
+    page_size <= big ? big_page : PG_4K;
     page_word_mode <= word_mode;
+    enc_base_beat <= big ? '0 : BUF_BEAT_W'(slot * (PAGE_4K / BEAT_BYTES));
+    cmf_stream_reset();
+    stream_done = 1'b0;
     do begin
       @(posedge clk);
     end while (!page_ready);
@@ -388,7 +477,7 @@ module tmc_cmf_tb;
     while (got.size() == 0 || !got[got.size()-1].last) begin
       @(posedge clk);
       // the finder does not recover from a hang, so the run stops here
-      if (cycle - start_cycle > longint'(PAGE_TIMEOUT)) begin
+      if (cycle - start_cycle > longint'(PAGE_TIMEOUT) * (page_size == PG_64K ? 4 : 1)) begin
         $display("TEST FAILED: page timed out after %0d sequences", got.size());
         $fatal(1, "tmc_cmf_tb failed");
       end
@@ -408,6 +497,28 @@ module tmc_cmf_tb;
     return 1'b1;
   endfunction
 
+  // the encoder's bytes of the last page, decoded by the lz4 library
+  task automatic check_stream(input string name, input bit with_model);
+    int verdict;
+    longint start_cycle;
+    start_cycle = cycle;
+    while (!stream_done) begin
+      @(posedge clk);
+      if (cycle - start_cycle > longint'(PAGE_TIMEOUT) * (page_size == PG_64K ? 4 : 1)) begin
+        $display("TEST FAILED: %s: the encoder did not finish the page", name);
+        $fatal(1, "tmc_cmf_tb failed");
+      end
+    end
+    verdict = cmf_stream_check(int'(with_model));
+    checks++;
+    if (verdict != 0) begin
+      $error("%s: %0d encoded bytes %s", name, cmf_stream_size(),
+             verdict == 1 ? "do not decode to a whole page" :
+             verdict == 2 ? "decode to a different page" : "differ from the model's stream");
+      errors++;
+    end
+  endtask
+
   // compare the sequences of the last page with the reference model
   task automatic check_page(input string name, input bit word_mode, input int miss_position);
     int count;
@@ -415,12 +526,24 @@ module tmc_cmf_tb;
     int match;
     int offset;
     count = cmf_model(int'(word_mode), miss_position);
+    if (enc_on) begin
+      check_stream(name, count >= 0);
+    end
+    // a model without 64 KB pages leaves them to the decode check
+    if (count < 0 && page_size == PG_64K && enc_on) begin
+      decode_only++;
+      pages++;
+      return;
+    end
     skipped_total += longint'(cmf_model_stat(STAT_SKIPPED));
     checks++;
     if (count < 0) begin
       $error("%s: model failed", name);
       errors++;
       return;
+    end
+    if (page_size == PG_64K) begin
+      model_64k++;
     end
     if (count != got.size()) begin
       $error("%s: %0d sequences, model has %0d", name, got.size(), count);
@@ -447,10 +570,10 @@ module tmc_cmf_tb;
                           input bit word_mode, input bit big, input int slot, input bit preload,
                           output longint cycles);
     int beats;
-    beats = big ? PAGE_16K / BEAT_BYTES : PAGE_4K / BEAT_BYTES;
+    beats = page_bytes_of(big) / BEAT_BYTES;
     fill_big = big;
     if (kind != KIND_KEEP) begin
-      cmf_make_page(page_seed, index, kind, big ? PAGE_16K : PAGE_4K);
+      cmf_make_page(page_seed, index, kind, page_bytes_of(big));
     end
     load_image(big, slot);
     fill_count[big?REGION_16K : slot] = 0;
@@ -483,6 +606,7 @@ module tmc_cmf_tb;
   localparam int unsigned MACRO_D = 64;
   localparam int unsigned PBUF_COLUMNS = (tmc_cmf_pkg::LINE_CODE_W + MACRO_W - 1) / MACRO_W;
   localparam int unsigned HASH_ROWS = (1 << HASH_IDX_W) / MACRO_D;
+  localparam int unsigned HASH_PARITY_BIT = 32 + POS_W;
 
   int   pbuf_flip_bank;
   int   pbuf_flip_row;
@@ -506,7 +630,7 @@ module tmc_cmf_tb;
     for (genvar row = 0; row < HASH_ROWS; row++) begin : g_hash_flip_row
       always @(hash_flip_now) begin
         if (hash_flip_bank == bank && hash_flip_index / MACRO_D == row) begin
-          u_dut.u_hash.g_bank[bank].u_ram.g_macro.g_row[row].g_column[0].g_rf64x64.u_macro.mem_r[hash_flip_index%MACRO_D][46] ^= 1'b1;
+          u_dut.u_hash.g_bank[bank].u_ram.g_macro.g_row[row].g_column[0].g_rf64x64.u_macro.mem_r[hash_flip_index%MACRO_D][HASH_PARITY_BIT] ^= 1'b1;
         end
       end
     end
@@ -1075,6 +1199,169 @@ module tmc_cmf_tb;
     end
   endtask
 
+  // The extension count over every value up to the 64 KB bound, and the
+  // rest byte that the encoder forms from its low byte.
+  task automatic test_ext_runs();
+    int bad;
+    bad = 0;
+    for (int value = 0; value <= int'(BOUND_64K); value++) begin
+      logic [tmc_cmf_pkg::EXT_RUNS_W-1:0] runs;
+      logic [7:0] rest;
+      runs = ext_runs(SIZE_W'(value));
+      rest = 8'(value) + runs[7:0];
+      if (int'(runs) != value / 255 || int'(rest) != value % 255) begin
+        if (bad < 4) begin
+          $error("extension of %0d: %0d runs and rest %0d", value, runs, rest);
+        end
+        bad++;
+      end
+    end
+    checks++;
+    if (bad != 0) begin
+      errors++;
+    end
+    $display("FIGURE cmf extension counts checked for every value from 0 to %0d, %0d wrong",
+             BOUND_64K, bad);
+  endtask
+
+  // 64 KB corpus pages in both modes through the finder and the encoder
+  task automatic test_64k(input int count);
+    longint cycles;
+    big_page = PG_64K;
+    enc_on = 1'b1;
+    lit_pct = 0;
+    for (int i = 0; i < count; i++) begin
+      bit word_mode;
+      int kind;
+      word_mode = 1'(i % 2);
+      kind = (i < 2) ? KIND_ANY : $urandom_range(KIND_HEAP);
+      fill_gap_pct = (i < 2) ? 0 : $urandom_range(60);
+      ready_pct = 100;
+      chunk_ready_pct = (i < 2) ? 100 : $urandom_range(100, 40);
+      run_page($sformatf("64k page %0d kind %0d word %0d", i, kind, word_mode), seed, i, kind,
+               word_mode, 1'b1, 0, i < 2, cycles);
+      if (i < 2) begin
+        $display("FIGURE cmf 64 KB %s mode page: %0.2f bytes a cycle, %0d sequences, %0d bytes out",
+                 word_mode ? "word" : "byte", real'(PAGE_64K) / real'(cycles), got.size(),
+                 cmf_stream_size());
+      end
+    end
+    enc_on = 1'b0;
+    big_page = PG_16K;
+    chunk_ready_pct = 100;
+  endtask
+
+  // One planted match on a 64 KB page, through the finder and the encoder.
+  // The literal lengths 65,294 and 65,295 and the match lengths 65,298 and
+  // 65,299 put 255 and 256 bytes of 255 in the extension. A match that runs
+  // to the page end stops at E_max.
+  task automatic run_match_page(input string name, input int page_seed, input bit word_mode,
+                                input int start, input int offset, input int length,
+                                input int want_match);
+    longint cycles;
+    int draws;
+    draws = cmf_make_match_page(page_seed, PAGE_64K, start, offset, length);
+    checks++;
+    if (draws < 0) begin
+      $error("%s: no page with a single match", name);
+      errors++;
+      return;
+    end
+    fill_gap_pct = $urandom_range(3) == 0 ? 0 : $urandom_range(40);
+    chunk_ready_pct = $urandom_range(100, 50);
+    run_page(name, 0, 0, KIND_KEEP, word_mode, 1'b1, 0, $urandom_range(1) == 0, cycles);
+    checks++;
+    if (got.size() != 2 || int'(got[0].lit_len) != start || int'(got[0].match_len) != want_match ||
+        int'(got[0].offset) != offset ||
+        int'(got[1].lit_len) != PAGE_64K - start - want_match) begin
+      $error("%s: %0d sequences, the first (%0d, %0d, %0d), want (%0d, %0d, %0d)", name,
+             got.size(), got[0].lit_len, got[0].match_len, got[0].offset, start, want_match,
+             offset);
+      errors++;
+    end
+    $display("FIGURE cmf %s: %0d bytes out in %0d cycles", name, cmf_stream_size(), cycles);
+  endtask
+
+  task automatic test_64k_edges();
+    big_page = PG_64K;
+    enc_on = 1'b1;
+    lit_pct = 0;
+    ready_pct = 100;
+    run_match_page("literals 65294", SEED + 20, 1'b0, 65294, 64, 100, 100);
+    run_match_page("literals 65295", SEED + 21, 1'b0, 65295, 64, 100, 100);
+    run_match_page("literals 65296 word", SEED + 22, 1'b1, 65296, 64, 100, 100);
+    run_match_page("match 65298", SEED + 23, 1'b0, 16, 16, 65298, 65298);
+    run_match_page("match 65299", SEED + 24, 1'b0, 16, 16, 65299, 65299);
+    run_match_page("match 65300 word", SEED + 25, 1'b1, 16, 16, 65300, 65300);
+    run_match_page("repeated record byte", SEED + 26, 1'b0, 16, 16, PAGE_64K - 16,
+                   PAGE_64K - int'(LAST_LITERALS) - 16);
+    run_match_page("repeated record word", SEED + 27, 1'b1, 16, 16, PAGE_64K - 16,
+                   PAGE_64K - 8 - 16);
+    run_match_page("end limit byte", SEED + 28, 1'b0, 60001, 1000, PAGE_64K - 60001,
+                   PAGE_64K - int'(LAST_LITERALS) - 60001);
+    run_match_page("end limit word", SEED + 29, 1'b1, 60000, 1000, PAGE_64K - 60000,
+                   PAGE_64K - 8 - 60000);
+    enc_on = 1'b0;
+    big_page = PG_16K;
+    chunk_ready_pct = 100;
+    fill_gap_pct = 0;
+  endtask
+
+  // A candidate 65,000 bytes back. Zeros fill the page between the two
+  // copies, so no later insert takes the candidate's table entry.
+  task automatic test_64k_far_offset();
+    longint cycles;
+    bit found;
+    big_page = PG_64K;
+    enc_on = 1'b1;
+    lit_pct = 0;
+    ready_pct = 100;
+    for (int mode = 0; mode < 2; mode++) begin
+      void'(cmf_make_match_page(SEED + 30 + mode, PAGE_64K, 65100, 65000, 40));
+      for (int position = 300; position < 65000; position++) begin
+        cmf_set_page_byte(position, 0);
+      end
+      fill_gap_pct = 10;
+      chunk_ready_pct = 80;
+      run_page($sformatf("offset 65000 mode %0d", mode), 0, 0, KIND_KEEP, 1'(mode), 1'b1, 0,
+               1'b0, cycles);
+      found = 1'b0;
+      foreach (got[i]) begin
+        found |= !got[i].last && got[i].offset == POS_W'(65000);
+      end
+      checks++;
+      if (!found) begin
+        $error("offset 65000 mode %0d: no match at that offset", mode);
+        errors++;
+      end
+    end
+    enc_on = 1'b0;
+    big_page = PG_16K;
+    chunk_ready_pct = 100;
+    fill_gap_pct = 0;
+  endtask
+
+  // 4 KB and 16 KB pages through the encoder, whose bytes must equal the
+  // model's stream
+  task automatic test_encoder(input int count);
+    longint cycles;
+    enc_on = 1'b1;
+    lit_pct = 0;
+    for (int i = 0; i < count; i++) begin
+      bit word_mode;
+      bit big;
+      word_mode = 1'(i % 2);
+      big = i % 4 >= 2;
+      fill_gap_pct = $urandom_range(50);
+      ready_pct = 100;
+      chunk_ready_pct = $urandom_range(100, 30);
+      run_page($sformatf("encoder page %0d word %0d 16k %0d", i, word_mode, big), seed, 200 + i,
+               KIND_ANY, word_mode, big, i % 2, 1'b0, cycles);
+    end
+    enc_on = 1'b0;
+    chunk_ready_pct = 100;
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = SEED;
@@ -1085,6 +1372,8 @@ module tmc_cmf_tb;
     pages = 0;
     cycle = 0;
     skipped_total = 0;
+    decode_only = 0;
+    model_64k = 0;
     forwarded = 0;
     forward_run = 0;
     forward_run_max = 0;
@@ -1104,7 +1393,12 @@ module tmc_cmf_tb;
     lit_front = 1'b0;
     page_valid = 1'b0;
     page_slot = 1'b0;
-    page_16k = 1'b0;
+    page_size = PG_4K;
+    big_page = PG_16K;
+    enc_on = 1'b0;
+    enc_base_beat = '0;
+    chunk_ready_pct = 100;
+    stream_done = 1'b0;
     page_word_mode = 1'b0;
     abort_req = 1'b0;
     abort_with_odd = 1'b0;
@@ -1133,6 +1427,11 @@ module tmc_cmf_tb;
     test_last_group();
     test_alphabet(12);
     test_random(40);
+    test_ext_runs();
+    test_encoder(8);
+    test_64k_edges();
+    test_64k_far_offset();
+    test_64k(6);
 
     checks++;
     if (skipped_total == 0) begin
@@ -1154,6 +1453,8 @@ module tmc_cmf_tb;
       errors++;
     end
     $display("FIGURE cmf pages %0d, positions lost to bank conflicts %0d", pages, skipped_total);
+    $display("FIGURE cmf 64 KB pages compared with the model %0d, checked by decode alone %0d",
+             model_64k, decode_only);
     $display("FIGURE cmf odd fill beats taken in an abort cycle %0d", odd_at_abort);
     $display("FIGURE cmf page starts with an even beat in the stage %0d", start_with_stage);
     $display("FIGURE cmf resets with a line in the stage or fill register %0d", reset_with_line);
