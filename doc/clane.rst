@@ -127,10 +127,10 @@ anchor itself.
 ================  ==========================================================
 Stage             Work
 ================  ==========================================================
-decode 1          token, literal position, ``(length - 14) + ((length - 14)
-                  >> 8)`` for both lengths
-decode 2          number of 255 bytes and the final extension byte, header and
-                  tail lengths, literal beats
+decode 1          token, literal position, count of 255 bytes for both
+                  lengths
+decode 2          final extension byte, header and tail lengths, literal
+                  beats
 request           one literal beat read a cycle, sequence to the emitter queue
 emit              takes up to 32 bytes a cycle from the header, the literal
                   window and the tail of one sequence
@@ -139,8 +139,12 @@ assemble          byte lanes built from the header and tail rules and the
 output            registered chunk of 1 to 32 bytes
 ================  ==========================================================
 
-The number of 255 bytes, ``(length - 15) / 255``, is the upper byte of the
-decode 1 sum. This holds for every length below 40,000 and needs no divider.
+The number of 255 bytes, ``x / 255`` for a length field ``x + 15``, is
+``(y + (y >> 8) + (y >> 16)) >> 8`` with ``y = x + 1``, taken in 17 bits. It
+needs no divider and is exact up to 130,559, past the 64 KB bound. The count
+reaches 258 on a 64 KB page, so it and the header and tail lengths are 9 bits.
+The last extension byte is the low byte of ``x`` plus the low byte of the
+count.
 
 Literal beats are read from the page buffer in request order into a 16-beat
 queue (``LIT_DEPTH``). A read is issued only while the queue and the reads in

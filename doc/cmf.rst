@@ -26,16 +26,28 @@ Module               File                      State
 ``tmc_cmf_pkg``      ``tmc_cmf_pkg.sv``        buffer geometry, request, group and run types
 ===================  ========================  =================================================
 
-Positions are page-relative. Slot 0 of the buffer is lines 0 to 63, slot 1 is
-lines 64 to 127, and a 16 KB page uses lines 0 to 255. Page line ``l`` is
-buffer line ``base + l``, and because the base is even, the bank is ``l[0]``.
-``E_max`` is ``N - 5`` in byte mode and ``N - 8`` in word mode.
+Positions are page-relative and 16 bits wide. The page size arrives on
+``i_page`` as a ``page_size_e`` and sets the limits of the page when it is
+accepted. A 4 KB page sits in slot 0 (lines 0 to 63) or slot 1 (lines 64 to
+127), and a 16 KB or 64 KB page starts at line 0. Page line ``l`` is buffer
+line ``base + l``, and because the base is even, the bank is ``l[0]``. No
+position after the last hit position ``N - 12`` hits, and no match ends after
+``E_max``, which is ``N - 5`` in byte mode and ``N - 8`` in word mode.
+
+=======  =====  ========  ================  ================
+Page     Lines  Last hit  E_max, byte mode  E_max, word mode
+=======  =====  ========  ================  ================
+4 KB     64     4,084     4,091             4,088
+16 KB    256    16,372    16,379            16,376
+64 KB    1,024  65,524    65,531            65,528
+=======  =====  ========  ================  ================
 
 Page buffer
 -----------
 
-The buffer is 16 KB of 64-byte lines in two single-port banks of 128 x 576,
-even lines in bank 0 and odd lines in bank 1. Each 64-bit word carries its
+The buffer is 64 KB of 64-byte lines in two single-port banks of 512 x 576,
+even lines in bank 0 and odd lines in bank 1. Fill and literal beats are
+indexed 0 to 2,047 over the whole buffer. Each 64-bit word carries its
 SECDED (72,64) check byte. Two adjacent lines are always in different banks, so
 any 128-byte window is one access to each bank.
 
@@ -102,8 +114,11 @@ whose first position is at most ``N - 12``.
 Hash table
 ----------
 
-The table is four banks of 1,024 entries (``{parity, word[31:0], pos[13:0]}``)
-behind 1R1W RAMs, with the 4,096 valid bits in flops.
+The table is four banks of 1,024 entries (``{parity, word[31:0], pos[15:0]}``)
+behind 1R1W RAMs, with the 4,096 valid bits in flops. The RAM wrapper builds
+each 1,024 x 49 bank from 16 ``fakeregfile_64x64`` macros in one column,
+with 15 bits of each macro word unused, so a lane holds 64 of them
+(14,677 µm²).
 
 ==========  ====================================================================
 Stage       Work
@@ -113,7 +128,7 @@ route       ``hash_fold`` of each word, bank claims in position order, parity of
             each new entry, each claimed position routed to its bank
 table       read of each claimed entry, valid bit read and set
 check       insert of each claimed entry, valid, parity, word and ``pos < p``,
-            ``p <= N - 12``, offset
+            ``p <= N - 12``, offset ``p - pos`` (1 to 65,535)
 ==========  ====================================================================
 
 A claimed position reads its entry in the table stage and writes its own one
@@ -252,13 +267,36 @@ the anchor compare results (128 ps to 134 ps). Throughput and ratio are
 unchanged (``make test``, commit 4adf7d5): 13.44 input bytes a cycle in byte
 mode, 29.17 in word mode, and a byte mode ratio of 1.0661.
 
+With 64 KB pages (commit d48382a), ``tmc_clane`` synthesized alone has its
+four latest register-to-register paths in the page buffer, from the row
+register of a 512-row bank to the SECDED decode registers (10 ps to 40 ps),
+so every path of the finder and the encoder in the lane has at least 40 ps
+to spare with the 50 ps margin held. Each unit synthesized alone
+(``make synth-units``, one thread) leaves the time below, where the unit's
+ports take the budget of the top's ports.
+
+=====================  ==========  ===========================================
+Unit                   Spare (ps)  Latest path
+=====================  ==========  ===========================================
+``tmc_cmf_scan``       221         ``i_group_ready`` to the line registers
+``tmc_cmf_hash``       93          ``c_bank_r`` to the group queue slots
+``tmc_cmf_measure``    45          ``i_end_max`` to the run queue
+``tmc_cmf_select``     260         ``i_word_mode`` to ``t3_dist_r``
+``tmc_cmf_extend``     385         ``i_end_max`` to ``ok_cur_r``
+``tmc_cenc``           172         ``asm_window_shift_r`` to ``out_data_r``
+=====================  ==========  ===========================================
+
+The encoder had 228 ps at commit 3580207, before the changes for 64 KB
+pages. Throughput and ratio on 4 KB pages are unchanged (``make test``,
+commit d48382a).
+
 Verification
 ------------
 
 The testbench (``dv/unit/cmf``) fills pages of the corpus generator with random
 fill timing, random sequence backpressure and literal reads, and compares every
-sequence with the reference model through DPI-C. It runs both modes and both
-page sizes, slow fill under long matches, literal reads at the fill front,
+sequence with the reference model through DPI-C. It runs both modes and all
+three page sizes, slow fill under long matches, literal reads at the fill front,
 pages of a 2 to 16 symbol alphabet, a match whose backward extension reaches
 the page start, matches that end at ``E_max`` (one of them in an extension
 round whose last byte is the limit), a page after two different predecessors,
@@ -292,6 +330,46 @@ staged beat and resets with a line in flight, and fails when any count is
 zero. It runs in the simulator and in Verilator with the assertions of every
 module on.
 
+The testbench can place the sequence encoder (``tmc_cenc``) behind the
+finder, on its literal port, with random backpressure on the compressed
+chunks. The bytes of such a page are decoded by the lz4 library in the C
+harness and must give the page back. Where the model has the page, they must
+also equal its stream byte for byte. Eight 4 KB and 16 KB pages run this way.
+
+64 KB pages always run with the encoder. Six of them are 16 consecutive 4 KB
+pages of the corpus in both modes, with and without fill gaps. The rest are
+random bytes with one planted match, drawn again until no other two
+positions of the page hold the same 4-byte word. The testbench requires the
+planted match as the first sequence, with its literal length, match length
+and offset, and the rest of the page as final literals.
+
+=============================  =====  ================================================
+Planted match                  Mode   Purpose
+=============================  =====  ================================================
+literals 65,294 and 65,295     byte   255 and 256 bytes of 255 in a literal extension
+literals 65,296                word   256 bytes of 255 in a literal extension
+match 65,298 and 65,299        byte   255 and 256 bytes of 255 in a match extension
+match 65,300                   word   256 bytes of 255 in a match extension
+one 16-byte record repeated    both   a match from 16 to ``E_max``, 65,515 bytes in
+                                      byte mode
+tail repeated at offset 1,000  both   a match that ends at ``E_max``
+copy 65,000 bytes back         both   a hit at offset 65,000, with zeros between the
+                                      copies so that no insert takes its entry
+=============================  =====  ================================================
+
+Match lengths here are those of ``cmf_seq_t``, which include the minimum
+match of 4. The count of 255 bytes (``ext_runs`` in ``tmc_cmf_pkg``) is
+compared with a division for every value from 0 to 65,809, together with the
+last extension byte that the encoder forms from the low bytes of the value
+and the count. Two assertions in the encoder check every count and last byte
+of a run against ``runs * 255 + rest``.
+
+The reference model of this release rejects 64 KB pages. A 64 KB page is then
+checked by the lz4 decode and, for the planted pages, by the expected first
+sequence, and the testbench prints how many 64 KB pages it compared with the
+model. Once the model takes 64 KB pages, their sequences and streams are
+compared with it as for the smaller pages.
+
 One case is not reached by the testbench: an extension read held back by the
 fill register, because the extension checks the fill count a cycle late.
 
@@ -310,3 +388,7 @@ structure           3.56                    10.56
 Byte mode is bound by the scan at 4 bytes a cycle. The pointer-ascending page
 in word mode gives 197 sequences in 332 cycles, so a match is accepted more
 often than every second cycle.
+
+On the first two 64 KB corpus pages of seed 1, preloaded and with the encoder
+never stalled, the finder takes 3.39 bytes a cycle in byte mode (5,450
+sequences) and 8.69 in word mode (3,713 sequences).
