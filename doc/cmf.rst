@@ -355,7 +355,12 @@ one 16-byte record repeated    both   a match from 16 to ``E_max``, 65,515 bytes
 tail repeated at offset 1,000  both   a match that ends at ``E_max``
 copy 65,000 bytes back         both   a hit at offset 65,000, with zeros between the
                                       copies so that no insert takes its entry
+match at 65,524                both   the only hit in the last group, still in the
+                                      table stages when the rest is idle
 =============================  =====  ================================================
+
+Two 64 KB pages are aborted in mid-page with the encoder flushed in the same
+cycle, and a 64 KB, a 16 KB and a 4 KB page after each must come out right.
 
 Match lengths here are those of ``cmf_seq_t``, which include the minimum
 match of 4. The count of 255 bytes (``ext_runs`` in ``tmc_cmf_pkg``) is

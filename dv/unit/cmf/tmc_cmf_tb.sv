@@ -93,39 +93,39 @@ module tmc_cmf_tb;
   logic       [BUF_BEAT_W-1:0] lit_beat;
   logic                        tb_lit_valid;
   logic       [BUF_BEAT_W-1:0] tb_lit_beat;
-  logic                  lit_rsp_valid;
-  logic     [DATA_W-1:0] lit_rsp_data;
-  logic                  lit_rsp_ecc_err;
-  logic                  ecc_corr;
-  logic                  ecc_err;
-  logic                  parity_err;
+  logic                        lit_rsp_valid;
+  logic       [    DATA_W-1:0] lit_rsp_data;
+  logic                        lit_rsp_ecc_err;
+  logic                        ecc_corr;
+  logic                        ecc_err;
+  logic                        parity_err;
 
   // test state
-  logic     [       7:0] image           [PAGE_MAX];
-  int                    fill_queue      [       $];
-  int                    fill_count      [       3];
-  int                    fill_gap_pct;
-  int                    region;
-  int                    ready_pct;
-  int                    lit_pct;
-  int                    lit_lo;
-  int                    lit_hi;
-  bit                    lit_follow;
-  bit                    lit_front;
-  int                    lit_expect      [       $];
-  cmf_seq_t              got             [       $];
-  int                    errors;
-  int                    checks;
-  int                    pages;
-  int                    corr_pulses;
-  int                    err_pulses;
-  int                    parity_pulses;
-  int                    lit_ecc_flags;
-  longint                cycle;
-  longint                skipped_total;
-  int                    decode_only;
-  int                    model_64k;
-  int                    seed;
+  logic       [           7:0] image           [PAGE_MAX];
+  int                          fill_queue      [       $];
+  int                          fill_count      [       3];
+  int                          fill_gap_pct;
+  int                          region;
+  int                          ready_pct;
+  int                          lit_pct;
+  int                          lit_lo;
+  int                          lit_hi;
+  bit                          lit_follow;
+  bit                          lit_front;
+  int                          lit_expect      [       $];
+  cmf_seq_t                    got             [       $];
+  int                          errors;
+  int                          checks;
+  int                          pages;
+  int                          corr_pulses;
+  int                          err_pulses;
+  int                          parity_pulses;
+  int                          lit_ecc_flags;
+  longint                      cycle;
+  longint                      skipped_total;
+  int                          decode_only;
+  int                          model_64k;
+  int                          seed;
 
   tmc_cmf u_dut (
       .i_clk            (clk),
@@ -171,20 +171,20 @@ module tmc_cmf_tb;
   endfunction
 
   // sequence encoder behind the finder, with the literal port, while enc_on
-  bit                      enc_on;
-  logic                    enc_seq_ready;
-  logic                    enc_lit_valid;
-  logic [BUF_BEAT_W-1:0]   enc_lit_beat;
-  logic [BUF_BEAT_W-1:0]   enc_base_beat;
-  logic                    chunk_valid;
-  logic                    chunk_ready;
-  logic [    DATA_W-1:0]   chunk_data;
-  logic [  BEAT_OFS_W:0]   chunk_count;
-  logic                    chunk_end;
-  logic                    enc_ecc_err;
-  logic                    enc_idle;
-  int                      chunk_ready_pct;
-  bit                      stream_done;
+  bit                    enc_on;
+  logic                  enc_seq_ready;
+  logic                  enc_lit_valid;
+  logic [BUF_BEAT_W-1:0] enc_lit_beat;
+  logic [BUF_BEAT_W-1:0] enc_base_beat;
+  logic                  chunk_valid;
+  logic                  chunk_ready;
+  logic [    DATA_W-1:0] chunk_data;
+  logic [  BEAT_OFS_W:0] chunk_count;
+  logic                  chunk_end;
+  logic                  enc_ecc_err;
+  logic                  enc_idle;
+  int                    chunk_ready_pct;
+  bit                    stream_done;
 
   assign seq_ready = enc_on ? enc_seq_ready : sink_ready;
   assign lit_valid = enc_on ? enc_lit_valid : tb_lit_valid;
@@ -500,6 +500,7 @@ module tmc_cmf_tb;
   // the encoder's bytes of the last page, decoded by the lz4 library
   task automatic check_stream(input string name, input bit with_model);
     int verdict;
+    string what;
     longint start_cycle;
     start_cycle = cycle;
     while (!stream_done) begin
@@ -512,9 +513,12 @@ module tmc_cmf_tb;
     verdict = cmf_stream_check(int'(with_model));
     checks++;
     if (verdict != 0) begin
-      $error("%s: %0d encoded bytes %s", name, cmf_stream_size(),
-             verdict == 1 ? "do not decode to a whole page" :
-             verdict == 2 ? "decode to a different page" : "differ from the model's stream");
+      case (verdict)
+        1: what = "do not decode to a whole page";
+        2: what = "decode to a different page";
+        default: what = "differ from the model's stream";
+      endcase
+      $error("%s: %0d encoded bytes %s", name, cmf_stream_size(), what);
       errors++;
     end
   endtask
@@ -1228,8 +1232,8 @@ module tmc_cmf_tb;
   task automatic test_64k(input int count);
     longint cycles;
     big_page = PG_64K;
-    enc_on = 1'b1;
-    lit_pct = 0;
+    enc_on   = 1'b1;
+    lit_pct  = 0;
     for (int i = 0; i < count; i++) begin
       bit word_mode;
       int kind;
@@ -1274,9 +1278,8 @@ module tmc_cmf_tb;
     if (got.size() != 2 || int'(got[0].lit_len) != start || int'(got[0].match_len) != want_match ||
         int'(got[0].offset) != offset ||
         int'(got[1].lit_len) != PAGE_64K - start - want_match) begin
-      $error("%s: %0d sequences, the first (%0d, %0d, %0d), want (%0d, %0d, %0d)", name,
-             got.size(), got[0].lit_len, got[0].match_len, got[0].offset, start, want_match,
-             offset);
+      $error("%s: %0d sequences, the first (%0d, %0d, %0d), want (%0d, %0d, %0d)", name, got.size(),
+             got[0].lit_len, got[0].match_len, got[0].offset, start, want_match, offset);
       errors++;
     end
     $display("FIGURE cmf %s: %0d bytes out in %0d cycles", name, cmf_stream_size(), cycles);
@@ -1301,6 +1304,16 @@ module tmc_cmf_tb;
                    PAGE_64K - int'(LAST_LITERALS) - 60001);
     run_match_page("end limit word", SEED + 29, 1'b1, 60000, 1000, PAGE_64K - 60000,
                    PAGE_64K - 8 - 60000);
+    last_group_idle = 0;
+    run_match_page("last group byte", SEED + 32, 1'b0, PAGE_64K - int'(MFLIMIT), 64, int'(MFLIMIT),
+                   int'(MFLIMIT - LAST_LITERALS));
+    run_match_page("last group word", SEED + 33, 1'b1, PAGE_64K - int'(MFLIMIT), 64, int'(MFLIMIT),
+                   int'(MFLIMIT) - 8);
+    checks++;
+    if (last_group_idle == 0) begin
+      $error("64 KB last group: the measurement was never idle with the last hit in the table");
+      errors++;
+    end
     enc_on = 1'b0;
     big_page = PG_16K;
     chunk_ready_pct = 100;
@@ -1323,8 +1336,8 @@ module tmc_cmf_tb;
       end
       fill_gap_pct = 10;
       chunk_ready_pct = 80;
-      run_page($sformatf("offset 65000 mode %0d", mode), 0, 0, KIND_KEEP, 1'(mode), 1'b1, 0,
-               1'b0, cycles);
+      run_page($sformatf("offset 65000 mode %0d", mode), 0, 0, KIND_KEEP, 1'(mode), 1'b1, 0, 1'b0,
+               cycles);
       found = 1'b0;
       foreach (got[i]) begin
         found |= !got[i].last && got[i].offset == POS_W'(65000);
@@ -1341,11 +1354,49 @@ module tmc_cmf_tb;
     fill_gap_pct = 0;
   endtask
 
+  // abort of a 64 KB page in mid-page, with the encoder flushed in the same
+  // cycle, then pages of every size that must come out right
+  task automatic test_64k_abort();
+    longint cycles;
+    enc_on = 1'b1;
+    lit_pct = 0;
+    ready_pct = 100;
+    for (int i = 0; i < 2; i++) begin
+      big_page = PG_64K;
+      fill_gap_pct = 30;
+      chunk_ready_pct = 70;
+      fill_big = 1'b1;
+      cmf_make_page(SEED + 15, i, KIND_ANY, PAGE_64K);
+      load_image(1'b1, 0);
+      fill_count[REGION_16K] = 0;
+      queue_fill(1'b1, 0, 0, PAGE_64K / BEAT_BYTES);
+      start_page(1'b1, 0, 1'(i % 2));
+      repeat ($urandom_range(12000, 500)) @(posedge clk);
+      abort_req <= 1'b1;
+      @(posedge clk);
+      abort_req <= 1'b0;
+      wait_fill_empty();
+      while (!page_ready || !enc_idle) begin
+        @(posedge clk);
+      end
+      run_page($sformatf("64k page after abort %0d", i), SEED + 15, 10 + i, KIND_ANY, 1'(i % 2),
+               1'b1, 0, 1'b0, cycles);
+      big_page = PG_16K;
+      run_page($sformatf("16k page after abort %0d", i), SEED + 15, 20 + i, KIND_ANY, 1'(i % 2),
+               1'b1, 0, 1'b0, cycles);
+      run_page($sformatf("4k page after abort %0d", i), SEED + 15, 30 + i, KIND_ANY, 1'(i % 2),
+               1'b0, 1, 1'b0, cycles);
+    end
+    enc_on = 1'b0;
+    chunk_ready_pct = 100;
+    fill_gap_pct = 0;
+  endtask
+
   // 4 KB and 16 KB pages through the encoder, whose bytes must equal the
   // model's stream
   task automatic test_encoder(input int count);
     longint cycles;
-    enc_on = 1'b1;
+    enc_on  = 1'b1;
     lit_pct = 0;
     for (int i = 0; i < count; i++) begin
       bit word_mode;
@@ -1432,6 +1483,7 @@ module tmc_cmf_tb;
     test_64k_edges();
     test_64k_far_offset();
     test_64k(6);
+    test_64k_abort();
 
     checks++;
     if (skipped_total == 0) begin
