@@ -354,6 +354,14 @@ module tmc_cmf_hash
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> (hit_group.hit[0] -> hit_group.cand[0] < c_base_r));
 
+  // every offset of a hit is 1 to 65,535, so it fits the 16-bit offset field
+  for (genvar position = 0; position < GROUP_POS; position++) begin : g_assert_position
+    a_offset_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c_valid_r && hit[position] |->
+      hit_group.cand[position] < c_pos[position] && hit_group.offset[position] != '0);
+  end
+
   a_no_hit_past_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     c_valid_r && hit[GROUP_POS-1] |-> c_pos[GROUP_POS-1] <= i_last_hit);
