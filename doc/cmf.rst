@@ -267,10 +267,10 @@ the anchor compare results (128 ps to 134 ps). Throughput and ratio are
 unchanged (``make test``, commit 4adf7d5): 13.44 input bytes a cycle in byte
 mode, 29.17 in word mode, and a byte mode ratio of 1.0661.
 
-With 64 KB pages (commit 9210a6f), ``tmc_clane`` synthesized alone has its
+With 64 KB pages (commit d48382a), ``tmc_clane`` synthesized alone has its
 four latest register-to-register paths in the page buffer, from the row
-register of a 512-row bank to the SECDED decode registers (11 ps to 23 ps),
-so every path of the finder and the encoder in the lane has at least 23 ps
+register of a 512-row bank to the SECDED decode registers (10 ps to 40 ps),
+so every path of the finder and the encoder in the lane has at least 40 ps
 to spare with the 50 ps margin held. Each unit synthesized alone
 (``make synth-units``, one thread) leaves the time below, where the unit's
 ports take the budget of the top's ports.
@@ -288,7 +288,7 @@ Unit                   Spare (ps)  Latest path
 
 The encoder had 228 ps at commit 3580207, before the changes for 64 KB
 pages. Throughput and ratio on 4 KB pages are unchanged (``make test``,
-commit 9210a6f).
+commit d48382a).
 
 Verification
 ------------

@@ -47,7 +47,7 @@ module tmc_clane
 );
 
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned BUF_BEAT_W = 9;
+  localparam int unsigned BUF_BEAT_W = tmc_cmf_pkg::BUF_BEAT_W;
   localparam int unsigned BEAT_CNT_W = 10;
   localparam int unsigned BURST_IDX_W = 7;
   localparam int unsigned RD_OUT_W = 7;
@@ -352,20 +352,20 @@ module tmc_clane
   assign enc_alive = enc_active_r && !enc_kill_r && !enc_halt;
 
   // literal port
-  logic                               lit_valid;
-  logic                               lit_ready;
-  logic [tmc_cmf_pkg::BUF_BEAT_W-1:0] lit_beat;
-  logic                               lit_rsp_valid;
-  logic [                 DATA_W-1:0] lit_rsp_data;
-  logic                               lit_rsp_ecc_err;
-  logic                               cmf_ecc_err;
+  logic                  lit_valid;
+  logic                  lit_ready;
+  logic [BUF_BEAT_W-1:0] lit_beat;
+  logic                  lit_rsp_valid;
+  logic [    DATA_W-1:0] lit_rsp_data;
+  logic                  lit_rsp_ecc_err;
+  logic                  cmf_ecc_err;
 
   tmc_cmf u_cmf (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_fill_valid     (fill_write),
       .o_fill_ready     (cmf_fill_ready),
-      .i_fill_beat      (tmc_cmf_pkg::BUF_BEAT_W'(fill_head.beat)),
+      .i_fill_beat      (fill_head.beat),
       .i_fill_data      (fill_head.data),
       .i_page_valid     (page_valid_r),
       .o_page_ready     (cmf_page_ready),
@@ -403,7 +403,7 @@ module tmc_clane
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_flush          (enc_flush),
-      .i_base_beat      (tmc_cmf_pkg::BUF_BEAT_W'(slot_base[enc_slot_r])),
+      .i_base_beat      (slot_base[enc_slot_r]),
       .i_seq_valid      (cmf_seq_valid && enc_alive),
       .o_seq_ready      (cenc_seq_ready),
       .i_seq            (cmf_seq),
