@@ -66,6 +66,8 @@ module tmc_cmf_scan
   logic  [           5:0]                 line_ofs;
   logic  [     WIN_W-1:0]                 window;
   logic  [LINE_CNT_W-1:0]                 ret_slot;
+  logic  [LINE_CNT_W-1:0]                 ret_base;
+  logic  [     SLOTS-1:0]                 ret_hit;
 
   // slot state, with the line, buffer line and fill check of every slot
   // worked out beside the choice
@@ -107,9 +109,21 @@ module tmc_cmf_scan
   assign issue = active_r && (&line_valid_r[2:0]) && (!o_group_valid || i_group_ready);
   assign base_nxt = base_r + (i_word_mode ? SCAN_W'(16) : SCAN_W'(4));
   assign group_last = base_nxt > SCAN_W'(i_last_hit);
-  assign line_step = issue && (base_nxt[SCAN_W-1:6] != base_r[SCAN_W-1:6]);
   assign first_nxt = line_step ? first_r + 1'b1 : first_r;
   assign ret_slot = rd_line_d2_r - first_nxt + 1'b1;
+
+  // The line step and the slot of a returning line stay off the adders, for
+  // timing. A base is a multiple of its step, so it leaves its line when its
+  // bits from the step up to bit 5 are all ones. Both slot compares come from
+  // registers, and the step picks one.
+  assign line_step = issue && (i_word_mode ? &base_r[5:4] : &base_r[5:2]);
+  assign ret_base = rd_line_d2_r - first_r + 1'b1;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      ret_hit[slot] = line_step ? ret_base == LINE_CNT_W'(slot + 1) : ret_base == LINE_CNT_W'(slot);
+    end
+  end
 
   assign lines_cat = {line_r[2], line_r[1], line_r[0]};
   assign line_ofs = base_r[5:0];
@@ -152,7 +166,7 @@ module tmc_cmf_scan
         if (want_any && 2'(slot) == want_slot && slot_zero[slot] && !line_step) begin
           valid = 1'b1;
         end
-        if (rd_d2_r && ret_slot == LINE_CNT_W'(slot)) begin
+        if (rd_d2_r && ret_hit[slot]) begin
           valid = 1'b1;
         end
         line_valid_r[slot] <= valid;
@@ -176,7 +190,7 @@ module tmc_cmf_scan
       if (want_any && 2'(slot) == want_slot && slot_zero[slot] && !line_step) begin
         line_r[slot] <= '0;
       end
-      if (rd_d2_r && ret_slot == LINE_CNT_W'(slot)) begin
+      if (rd_d2_r && ret_hit[slot]) begin
         line_r[slot] <= i_rd_data[rd_bank_d2_r];
       end
     end
@@ -210,6 +224,18 @@ module tmc_cmf_scan
   a_read_filled :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rd_valid |-> req_line_r < i_fill_lines && req_line_r < i_page_lines);
+
+  a_base_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r |-> (i_word_mode ? base_r[3:0] == '0 : base_r[1:0] == '0));
+
+  a_line_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    line_step == (issue && base_nxt[SCAN_W-1:6] != base_r[SCAN_W-1:6]));
+
+  a_return_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rd_d2_r |-> ret_hit == (SLOTS)'(ret_slot < LINE_CNT_W'(SLOTS) ? 1 << ret_slot : 0));
 
   a_return_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || i_start)
