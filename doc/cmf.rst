@@ -267,18 +267,22 @@ the anchor compare results (128 ps to 134 ps). Throughput and ratio are
 unchanged (``make test``, commit 4adf7d5): 13.44 input bytes a cycle in byte
 mode, 29.17 in word mode, and a byte mode ratio of 1.0661.
 
-With 64 KB pages (commit d48382a), ``tmc_clane`` synthesized alone has its
+With 64 KB pages (commit 639aafe), ``tmc_clane`` synthesized alone has its
 four latest register-to-register paths in the page buffer, from the row
-register of a 512-row bank to the SECDED decode registers (10 ps to 40 ps),
-so every path of the finder and the encoder in the lane has at least 40 ps
-to spare with the 50 ps margin held. Each unit synthesized alone
+register of a 512-row bank to the SECDED decode registers (24 ps to 36 ps),
+so every path of the finder and the encoder in the lane has at least 36 ps
+to spare with the 50 ps margin held. The scan takes its line step from the
+low bits of the group base and compares the slot of a returning line from
+registers, because the path from the base through the add and the slot
+compare to the line registers had only 34 ps once the page buffer's read
+path is shortened. Each unit synthesized alone
 (``make synth-units``, one thread) leaves the time below, where the unit's
 ports take the budget of the top's ports.
 
 =====================  ==========  ===========================================
 Unit                   Spare (ps)  Latest path
 =====================  ==========  ===========================================
-``tmc_cmf_scan``       221         ``i_group_ready`` to the line registers
+``tmc_cmf_scan``       330         ``first_r`` to the line registers
 ``tmc_cmf_hash``       93          ``c_bank_r`` to the group queue slots
 ``tmc_cmf_measure``    45          ``i_end_max`` to the run queue
 ``tmc_cmf_select``     260         ``i_word_mode`` to ``t3_dist_r``
@@ -288,7 +292,7 @@ Unit                   Spare (ps)  Latest path
 
 The encoder had 228 ps at commit 3580207, before the changes for 64 KB
 pages. Throughput and ratio on 4 KB pages are unchanged (``make test``,
-commit d48382a).
+commit 639aafe).
 
 Verification
 ------------
