@@ -7,12 +7,15 @@ package tmc_ram_pkg;
   typedef enum logic [2:0] {
     RAM_FLOPS,
     RAM_FAKERAM7_128X64,
+    RAM_FAKERAM7_256X256,
+    RAM_FAKERAM_256X64,
     RAM_FAKEREGFILE_64X64,
     RAM_FAKEREGFILE_32X46
   } ram_macro_e;
 
   function automatic int unsigned ram_macro_width(input ram_macro_e macro);
     case (macro)
+      RAM_FAKERAM7_256X256:  return 256;
       RAM_FAKEREGFILE_32X46: return 46;
       default:               return 64;
     endcase
@@ -20,6 +23,8 @@ package tmc_ram_pkg;
 
   function automatic int unsigned ram_macro_depth(input ram_macro_e macro);
     case (macro)
+      RAM_FAKERAM7_256X256:  return 256;
+      RAM_FAKERAM_256X64:    return 256;
       RAM_FAKERAM7_128X64: return 128;
       RAM_FAKEREGFILE_32X46: return 32;
       default:               return 64;
@@ -29,6 +34,8 @@ package tmc_ram_pkg;
   // area of one macro in 0.001 um2, from the Liberty files
   function automatic int unsigned ram_macro_area(input ram_macro_e macro);
     case (macro)
+      RAM_FAKERAM7_256X256:  return 2_751_883;
+      RAM_FAKERAM_256X64:    return 687_971;
       RAM_FAKERAM7_128X64:   return 343_985;
       RAM_FAKEREGFILE_64X64: return 229_324;
       RAM_FAKEREGFILE_32X46: return 82_413;
@@ -45,11 +52,48 @@ package tmc_ram_pkg;
     return columns * rows;
   endfunction
 
+  // The one-port macros all hold the same area per bit. An array of whole
+  // 256-line blocks and at least 256 bits wide takes fakeram7_256x256 columns,
+  // and the width they leave goes to fakeram_256x64 columns of the same depth,
+  // so the bits are tiled exactly in the fewest macros.
   function automatic ram_macro_e ram_sp_macro(input int unsigned width, input int unsigned depth);
     if (width * depth <= RAM_FLOP_MAX_BITS) begin
       return RAM_FLOPS;
     end
+    if (width >= 256 && depth % 256 == 0) begin
+      return RAM_FAKERAM7_256X256;
+    end
     return RAM_FAKERAM7_128X64;
+  endfunction
+
+  function automatic ram_macro_e ram_sp_rest_macro(input int unsigned width,
+                                                   input int unsigned depth);
+    if (ram_sp_macro(width, depth) == RAM_FAKERAM7_256X256) begin
+      return RAM_FAKERAM_256X64;
+    end
+    return ram_sp_macro(width, depth);
+  endfunction
+
+  // columns of the main macro, then columns of the rest macro
+  function automatic int unsigned ram_sp_main_columns(input int unsigned width,
+                                                      input int unsigned depth);
+    if (ram_sp_macro(width, depth) == RAM_FLOPS) begin
+      return 0;
+    end
+    return width / ram_macro_width(ram_sp_macro(width, depth));
+  endfunction
+
+  function automatic int unsigned ram_sp_rest_columns(input int unsigned width,
+                                                      input int unsigned depth);
+    int unsigned rest_bits;
+    int unsigned rest_width;
+    if (ram_sp_macro(width, depth) == RAM_FLOPS) begin
+      return 0;
+    end
+    rest_bits = width -
+        ram_sp_main_columns(width, depth) * ram_macro_width(ram_sp_macro(width, depth));
+    rest_width = ram_macro_width(ram_sp_rest_macro(width, depth));
+    return (rest_bits + rest_width - 1) / rest_width;
   endfunction
 
   // The 1R1W macro of least total area. fakeregfile_128x64 is left out because

@@ -31,16 +31,19 @@ module tmc_ram_sp
     assign o_rdata = rdata_r;
 
   end else begin : g_macro
+    localparam ram_macro_e REST_MACRO = ram_sp_rest_macro(WIDTH, DEPTH);
     localparam int unsigned MACRO_W = ram_macro_width(MACRO);
+    localparam int unsigned REST_W = ram_macro_width(REST_MACRO);
     localparam int unsigned MACRO_D = ram_macro_depth(MACRO);
     localparam int unsigned MACRO_ADDR_W = $clog2(MACRO_D);
-    localparam int unsigned COLUMNS = (WIDTH + MACRO_W - 1) / MACRO_W;
+    localparam int unsigned MAIN_COLUMNS = ram_sp_main_columns(WIDTH, DEPTH);
+    localparam int unsigned COLUMNS = MAIN_COLUMNS + ram_sp_rest_columns(WIDTH, DEPTH);
     localparam int unsigned ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
     localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-    localparam int unsigned TILE_W = COLUMNS * MACRO_W;
+    localparam int unsigned TILE_W = MAIN_COLUMNS * MACRO_W + (COLUMNS - MAIN_COLUMNS) * REST_W;
 
     logic [MACRO_ADDR_W-1:0]             macro_addr;
-    logic [       ROW_W-1:0]             row_sel;
+    logic [        ROWS-1:0]             row_hit;
     logic [      TILE_W-1:0]             wdata;
     logic [        ROWS-1:0][TILE_W-1:0] row_rdata;
 
@@ -49,38 +52,72 @@ module tmc_ram_sp
     assign wdata = TILE_W'(i_wdata);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_en;
-
-      assign row_en = i_en && row_sel == ROW_W'(row);
+      if (ROWS == 1) begin : g_only
+        assign row_hit[row] = 1'b1;
+      end else begin : g_decode
+        assign row_hit[row] = i_addr[$clog2(DEPTH)-1:MACRO_ADDR_W] == ROW_W'(row);
+      end
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
-        fakeram7_128x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wdata[MACRO_W*column+:MACRO_W]),
-            .rd_out (row_rdata[row][MACRO_W*column+:MACRO_W])
-        );
+        localparam ram_macro_e KIND = (column < MAIN_COLUMNS) ? MACRO : REST_MACRO;
+        localparam int unsigned LOW = (column < MAIN_COLUMNS) ? column * MACRO_W :
+            MAIN_COLUMNS * MACRO_W + (column - MAIN_COLUMNS) * REST_W;
+        localparam int unsigned KIND_W = ram_macro_width(KIND);
+
+        if (KIND == RAM_FAKERAM7_256X256) begin : g_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && row_hit[row]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[LOW+:KIND_W]),
+              .rd_out (row_rdata[row][LOW+:KIND_W])
+          );
+        end else if (KIND == RAM_FAKERAM_256X64) begin : g_256x64
+          fakeram_256x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && row_hit[row]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[LOW+:KIND_W]),
+              .rd_out (row_rdata[row][LOW+:KIND_W])
+          );
+        end else begin : g_128x64
+          fakeram7_128x64 u_macro (
+              .clk    (i_clk),
+              .ce_in  (i_en && row_hit[row]),
+              .we_in  (i_we),
+              .addr_in(macro_addr),
+              .wd_in  (wdata[LOW+:KIND_W]),
+              .rd_out (row_rdata[row][LOW+:KIND_W])
+          );
+        end
       end
     end
 
     if (ROWS == 1) begin : g_one_row
-      assign row_sel = '0;
       assign o_rdata = WIDTH'(row_rdata[0]);
     end else begin : g_rows
-      logic [ROW_W-1:0] rd_row_r;
+      logic [  ROWS-1:0] rd_rows_r;
+      logic [TILE_W-1:0] row_mux;
 
-      assign row_sel = i_addr[$clog2(DEPTH)-1:MACRO_ADDR_W];
-
-      // row of the last read, to select its data after the edge
+      // The row of the last read is held one-hot, so the read mux is an and-or
+      // whose selects come straight from flops and the macro data passes one
+      // level of it.
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) begin
-          rd_row_r <= row_sel;
+          rd_rows_r <= row_hit;
         end
       end
 
-      assign o_rdata = WIDTH'(row_rdata[rd_row_r]);
+      always_comb begin
+        row_mux = '0;
+        for (int row = 0; row < ROWS; row++) begin
+          row_mux |= row_rdata[row] & {TILE_W{rd_rows_r[row]}};
+        end
+      end
+
+      assign o_rdata = WIDTH'(row_mux);
     end
   end
 

@@ -2,18 +2,20 @@ module tmc_ram_sp_tb;
 
   import tmc_ram_pkg::*;
 
-  localparam int unsigned CASES = 4;
+  localparam int unsigned CASES = 6;
   localparam int unsigned CYCLES = 12000;
   localparam int unsigned SEED = 3;
 
   // flops, then macro tilings: rows of depth, columns of width
-  localparam int unsigned CASE_WIDTH[CASES] = '{72, 576, 100, 64};
-  localparam int unsigned CASE_DEPTH[CASES] = '{48, 128, 256, 300};
+  localparam int unsigned CASE_WIDTH[CASES] = '{72, 576, 100, 64, 576, 300};
+  localparam int unsigned CASE_DEPTH[CASES] = '{48, 128, 256, 300, 512, 256};
   localparam ram_macro_e CASE_MACRO[CASES] = '{
       RAM_FLOPS,
       RAM_FAKERAM7_128X64,
       RAM_FAKERAM7_128X64,
-      RAM_FAKERAM7_128X64
+      RAM_FAKERAM7_128X64,
+      RAM_FAKERAM7_256X256,
+      RAM_FAKERAM7_256X256
   };
 
   logic        clk;
