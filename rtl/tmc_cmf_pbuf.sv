@@ -6,7 +6,7 @@ module tmc_cmf_pbuf
     input  logic                                 i_rst_n,
     input  logic                                 i_fill_valid,
     output logic                                 o_fill_ready,
-    input  logic    [           8:0]             i_fill_beat,
+    input  logic    [BUF_BEAT_W-1:0]             i_fill_beat,
     input  logic    [    DATA_W-1:0]             i_fill_data,
     input  logic                                 i_scan_valid,
     input  pb_req_t                              i_scan_req,
@@ -20,7 +20,7 @@ module tmc_cmf_pbuf
     output logic    [PBUF_BANKS-1:0][LINE_W-1:0] o_rd_data,
     input  logic                                 i_lit_valid,
     output logic                                 o_lit_ready,
-    input  logic    [           8:0]             i_lit_beat,
+    input  logic    [BUF_BEAT_W-1:0]             i_lit_beat,
     output logic                                 o_lit_rsp_valid,
     output logic    [    DATA_W-1:0]             o_lit_rsp_data,
     output logic                                 o_lit_rsp_ecc_err,
@@ -53,10 +53,10 @@ module tmc_cmf_pbuf
 
   // literal requests
   logic                                       lit_head_valid;
-  logic    [            8:0]                  lit_head_beat;
+  logic    [ BUF_BEAT_W-1:0]                  lit_head_beat;
   logic                                       lit_pop;
   logic                                       lit_fifo_valid;
-  logic    [            8:0]                  lit_fifo_beat;
+  logic    [ BUF_BEAT_W-1:0]                  lit_fifo_beat;
   logic    [            1:0]                  lit_fifo_count;
   logic    [            2:0]                  lit_wait_r;
   logic    [            2:0]                  scan_wait_r;
@@ -127,7 +127,7 @@ module tmc_cmf_pbuf
     end
     if (fill_take && i_fill_beat[0]) begin
       pend_data_r <= {i_fill_data, stage_data_r};
-      pend_line_r <= i_fill_beat[8:1];
+      pend_line_r <= i_fill_beat[BUF_BEAT_W-1:1];
     end
   end
 
@@ -140,7 +140,7 @@ module tmc_cmf_pbuf
 
   // literal request queue
   tmc_fifo #(
-      .WIDTH(9),
+      .WIDTH(BUF_BEAT_W),
       .DEPTH(2)
   ) u_lit_fifo (
       .i_clk      (i_clk),
@@ -157,7 +157,7 @@ module tmc_cmf_pbuf
 
   // the head request is held in flops, so arbitration does not wait on the queue
   assign lit_pop = lit_fifo_valid && (!lit_head_valid || lit_grant);
-  assign lit_req = pb_lines(lit_head_beat[8:1], 1'b1, '0, 1'b0);
+  assign lit_req = pb_lines(lit_head_beat[BUF_BEAT_W-1:1], 1'b1, '0, 1'b0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -386,7 +386,7 @@ module tmc_cmf_pbuf
 
   always_ff @(posedge i_clk) begin
     if (fill_take && !i_fill_beat[0]) begin
-      stage_line_r <= i_fill_beat[8:1];
+      stage_line_r <= i_fill_beat[BUF_BEAT_W-1:1];
     end
   end
 
@@ -403,7 +403,7 @@ module tmc_cmf_pbuf
 
   a_fill_odd_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_take && i_fill_beat[0] && stage_valid_r |-> i_fill_beat[8:1] == stage_line_r)
+    fill_take && i_fill_beat[0] && stage_valid_r |-> i_fill_beat[BUF_BEAT_W-1:1] == stage_line_r)
   else $error("odd fill beat %0d after the even beat of line %0d", i_fill_beat, stage_line_r);
 
   a_fill_waits_one_cycle :

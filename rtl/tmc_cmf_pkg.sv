@@ -14,6 +14,10 @@ package tmc_cmf_pkg;
   localparam int unsigned LINE_CNT_W = 11;
   localparam int unsigned SLOT_LINES = PAGE_4K / LINE_BYTES;
 
+  // 32-byte beats of the buffer and of a page
+  localparam int unsigned BUF_BEAT_W = LINE_IDX_W + 1;
+  localparam int unsigned BEAT_CNT_W = LINE_CNT_W + 1;
+
   // scan groups and the data carried with them
   localparam int unsigned GROUP_POS = 4;
   localparam int unsigned RUN_POS = 8;
