@@ -47,9 +47,9 @@ module tmc_clane
 );
 
   localparam int unsigned SLOTS = 2;
-  localparam int unsigned BUF_BEAT_W = 9;
-  localparam int unsigned BEAT_CNT_W = 10;
-  localparam int unsigned BURST_IDX_W = 7;
+  localparam int unsigned BUF_BEAT_W = tmc_cmf_pkg::BUF_BEAT_W;
+  localparam int unsigned BEAT_CNT_W = tmc_cmf_pkg::BEAT_CNT_W;
+  localparam int unsigned BURST_IDX_W = BEAT_CNT_W - BURST_BEATS_W;
   localparam int unsigned RD_OUT_W = 7;
   localparam int unsigned FILL_CNT_W = $clog2(FILL_DEPTH + 4);
   localparam logic [BUF_BEAT_W-1:0] SLOT_BEATS = BUF_BEAT_W'(PAGE_4K / BEAT_BYTES);
@@ -95,13 +95,29 @@ module tmc_clane
   logic    [ BEAT_CNT_W-1:0] page_beats    [SLOTS];
   logic    [ BUF_BEAT_W-1:0] slot_base     [SLOTS];
 
+  function automatic logic [BURST_IDX_W-1:0] page_burst_count(input page_size_e page);
+    case (page)
+      PG_16K:  return BURST_IDX_W'(PAGE_16K / BURST_BYTES);
+      PG_64K:  return BURST_IDX_W'(PAGE_64K / BURST_BYTES);
+      default: return BURST_IDX_W'(PAGE_4K / BURST_BYTES);
+    endcase
+  endfunction
+
+  function automatic logic [BEAT_CNT_W-1:0] page_beat_count(input page_size_e page);
+    case (page)
+      PG_16K:  return BEAT_CNT_W'(PAGE_16K / BEAT_BYTES);
+      PG_64K:  return BEAT_CNT_W'(PAGE_64K / BEAT_BYTES);
+      default: return BEAT_CNT_W'(PAGE_4K / BEAT_BYTES);
+    endcase
+  endfunction
+
+  // A 4 KB job takes one of two 4 KB slots. A 16 KB or 64 KB job owns the
+  // buffer from its first line and comes only to an empty lane.
   always_comb begin
     for (int slot = 0; slot < SLOTS; slot++) begin
       halt[slot] = kill_r[slot] || over_r[slot] || (class_done_r[slot] && pattern_r[slot]);
-      page_bursts[slot] = big_r[slot] ? BURST_IDX_W'(PAGE_16K / BURST_BYTES) :
-                                        BURST_IDX_W'(PAGE_4K / BURST_BYTES);
-      page_beats[slot] = big_r[slot] ? BEAT_CNT_W'(PAGE_16K / BEAT_BYTES) :
-                                       BEAT_CNT_W'(PAGE_4K / BEAT_BYTES);
+      page_bursts[slot] = page_burst_count(job_r[slot].page);
+      page_beats[slot] = page_beat_count(job_r[slot].page);
       slot_base[slot] = (slot == 1 && !big_r[slot]) ? SLOT_BEATS : '0;
     end
   end
@@ -124,7 +140,7 @@ module tmc_clane
   assign o_job_ready = live_r && !(used_r[0] && used_r[1]) && !(used_r[0] && big_r[0]);
   assign o_idle = (used_r == '0);
   assign job_fire = i_job_valid && o_job_ready;
-  assign job_slot = !(i_job.page != PG_4K) && used_r[0];
+  assign job_slot = (i_job.page == PG_4K) && used_r[0];
 
   // read requests in page order, one job after the other
   logic                     rdq_valid_r;
@@ -370,9 +386,9 @@ module tmc_clane
       .i_page_valid     (page_valid_r),
       .o_page_ready     (cmf_page_ready),
       .i_page_slot      (enc_slot_r),
-      .i_page_16k       (big_r[enc_slot_r]),
+      .i_page           (job_r[enc_slot_r].page),
       .i_page_word_mode (job_r[enc_slot_r].word_mode),
-      .i_fill_beats     (filled_r[enc_slot_r]),
+      .i_fill_beats     (tmc_cmf_pkg::BEAT_CNT_W'(filled_r[enc_slot_r])),
       .i_abort          (cmf_abort),
       .o_seq_valid      (cmf_seq_valid),
       .i_seq_ready      (enc_alive ? cenc_seq_ready : 1'b1),
@@ -799,7 +815,13 @@ module tmc_clane
   // the burst address is formed with an or, which needs a page-aligned source
   a_source_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_fire |-> i_job.src_addr[11:0] == '0 && (!(i_job.page != PG_4K) || i_job.src_addr[13:12] == '0));
+    job_fire |-> (i_job.src_addr[15:0] & page_offset_mask(
+      i_job.page
+  )) == '0);
+
+  a_page_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_fire |-> i_job.page inside {PG_4K, PG_16K, PG_64K});
 
   a_rd_inside_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -819,12 +841,27 @@ module tmc_clane
     beat_fill |-> 32'(fill_count) < FILL_DEPTH);
 
   a_job_into_free_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) job_fire |-> !used_r[job_slot]);
+
+  a_16k_job_on_empty_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_fire |-> !used_r[job_slot] && (!(i_job.page != PG_4K) || used_r == '0));
+    job_fire && i_job.page == PG_16K |-> used_r == '0);
+
+  a_64k_job_on_empty_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_fire && i_job.page == PG_64K |-> used_r == '0);
+
+  a_big_job_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used_r[0] && big_r[0] |-> !used_r[1] && job_r[0].page != PG_4K);
+
+  a_second_slot_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    used_r[1] |-> !big_r[1] && job_r[1].page == PG_4K);
 
   a_job_ids_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    job_fire && !(i_job.page != PG_4K) && used_r[!job_slot] |-> job_r[!job_slot].job != i_job.job);
+    job_fire && i_job.page == PG_4K && used_r[!job_slot] |-> job_r[!job_slot].job != i_job.job);
 
   a_page_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
