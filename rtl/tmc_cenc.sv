@@ -7,7 +7,7 @@ module tmc_cenc
     input logic       i_clk,
     input logic       i_rst_n,
     input logic       i_flush,
-    input logic [8:0] i_base_beat,
+    input logic [10:0] i_base_beat,
 
     // sequences from the match finder
     input  logic     i_seq_valid,
@@ -17,7 +17,7 @@ module tmc_cenc
     // literal reads from the page buffer
     output logic              o_lit_valid,
     input  logic              i_lit_ready,
-    output logic [       8:0] o_lit_beat,
+    output logic [      10:0] o_lit_beat,
     input  logic              i_lit_rsp_valid,
     input  logic [DATA_W-1:0] i_lit_rsp_data,
     input  logic              i_lit_rsp_ecc_err,
@@ -393,7 +393,7 @@ module tmc_cenc
   );
 
   assign o_lit_valid = lit_req_valid_r;
-  assign o_lit_beat  = lit_req_beat_r;
+  assign o_lit_beat  = 11'(lit_req_beat_r);
   assign o_ecc_err   = i_lit_rsp_valid && i_lit_rsp_ecc_err && (lit_drop_r == '0) && !i_flush;
 
   tmc_fifo #(

@@ -6,21 +6,21 @@ module tmc_cmf
     input  logic                  i_rst_n,
     input  logic                  i_fill_valid,
     output logic                  o_fill_ready,
-    input  logic     [       8:0] i_fill_beat,
+    input  logic     [BUF_BEAT_W-1:0] i_fill_beat,
     input  logic     [DATA_W-1:0] i_fill_data,
     input  logic                  i_page_valid,
     output logic                  o_page_ready,
     input  logic                  i_page_slot,
-    input  logic                  i_page_16k,
+    input  page_size_e            i_page,
     input  logic                  i_page_word_mode,
-    input  logic     [       9:0] i_fill_beats,
+    input  logic     [BEAT_CNT_W-1:0] i_fill_beats,
     input  logic                  i_abort,
     output logic                  o_seq_valid,
     input  logic                  i_seq_ready,
     output cmf_seq_t              o_seq,
     input  logic                  i_lit_valid,
     output logic                  o_lit_ready,
-    input  logic     [       8:0] i_lit_beat,
+    input  logic     [BUF_BEAT_W-1:0] i_lit_beat,
     output logic                  o_lit_rsp_valid,
     output logic     [DATA_W-1:0] o_lit_rsp_data,
     output logic                  o_lit_rsp_ecc_err,
@@ -100,7 +100,7 @@ module tmc_cmf
   assign start = i_page_valid && o_page_ready;
   assign flush = i_abort && state_r == ST_RUN;
   assign page_done = o_seq_valid && i_seq_ready && o_seq.last;
-  assign fill_lines = i_fill_beats[9:1];
+  assign fill_lines = i_fill_beats[BEAT_CNT_W-1:1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -142,14 +142,14 @@ module tmc_cmf
       end_max_r <= pos_t'(PAGE_4K - LAST_LITERALS);
     end else if (start) begin
       word_mode_r  <= i_page_word_mode;
-      page_size_r  <= i_page_16k ? SIZE_W'(PAGE_16K) : SIZE_W'(PAGE_4K);
-      page_lines_r <= i_page_16k ? LINE_CNT_W'(PAGE_16K / LINE_BYTES) : LINE_CNT_W'(SLOT_LINES);
-      base_line_r  <= (i_page_16k || !i_page_slot) ? '0 : line_t'(SLOT_LINES);
-      last_hit_r   <= i_page_16k ? pos_t'(PAGE_16K - MFLIMIT) : pos_t'(PAGE_4K - MFLIMIT);
+      page_size_r  <= (i_page != PG_4K) ? SIZE_W'(PAGE_16K) : SIZE_W'(PAGE_4K);
+      page_lines_r <= (i_page != PG_4K) ? LINE_CNT_W'(PAGE_16K / LINE_BYTES) : LINE_CNT_W'(SLOT_LINES);
+      base_line_r  <= ((i_page != PG_4K) || !i_page_slot) ? '0 : line_t'(SLOT_LINES);
+      last_hit_r   <= (i_page != PG_4K) ? pos_t'(PAGE_16K - MFLIMIT) : pos_t'(PAGE_4K - MFLIMIT);
       if (i_page_word_mode) begin
-        end_max_r <= i_page_16k ? pos_t'(PAGE_16K - 8) : pos_t'(PAGE_4K - 8);
+        end_max_r <= (i_page != PG_4K) ? pos_t'(PAGE_16K - 8) : pos_t'(PAGE_4K - 8);
       end else begin
-        end_max_r <= i_page_16k ? pos_t'(PAGE_16K - LAST_LITERALS) :
+        end_max_r <= (i_page != PG_4K) ? pos_t'(PAGE_16K - LAST_LITERALS) :
                                   pos_t'(PAGE_4K - LAST_LITERALS);
       end
     end
@@ -409,7 +409,7 @@ module tmc_cmf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_page_valid && !o_page_ready |=> i_page_valid &&
     $stable(
-      {i_page_slot, i_page_16k, i_page_word_mode}
+      {i_page_slot, i_page, i_page_word_mode}
   ));
 
   a_fill_count_monotone :
