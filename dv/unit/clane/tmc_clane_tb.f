@@ -1,6 +1,7 @@
 -f rtl/macros/macros.f
 +define+CLANE_STANDIN
 rtl/tmc_pkg.sv
+rtl/tmc_cmf_pkg.sv
 dv/model/tmc_model_pkg.sv
 rtl/common/tmc_fifo.sv
 rtl/common/tmc_ram_pkg.sv

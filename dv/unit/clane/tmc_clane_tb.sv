@@ -4,8 +4,8 @@ module tmc_clane_tb;
 
   localparam longint SRC_BASE = 64'h0000_1000_0000;
   localparam longint DST_BASE = 64'h0000_8000_0000;
-  localparam longint JOB_SPAN = 64'h1_0000;
-  localparam int WIN = 20000;
+  localparam longint JOB_SPAN = 64'h2_0000;
+  localparam int WIN = BOUND_64K;
 
   typedef enum int {
     EXP_MODEL,
@@ -14,34 +14,39 @@ module tmc_clane_tb;
     EXP_ECC
   } expect_e;
 
+  // Fixed-size arrays for the imports, large enough for a 64 KB page and its
+  // bound. The imports take open arrays, so any size serves.
+  typedef byte unsigned lane_buffer_t[BOUND_64K];
+
   typedef struct {
-    bit      busy;
-    bit      word;
-    bit      big;
-    int      size;
-    longint  dst;
-    int      limit;
-    expect_e kind;
-    int      status;
-    int      stream_size;
-    int      page_crc;
-    int      stream_crc;
-    longint  pattern;
-    pasid_t  pasid;
-    longint  rd_err_bursts;
-    int      rd_err_beat;
-    int      rd_err_resp;
-    int      aw_beats;
-    int      stop_delay;
-    longint  accepted_at;
-    longint  stopped_at;
-    bit      aw_open_at_stop;
-    bit      err_seen;
-    int      err_status;
-    int      err_detail;
-    int      bytes_written;
-    int      high_written;
-    string   name;
+    bit           busy;
+    bit           word;
+    page_size_e   page;
+    bit           lz4_stream;
+    int           size;
+    longint       dst;
+    int           limit;
+    expect_e      kind;
+    int           status;
+    int           stream_size;
+    int           page_crc;
+    int           stream_crc;
+    longint       pattern;
+    pasid_t       pasid;
+    logic [255:0] rd_err_bursts;
+    int           rd_err_beat;
+    int           rd_err_resp;
+    int           aw_beats;
+    int           stop_delay;
+    longint       accepted_at;
+    longint       stopped_at;
+    bit           aw_open_at_stop;
+    bit           err_seen;
+    int           err_status;
+    int           err_detail;
+    int           bytes_written;
+    int           high_written;
+    string        name;
   } job_t;
 
   logic       i_clk = 1'b0;
@@ -107,10 +112,10 @@ module tmc_clane_tb;
   bit written[NUM_JOBS][WIN];
   string kinds_list[6] = '{"random", "pointers", "ints", "text", "zero", "fill"};
   string rate_kinds[3] = '{"random", "pointers", "text"};
-  model_buffer_t pages[NUM_JOBS];
-  model_buffer_t streams[NUM_JOBS];
-  model_buffer_t written_data[NUM_JOBS];
-  model_buffer_t decoded;
+  lane_buffer_t pages[NUM_JOBS];
+  lane_buffer_t streams[NUM_JOBS];
+  lane_buffer_t written_data[NUM_JOBS];
+  lane_buffer_t decoded;
   int seq_lit[NUM_JOBS][$];
   int seq_match[NUM_JOBS][$];
   int seq_offset[NUM_JOBS][$];
@@ -231,7 +236,7 @@ module tmc_clane_tb;
   endfunction
 
   // read errors on a set of bursts, on every beat or on one beat of each
-  function automatic void read_errors(int id, longint bursts, int beat, axi_resp_e resp);
+  function automatic void read_errors(int id, logic [255:0] bursts, int beat, axi_resp_e resp);
     jobs[id].kind = EXP_RD_ERR;
     jobs[id].rd_err_bursts = bursts;
     jobs[id].rd_err_beat = beat;
@@ -240,7 +245,7 @@ module tmc_clane_tb;
 
   // the lane reads its bursts in page order, so the lowest failing one is the first
   function automatic longint fault_address(int id);
-    for (int burst = 0; burst < 64; burst++) begin
+    for (int burst = 0; burst < 256; burst++) begin
       if (jobs[id].rd_err_bursts[burst]) begin
         return SRC_BASE + longint'(id) * JOB_SPAN + 256 * longint'(burst);
       end
@@ -248,16 +253,50 @@ module tmc_clane_tb;
     return -1;
   endfunction
 
+  // Expectations from the lz4 library and zlib, for a 64 KB page the model
+  // refuses. The stand-in hands the library's sequences to the encoder, so the
+  // output must be the library's stream byte for byte.
+  int lz4_streams = 0;
+
+  function automatic void lz4_expect(int id, int limit);
+    bit same;
+    same = 1'b1;
+    for (int i = 8; i < jobs[id].size; i++) begin
+      if (pages[id][i] != pages[id][i%8]) begin
+        same = 1'b0;
+        break;
+      end
+    end
+    jobs[id].page_crc = tmc_dpi_crc32(pages[id], jobs[id].size);
+    jobs[id].stream_size = tmc_dpi_lz4_compress(pages[id], jobs[id].size, streams[id]);
+    jobs[id].stream_crc = tmc_dpi_crc32(streams[id], jobs[id].stream_size);
+    jobs[id].pattern = '0;
+    if (jobs[id].stream_size <= 0) begin
+      jobs[id].status = -1;
+    end else if (same) begin
+      jobs[id].status = int'(ST_PATTERN);
+      for (int b = 0; b < 8; b++) begin
+        jobs[id].pattern[8*b+:8] = pages[id][b];
+      end
+    end else if (jobs[id].stream_size > limit) begin
+      jobs[id].status = int'(ST_INCOMPRESSIBLE);
+    end else begin
+      jobs[id].status = int'(ST_SUCCESS);
+    end
+  endfunction
+
   // job setup: model expectations come from the reference model
-  function automatic void job_setup(int id, string name, bit word, bit big, int dst_ofs, int limit);
+  function automatic void job_setup(int id, string name, bit word, page_size_e page, int dst_ofs,
+                                    int limit);
     int size;
     int pattern_low;
     int pattern_high;
-    size = big ? PAGE_16K : PAGE_4K;
+    size = int'(page_bytes(page));
     jobs[id].busy = 1'b1;
     jobs[id].name = name;
     jobs[id].word = word;
-    jobs[id].big = big;
+    jobs[id].page = page;
+    jobs[id].lz4_stream = 1'b0;
     jobs[id].size = size;
     jobs[id].dst = DST_BASE + longint'(id) * JOB_SPAN + longint'(dst_ofs);
     jobs[id].kind = EXP_MODEL;
@@ -275,7 +314,7 @@ module tmc_clane_tb;
         pages[id],
         size,
         int'(word),
-        65535,
+        int'(BOUND_64K),
         streams[id],
         jobs[id].stream_size,
         jobs[id].page_crc,
@@ -283,28 +322,39 @@ module tmc_clane_tb;
         pattern_low,
         pattern_high
     );
+`ifdef CLANE_STANDIN
+    if (jobs[id].status < 0 && page == PG_64K) begin
+      jobs[id].lz4_stream = 1'b1;
+      lz4_streams++;
+      lz4_expect(id, int'(BOUND_64K));
+    end
+`endif
     if (jobs[id].status < 0) begin
       fail($sformatf("model refused job %0d", id));
     end
     if (limit < 0) begin
       limit = jobs[id].stream_size + limit + 1;
     end else if (limit == 0) begin
-      limit = big ? int'(BOUND_16K) : int'(BOUND_4K);
+      limit = int'(page_bound(page));
     end
     jobs[id].limit = limit;
-    jobs[id].status = tmc_dpi_compress(
-        pages[id],
-        size,
-        int'(word),
-        limit,
-        streams[id],
-        jobs[id].stream_size,
-        jobs[id].page_crc,
-        jobs[id].stream_crc,
-        pattern_low,
-        pattern_high
-    );
-    jobs[id].pattern = {32'(pattern_high), 32'(pattern_low)};
+    if (jobs[id].lz4_stream) begin
+      lz4_expect(id, limit);
+    end else begin
+      jobs[id].status = tmc_dpi_compress(
+          pages[id],
+          size,
+          int'(word),
+          limit,
+          streams[id],
+          jobs[id].stream_size,
+          jobs[id].page_crc,
+          jobs[id].stream_crc,
+          pattern_low,
+          pattern_high
+      );
+      jobs[id].pattern = {32'(pattern_high), 32'(pattern_low)};
+    end
     if (jobs[id].page_crc != tmc_dpi_crc32(pages[id], size)) begin
       fail($sformatf("model page crc differs from zlib for job %0d", id));
     end
@@ -403,7 +453,7 @@ module tmc_clane_tb;
       if ((!job_valid || job_ready) && submit_queue.size() != 0) begin
         int id;
         id = submit_queue[0];
-        if (!jobs[id].big || (lane_idle && !(job_valid && job_ready))) begin
+        if (jobs[id].page == PG_4K || (lane_idle && !(job_valid && job_ready))) begin
           load_job(id);
         end
       end
@@ -415,7 +465,7 @@ module tmc_clane_tb;
     job_in.job <= job_id_t'(id);
     job_in.pasid <= jobs[id].pasid;
     job_in.word_mode <= jobs[id].word;
-    job_in.page <= jobs[id].big ? PG_16K : PG_4K;
+    job_in.page <= jobs[id].page;
     job_in.src_addr <= addr_t'(SRC_BASE + longint'(id) * JOB_SPAN);
     job_in.dst_addr <= addr_t'(jobs[id].dst);
     job_in.limit <= LEN_W'(jobs[id].limit);
@@ -540,7 +590,7 @@ module tmc_clane_tb;
           fail($sformatf("write of job %0d at %h does not follow its last burst", burst.job, aw.addr
                ));
         end
-        if (int'(aw.beat_idx) != (((burst.addr >> 5) - (jobs[burst.job].dst >> 5)) & 1023) ||
+        if (int'(aw.beat_idx) != (((burst.addr >> 5) - (jobs[burst.job].dst >> 5)) & 4095) ||
             int'(aw.beat_idx) != jobs[burst.job].aw_beats) begin
           fail($sformatf(
                "write of job %0d at %h has beat index %0d, expected %0d",
@@ -825,11 +875,11 @@ module tmc_clane_tb;
     return id;
   endfunction
 
-  task automatic corpus_job(string kind, bit word, bit big, int limit);
+  task automatic corpus_job(string kind, bit word, page_size_e page, int limit);
     int id;
     int size;
     id   = new_id();
-    size = big ? PAGE_16K : PAGE_4K;
+    size = int'(page_bytes(page));
     case (kind)
       "random": page_random(id, size);
       "pointers": page_pointers(id, size);
@@ -838,7 +888,7 @@ module tmc_clane_tb;
       "zero": page_fill(id, size, 0);
       default: page_fill(id, size, {$urandom, $urandom});
     endcase
-    job_setup(id, kind, word, big, $urandom_range(95), limit);
+    job_setup(id, kind, word, page, $urandom_range(95), limit);
     submit(id);
   endtask
 
@@ -861,12 +911,12 @@ module tmc_clane_tb;
 
     // both modes on corpus-like pages, both page sizes
     foreach (kinds_list[k]) begin
-      corpus_job(kinds_list[k], 1'b0, 1'b0, 0);
-      corpus_job(kinds_list[k], 1'b1, 1'b0, 0);
+      corpus_job(kinds_list[k], 1'b0, PG_4K, 0);
+      corpus_job(kinds_list[k], 1'b1, PG_4K, 0);
     end
-    corpus_job("pointers", 1'b0, 1'b1, 0);
-    corpus_job("text", 1'b1, 1'b1, 0);
-    corpus_job("zero", 1'b0, 1'b1, 0);
+    corpus_job("pointers", 1'b0, PG_16K, 0);
+    corpus_job("text", 1'b1, PG_16K, 0);
+    corpus_job("zero", 1'b0, PG_16K, 0);
     run_jobs(400000);
     $display("phase corpus done, %0d jobs checked", checked);
 
@@ -874,7 +924,7 @@ module tmc_clane_tb;
     for (int i = 0; i < 8; i++) begin
       id = new_id();
       void'(tmc_dpi_corpus_page(seed, i, PAGE_4K, pages[id]));
-      job_setup(id, $sformatf("corpus page %0d", i), 1'(i % 2), 1'b0, $urandom_range(31), 0);
+      job_setup(id, $sformatf("corpus page %0d", i), 1'(i % 2), PG_4K, $urandom_range(31), 0);
       submit(id);
     end
     run_jobs(200000);
@@ -893,34 +943,34 @@ module tmc_clane_tb;
     id = new_id();
     page_fill(id, PAGE_4K, 64'h0123_4567_89AB_CDEF);
     pages[id][PAGE_4K-1] = 8'h00;
-    job_setup(id, "last word differs", 1'b0, 1'b0, 7, 0);
+    job_setup(id, "last word differs", 1'b0, PG_4K, 7, 0);
     submit(id);
     id = new_id();
     page_fill(id, PAGE_4K, 64'h0123_4567_89AB_CDEF);
-    job_setup(id, "same-filled", 1'b1, 1'b0, 0, 0);
+    job_setup(id, "same-filled", 1'b1, PG_4K, 0, 0);
     submit(id);
     run_jobs(100000);
 
     // output exactly on the limit, and one byte over it
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "on the limit", 1'b0, 1'b0, 13, -1);
+    job_setup(id, "on the limit", 1'b0, PG_4K, 13, -1);
     submit(id);
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "one over the limit", 1'b0, 1'b0, 29, -2);
+    job_setup(id, "one over the limit", 1'b0, PG_4K, 29, -2);
     submit(id);
     id = new_id();
     page_pointers(id, PAGE_4K);
-    job_setup(id, "on the limit, word mode", 1'b1, 1'b0, 1, -1);
+    job_setup(id, "on the limit, word mode", 1'b1, PG_4K, 1, -1);
     submit(id);
     id = new_id();
     page_fill(id, PAGE_4K, 0);
-    job_setup(id, "zero page over a tiny limit", 1'b0, 1'b0, 3, 3);
+    job_setup(id, "zero page over a tiny limit", 1'b0, PG_4K, 3, 3);
     submit(id);
     id = new_id();
     page_random(id, PAGE_16K);
-    job_setup(id, "16 KB over the limit", 1'b1, 1'b1, 6, 2000);
+    job_setup(id, "16 KB over the limit", 1'b1, PG_16K, 6, 2000);
     submit(id);
     run_jobs(100000);
     $display("phase limits done, %0d jobs checked", checked);
@@ -928,29 +978,29 @@ module tmc_clane_tb;
     // read error on the loading slot while the other slot encodes
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "encodes beside a read error", 1'b0, 1'b0, 5, 0);
+    job_setup(id, "encodes beside a read error", 1'b0, PG_4K, 5, 0);
     submit(id);
     id = new_id();
     page_pointers(id, PAGE_4K);
-    job_setup(id, "read error", 1'b0, 1'b0, 5, 0);
+    job_setup(id, "read error", 1'b0, PG_4K, 5, 0);
     read_errors(id, 64'h200, -1, RESP_SLVERR);
     submit(id);
     id = new_id();
     page_ints(id, PAGE_4K);
-    job_setup(id, "after a read error", 1'b1, 1'b0, 3, 0);
+    job_setup(id, "after a read error", 1'b1, PG_4K, 3, 0);
     submit(id);
     run_jobs(100000);
 
     // stop in mid-page, then a good page on the same lane
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "stopped", 1'b0, 1'b0, 17, 0);
+    job_setup(id, "stopped", 1'b0, PG_4K, 17, 0);
     jobs[id].kind = EXP_STOP;
     jobs[id].stop_delay = 300;
     submit(id);
     id = new_id();
     page_pointers(id, PAGE_4K);
-    job_setup(id, "after a stop", 1'b0, 1'b0, 2, 0);
+    job_setup(id, "after a stop", 1'b0, PG_4K, 2, 0);
     submit(id);
     run_jobs(100000);
 
@@ -958,7 +1008,7 @@ module tmc_clane_tb;
     // uncorrectable literal read
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "literal ecc error", 1'b0, 1'b0, 0, 0);
+    job_setup(id, "literal ecc error", 1'b0, PG_4K, 0, 0);
     jobs[id].kind = EXP_ECC;
     u_dut.u_cmf.lit_ecc_countdown = 6;
     submit(id);
@@ -970,7 +1020,7 @@ module tmc_clane_tb;
     // uncorrectable error in a finder read
     id = new_id();
     page_pointers(id, PAGE_4K);
-    job_setup(id, "finder ecc error", 1'b1, 1'b0, 0, 0);
+    job_setup(id, "finder ecc error", 1'b1, PG_4K, 0, 0);
     jobs[id].kind = EXP_ECC;
     submit(id);
     fork
@@ -988,12 +1038,12 @@ module tmc_clane_tb;
     rd_lat_max = 200;
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "read error while encoding", 1'b0, 1'b0, 21, 0);
+    job_setup(id, "read error while encoding", 1'b0, PG_4K, 21, 0);
     read_errors(id, 64'h8000, -1, RESP_SLVERR);
     submit(id);
     id = new_id();
     page_ints(id, PAGE_4K);
-    job_setup(id, "behind a read error", 1'b0, 1'b0, 22, 0);
+    job_setup(id, "behind a read error", 1'b0, PG_4K, 22, 0);
     submit(id);
     run_jobs(100000);
     rd_lat_min = 10;
@@ -1006,10 +1056,10 @@ module tmc_clane_tb;
       int younger;
       older = new_id();
       page_text(older, PAGE_4K);
-      job_setup(older, "fault, older of two", 1'b0, 1'b0, 3 + pair, 0);
+      job_setup(older, "fault, older of two", 1'b0, PG_4K, 3 + pair, 0);
       younger = new_id();
       page_pointers(younger, PAGE_4K);
-      job_setup(younger, "fault, younger of two", 1'b1, 1'b0, 17 + 5 * pair, 0);
+      job_setup(younger, "fault, younger of two", 1'b1, PG_4K, 17 + 5 * pair, 0);
       jobs[older].pasid   = '{valid: 1'b1, priv: 1'b0, pasid: PASID_W'(20'h1_2345 + pair)};
       jobs[younger].pasid = '{valid: 1'b1, priv: 1'b1, pasid: PASID_W'(20'hA_BCDE + pair)};
       case (pair)
@@ -1039,12 +1089,12 @@ module tmc_clane_tb;
     // one beat of the last burst of a 16 KB page, and an untagged job after it
     id = new_id();
     page_ints(id, PAGE_16K);
-    job_setup(id, "fault on the last beat of 16 KB", 1'b1, 1'b1, 9, 0);
+    job_setup(id, "fault on the last beat of 16 KB", 1'b1, PG_16K, 9, 0);
     read_errors(id, 64'h8000_0000_0000_0000, 7, RESP_DECERR);
     submit(id);
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "untagged after a fault", 1'b0, 1'b0, 14, 0);
+    job_setup(id, "untagged after a fault", 1'b0, PG_4K, 14, 0);
     jobs[id].pasid = '0;
     submit(id);
     run_jobs(100000);
@@ -1058,7 +1108,8 @@ module tmc_clane_tb;
         1: page_pointers(id, PAGE_4K);
         default: page_ints(id, PAGE_4K);
       endcase
-      job_setup(id, "stopped at random", 1'(i % 2), i == 6, $urandom_range(63), 0);
+      job_setup(id, "stopped at random", 1'(i % 2), (i == 6) ? PG_16K : PG_4K, $urandom_range(63),
+                0);
       jobs[id].kind = EXP_STOP;
       jobs[id].stop_delay = $urandom_range(20, (i == 6) ? 3000 : 900);
       submit(id);
@@ -1073,7 +1124,7 @@ module tmc_clane_tb;
     for (int i = 0; i < 2; i++) begin
       id = new_id();
       page_random(id, PAGE_4K);
-      job_setup(id, "incompressible, slow memory", 1'(i), 1'b0, 11, 600);
+      job_setup(id, "incompressible, slow memory", 1'(i), PG_4K, 11, 600);
       submit(id);
     end
     run_jobs(200000);
@@ -1084,11 +1135,11 @@ module tmc_clane_tb;
     // reset in mid-traffic, then a job offered in the first cycle after it
     id = new_id();
     page_text(id, PAGE_4K);
-    job_setup(id, "cut by reset", 1'b0, 1'b0, 9, 0);
+    job_setup(id, "cut by reset", 1'b0, PG_4K, 9, 0);
     submit(id);
     id = new_id();
     page_pointers(id, PAGE_4K);
-    job_setup(id, "cut by reset", 1'b1, 1'b0, 9, 0);
+    job_setup(id, "cut by reset", 1'b1, PG_4K, 9, 0);
     submit(id);
     repeat (150) @(posedge i_clk);
     i_rst_n <= 1'b0;
@@ -1099,7 +1150,7 @@ module tmc_clane_tb;
     submit_queue.delete();
     id = new_id();
     page_ints(id, PAGE_4K);
-    job_setup(id, "first after reset", 1'b0, 1'b0, 30, 0);
+    job_setup(id, "first after reset", 1'b0, PG_4K, 30, 0);
     submit(id);
     present_at_release = 1'b1;
     @(posedge i_clk);
@@ -1112,12 +1163,16 @@ module tmc_clane_tb;
     run_jobs(100000);
     $display("phase reset done, %0d jobs checked", checked);
 
+    if ($test$plusargs("page64k")) begin
+      run_64k_phase(seed);
+    end
+
     // encoder rate with a fast finder, fixed 80-cycle memory and no backpressure
     measure_rate();
 
     // random mix of pages, modes, destinations and limits
     for (int i = 0; i < 12; i++) begin
-      corpus_job(kinds_list[$urandom_range(5)], 1'($urandom), 1'b0, ($urandom_range(3
+      corpus_job(kinds_list[$urandom_range(5)], 1'($urandom), PG_4K, ($urandom_range(3
                  ) == 0) ? 1500 : 0);
     end
     run_jobs(400000);
@@ -1244,7 +1299,7 @@ module tmc_clane_tb;
           1: page_pointers(id, PAGE_4K);
           default: page_text(id, PAGE_4K);
         endcase
-        job_setup(id, rate_kinds[k], 1'(k == 1), 1'b0, 0, 0);
+        job_setup(id, rate_kinds[k], 1'(k == 1), PG_4K, 0, 0);
         submit(id);
       end
       run_jobs(100000);
@@ -1270,11 +1325,131 @@ module tmc_clane_tb;
 `endif
   endtask
 
+  // output held while the page may still be a pattern
+  int hold_peak = 0;
+
+  always @(posedge i_clk) begin
+    if (i_rst_n && u_dut.pack_active_r && !u_dut.u_pack.i_release &&
+        int'(u_dut.u_pack.queue_count) > hold_peak) begin
+      hold_peak = int'(u_dut.u_pack.queue_count);
+    end
+  end
+
+  // 64 KB jobs of both modes between 4 KB and 16 KB jobs on the same lane
+  task automatic run_64k_phase(int seed);
+    int id;
+    int first;
+    lane_buffer_t part;
+
+    foreach (kinds_list[k]) begin
+      corpus_job(kinds_list[k], 1'(k % 2), PG_64K, 0);
+      corpus_job(kinds_list[(k+1)%6], 1'(k / 3), (k % 2 == 0) ? PG_4K : PG_16K, 0);
+      corpus_job(kinds_list[(k+2)%6], 1'(k % 3 == 0), PG_4K, 0);
+    end
+    corpus_job("pointers", 1'b1, PG_64K, 0);
+    corpus_job("text", 1'b0, PG_64K, 0);
+    run_jobs(3000000);
+    $display("phase 64 KB mix done, %0d jobs checked", checked);
+
+    // 16 consecutive 4 KB pages of the team corpus make one 64 KB page
+    for (int i = 0; i < 2; i++) begin
+      id = new_id();
+      for (int j = 0; j < 16; j++) begin
+        void'(tmc_dpi_corpus_page(seed, 16 * i + j, PAGE_4K, part));
+        for (int b = 0; b < PAGE_4K; b++) begin
+          pages[id][PAGE_4K*j+b] = part[b];
+        end
+      end
+      job_setup(id, $sformatf("64 KB corpus page %0d", i), 1'(i), PG_64K, $urandom_range(31), 0);
+      submit(id);
+    end
+    run_jobs(2000000);
+    $display("phase 64 KB corpus done, %0d jobs checked", checked);
+
+    // pattern pages, a long match to the last word, and limits
+    id = new_id();
+    page_fill(id, PAGE_64K, 64'hFEDC_BA98_7654_3210);
+    job_setup(id, "64 KB same-filled", 1'b0, PG_64K, 19, 0);
+    submit(id);
+    id = new_id();
+    page_fill(id, PAGE_64K, 64'h0123_4567_89AB_CDEF);
+    pages[id][PAGE_64K-1] = 8'h00;
+    job_setup(id, "64 KB last word differs", 1'b1, PG_64K, 27, 0);
+    submit(id);
+    id = new_id();
+    page_fill(id, PAGE_64K, 0);
+    job_setup(id, "64 KB zero", 1'b1, PG_64K, 0, 0);
+    submit(id);
+    id = new_id();
+    page_random(id, PAGE_64K);
+    job_setup(id, "64 KB random", 1'b0, PG_64K, 31, 0);
+    submit(id);
+    id = new_id();
+    page_text(id, PAGE_64K);
+    job_setup(id, "64 KB on the limit", 1'b0, PG_64K, 5, -1);
+    submit(id);
+    id = new_id();
+    page_pointers(id, PAGE_64K);
+    job_setup(id, "64 KB one over the limit", 1'b1, PG_64K, 9, -2);
+    submit(id);
+    id = new_id();
+    page_random(id, PAGE_64K);
+    job_setup(id, "64 KB over a 40,000 limit", 1'b1, PG_64K, 2, 40000);
+    submit(id);
+    run_jobs(3000000);
+    $display("phase 64 KB edges done, %0d jobs checked", checked);
+
+    // read faults on the first, a middle and the last burst of a 64 KB page
+    first = rd_faults_seen;
+    id = new_id();
+    page_text(id, PAGE_64K);
+    job_setup(id, "64 KB fault on the last beat", 1'b0, PG_64K, 3, 0);
+    read_errors(id, 256'(1) << 255, 7, RESP_SLVERR);
+    submit(id);
+    id = new_id();
+    page_ints(id, PAGE_4K);
+    job_setup(id, "4 KB after a 64 KB fault", 1'b1, PG_4K, 8, 0);
+    submit(id);
+    id = new_id();
+    page_pointers(id, PAGE_64K);
+    job_setup(id, "64 KB fault mid-page", 1'b1, PG_64K, 12, 0);
+    read_errors(id, (256'(1) << 200) | (256'(1) << 131), -1, RESP_DECERR);
+    submit(id);
+    id = new_id();
+    page_ints(id, PAGE_64K);
+    job_setup(id, "64 KB fault on the first burst", 1'b0, PG_64K, 1, 0);
+    read_errors(id, 256'(1), 0, RESP_SLVERR);
+    submit(id);
+    run_jobs(2000000);
+    if (rd_faults_seen - first != 3) begin
+      fail($sformatf("%0d read faults of 64 KB jobs, expected 3", rd_faults_seen - first));
+    end
+
+    // stops in mid-page, each followed by a good job
+    for (int i = 0; i < 4; i++) begin
+      id = new_id();
+      page_text(id, PAGE_64K);
+      job_setup(id, "64 KB stopped", 1'(i % 2), PG_64K, $urandom_range(63), 0);
+      jobs[id].kind = EXP_STOP;
+      jobs[id].stop_delay = $urandom_range(200, 12000);
+      submit(id);
+      id = new_id();
+      page_pointers(id, PAGE_4K);
+      job_setup(id, "4 KB after a 64 KB stop", 1'(i / 2), PG_4K, $urandom_range(63), 0);
+      submit(id);
+    end
+    run_jobs(2000000);
+    $display("phase 64 KB faults and stops done, %0d jobs checked, %0d from the lz4 library",
+             checked, lz4_streams);
+    $display("FIGURE clane held output: at most %0d beats before the classifier decided",
+             hold_peak);
+  endtask
+
   task automatic edge_job(int lit_len, int match_len);
     int id;
     id = new_id();
     page_edges(id, PAGE_4K, lit_len, match_len);
-    job_setup(id, $sformatf("edges %0d/%0d", lit_len, match_len), 1'b0, 1'b0, $urandom_range(31),
+    job_setup(id, $sformatf("edges %0d/%0d", lit_len, match_len), 1'b0, PG_4K, $urandom_range(31),
               0);
     submit(id);
   endtask

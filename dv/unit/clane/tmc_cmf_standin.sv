@@ -1,31 +1,31 @@
 module tmc_cmf
   import tmc_pkg::*;
 (
-    input  logic                  i_clk,
-    input  logic                  i_rst_n,
-    input  logic                  i_fill_valid,
-    output logic                  o_fill_ready,
-    input  logic     [       8:0] i_fill_beat,
-    input  logic     [DATA_W-1:0] i_fill_data,
-    input  logic                  i_page_valid,
-    output logic                  o_page_ready,
-    input  logic                  i_page_slot,
-    input  logic                  i_page_16k,
-    input  logic                  i_page_word_mode,
-    input  logic     [       9:0] i_fill_beats,
-    input  logic                  i_abort,
-    output logic                  o_seq_valid,
-    input  logic                  i_seq_ready,
-    output cmf_seq_t              o_seq,
-    input  logic                  i_lit_valid,
-    output logic                  o_lit_ready,
-    input  logic     [       8:0] i_lit_beat,
-    output logic                  o_lit_rsp_valid,
-    output logic     [DATA_W-1:0] o_lit_rsp_data,
-    output logic                  o_lit_rsp_ecc_err,
-    output logic                  o_ecc_corr,
-    output logic                  o_ecc_err,
-    output logic                  o_parity_err
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_fill_valid,
+    output logic                                     o_fill_ready,
+    input  logic       [tmc_cmf_pkg::BUF_BEAT_W-1:0] i_fill_beat,
+    input  logic       [                 DATA_W-1:0] i_fill_data,
+    input  logic                                     i_page_valid,
+    output logic                                     o_page_ready,
+    input  logic                                     i_page_slot,
+    input  page_size_e                               i_page,
+    input  logic                                     i_page_word_mode,
+    input  logic       [tmc_cmf_pkg::BEAT_CNT_W-1:0] i_fill_beats,
+    input  logic                                     i_abort,
+    output logic                                     o_seq_valid,
+    input  logic                                     i_seq_ready,
+    output cmf_seq_t                                 o_seq,
+    input  logic                                     i_lit_valid,
+    output logic                                     o_lit_ready,
+    input  logic       [tmc_cmf_pkg::BUF_BEAT_W-1:0] i_lit_beat,
+    output logic                                     o_lit_rsp_valid,
+    output logic       [                 DATA_W-1:0] o_lit_rsp_data,
+    output logic                                     o_lit_rsp_ecc_err,
+    output logic                                     o_ecc_corr,
+    output logic                                     o_ecc_err,
+    output logic                                     o_parity_err
 );
 
   // knobs driven by the testbench
@@ -36,7 +36,7 @@ module tmc_cmf
   bit ecc_err_request = 1'b0;
   bit wait_full = 1'b0;
 
-  logic [DATA_W-1:0] buffer[512];
+  logic [DATA_W-1:0] buffer[PAGE_MAX / BEAT_BYTES];
   bit busy;
   int abort_wait;
   int job;
@@ -103,9 +103,9 @@ module tmc_cmf
         seq_count = tmc_clane_tb.seq_lit[job].size();
         seq_index = 0;
         page_pos = 0;
-        page_size = i_page_16k ? PAGE_16K : PAGE_4K;
+        page_size = int'(page_bytes(i_page));
         page_word = i_page_word_mode;
-        page_big = i_page_16k;
+        page_big = i_page != PG_4K;
         page_slot = int'(i_page_slot);
       end else if (busy) begin
         // sequences, each once the page is filled a little past its end
