@@ -169,7 +169,8 @@ from the job slots that the writer holds, each slot naming the queue it was
 handed over with.
 
 The fill harness keeps the lane's shipped sizes: two 4 KB page slots or one
-16 KB page, the 24-beat fill queue over its RAM macro model, the two-entry
+16 KB or 64 KB page in the 64 KB buffer with its 11-bit beat indices, the
+24-beat fill queue over its RAM macro model, the two-entry
 output stage and the page buffer's staging and write registers. The parts of
 the lane that only read the buffer or consume its output are replaced by free
 values (``cutpoint``): the scan, hash table, measurement, selector and
@@ -365,9 +366,14 @@ followed by its odd partner. Without these lemmas, ``abc pdr`` had not
 converged after 14 minutes. The lemma ``l_offered`` shows that the beat held
 by the lane's ``fill_offered_r`` is always an odd beat. The buffer takes every
 even beat in the cycle it is offered, so the hold of an offered even beat
-after its job halts never acts. The cover task reaches a line of the second
+after its job halts never acts. The lemma ``l_big_page`` ties the lane's
+whole-buffer flag to the page size of slot 0 and keeps slot 1 to 4 KB jobs.
+The cover task reaches a 64 KB job taken by the lane, a line of the second
 slot, an odd beat pushed after its job stopped, a dropped even beat, an odd
-beat held back after its job halted, and reset with an even beat staged.
+beat held back after its job halted, and reset with an even beat staged. The
+proof takes 64 KB jobs like any other, but its depth of three and the cover's
+24 steps never see more than the first lines of a page, so the fill of the
+lines above 16 KB is checked in simulation only.
 
 Run times on the shared eight-core machine, one target at a time, from
 when the tasks of one ``.sby`` file ran side by side in one ``sby`` call. A
@@ -394,7 +400,10 @@ Target                      Time
 ``formal-cpl_once``         113 s for its four tasks with ``make -j2``,
                             before the ``pasid`` task was added
 ``formal-fill``             45 s for both tasks, and up to 125 s while
-                            other jobs ran
+                            other jobs ran, before the 64 KB page. With
+                            it, 172 s for ``prove`` and 143 s for ``cover``
+                            (47 s and 40 s of process time), each run alone
+                            with the machine's load average near 30
 ==========================  ==============================================
 
 Before these three targets were added, the full ``make formal`` took four
@@ -441,9 +450,12 @@ Harness               Assumption
                       queue is restarted only with no record of it held or
                       offered. Bursts are answered in order, after their
                       address and last beat.
-``tmc_fill_fv``       A 16 KB job is offered only while ``o_idle`` is high, and a
+``tmc_fill_fv``       A 16 KB or 64 KB job is offered only while ``o_idle`` is
+                      high, a job's page size is one of the three, and a
                       job's ID differs from the IDs of the jobs the lane holds.
-                      Both rules are proved on the dispatcher by
+                      The page size is one of the three because the
+                      dispatcher takes it from ``desc_page``. The other two
+                      rules are proved on the dispatcher by
                       ``formal-disp``. The read engine returns the beats of the
                       lane's accepted bursts in request order, every beat of
                       each burst, with the job of its request.
@@ -498,14 +510,14 @@ offers records of two queues with random write responses, error responses
 and restarts.
 
 The fill testbench runs the whole lane, with nothing replaced, for 60,000
-cycles. It offers 4 KB and 16 KB jobs in byte and word mode, with pages of
-random words, zeros or a few small values and output limits from 16 bytes to
-16 KB, so that jobs also halt as patterns or over the limit. Reads are
+cycles. It offers 4 KB, 16 KB and 64 KB jobs in byte and word mode, with
+pages of random words, zeros or a few small values and output limits from 16
+bytes to 16 KB, so that jobs also halt as patterns or over the limit. Reads are
 answered with random gaps and rare SLVERR and DECERR responses, random jobs
 are stopped, write beats are pulled only for accepted bursts, and reset is
 pulsed. The run fails unless lines were written, beats were dropped, and jobs
-were stopped and ended with read errors. With seed 1 it drops 92 beats, stops
-20 jobs, ends 4 with read errors and resets the lane 4 times.
+were stopped and ended with read errors. With seed 1 it drops 130 beats,
+stops 17 jobs, ends 12 with read errors and resets the lane 4 times.
 
 The first seven testbenches also pass in Verilator 5.052 (``--binary --assert``).
 The fill testbench also passes in Verilator 5.052 with random reset values

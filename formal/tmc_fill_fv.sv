@@ -131,14 +131,14 @@ module tmc_fill_fv
   logic        fill_valid;
   logic        fill_ready;
   logic        fill_take;
-  logic  [8:0] fill_beat;
+  logic  [BUF_BEAT_W-1:0] fill_beat;
   logic        stage_valid;
   logic        pend_valid;
   logic        fill_wait;
   logic        fill_grant;
   line_t       stage_line_r;
   logic        fill_stall_r;
-  logic  [8:0] fill_beat_r;
+  logic  [BUF_BEAT_W-1:0] fill_beat_r;
 
   assign fill_valid  = u_lane.u_cmf.u_pbuf.i_fill_valid;
   assign fill_ready  = u_lane.u_cmf.u_pbuf.o_fill_ready;
@@ -151,7 +151,7 @@ module tmc_fill_fv
 
   always_ff @(posedge i_clk) begin
     if (fill_take && !fill_beat[0]) begin
-      stage_line_r <= fill_beat[8:1];
+      stage_line_r <= fill_beat[BUF_BEAT_W-1:1];
     end
     fill_stall_r <= i_rst_n && fill_valid && !fill_ready;
     fill_beat_r  <= fill_beat;
@@ -185,14 +185,17 @@ module tmc_fill_fv
     init_r <= 1'b0;
   end
 
-  // A 16 KB job is offered only to an idle lane, and the two jobs held by
-  // the lane have different IDs.
+  // A 16 KB or 64 KB job is offered only to an idle lane, the page size is
+  // one of the three, and the two jobs held by the lane have different IDs.
   always_comb begin
     if (init_r) begin
       assume (!i_rst_n);
     end
     if (i_job_valid && job_ready && (i_job.page != PG_4K)) begin
       assume (idle);
+    end
+    if (i_job_valid) begin
+      assume (i_job.page == PG_4K || i_job.page == PG_16K || i_job.page == PG_64K);
     end
     for (int slot = 0; slot < 2; slot++) begin
       if (i_job_valid && job_ready && u_lane.used_r[slot]) begin
@@ -203,17 +206,18 @@ module tmc_fill_fv
 
   // induction lemmas
   localparam int unsigned ADDR_BITS = $clog2(FILL_DEPTH);
-  localparam int unsigned MACRO_TOP = 35;
-  localparam int unsigned FILL_TOP = DATA_W + 9;
+  localparam int unsigned ENTRY_W = 1 + BUF_BEAT_W;
+  localparam int unsigned FILL_TOP = DATA_W + BUF_BEAT_W;
+  localparam int unsigned MACRO_TOP = FILL_TOP - 5 * 46;
   localparam logic [BURST_BEATS_W-1:0] LAST_BEAT = BURST_BEATS_W'(MAX_BURST_BEATS - 1);
 
   typedef struct packed {
-    logic       slot;
-    logic [8:0] beat;
+    logic                  slot;
+    logic [BUF_BEAT_W-1:0] beat;
   } entry_t;
 
   function automatic logic follows(input entry_t odd, input entry_t even);
-    return odd.slot == even.slot && odd.beat == even.beat + 9'd1;
+    return odd.slot == even.slot && odd.beat == even.beat + 1'b1;
   endfunction
 
   // last beat handed over, pushed and popped
@@ -254,7 +258,7 @@ module tmc_fill_fv
   logic [BURSTS-1:0] burst_live;
   logic              head_slot;
   int                owed       [2];
-  logic [       9:0] got        [2];
+  logic [BEAT_CNT_W-1:0] got   [2];
 
   assign head_slot = burst_slot_r[burst_rd_r];
 
@@ -278,7 +282,7 @@ module tmc_fill_fv
       if (bursts_r != '0 && head_slot == 1'(slot)) begin
         owed[slot] -= int'(beat_idx_r);
       end
-      got[slot] = u_lane.rx_r[slot] + 10'(u_lane.beat_valid_r && u_lane.beat_slot_r == 1'(slot));
+      got[slot] = u_lane.rx_r[slot] + BEAT_CNT_W'(u_lane.beat_valid_r && u_lane.beat_slot_r == 1'(slot));
     end
   end
 
@@ -307,19 +311,19 @@ module tmc_fill_fv
   assign skid_rd = u_lane.u_fill_queue.u_skid.rd_ptr_r;
   assign skid_wr = u_lane.u_fill_queue.u_skid.wr_ptr_r;
   assign ram_out =
-      u_lane.u_fill_queue.u_ram.g_macro.g_row[0].g_column[5].g_rf32x46.u_macro.rdata_out[MACRO_TOP-:10];
+      u_lane.u_fill_queue.u_ram.g_macro.g_row[0].g_column[5].g_rf32x46.u_macro.rdata_out[MACRO_TOP-:ENTRY_W];
   assign down_count = skid_count + 2'(queue_inflight);
   assign ram_head = ram_word[rd_addr];
 
   always_comb begin
     for (int a = 0; a < FILL_DEPTH; a++) begin
       ram_word[a] =
-          u_lane.u_fill_queue.u_ram.g_macro.g_row[0].g_column[5].g_rf32x46.u_macro.mem_r[a][MACRO_TOP-:10];
+          u_lane.u_fill_queue.u_ram.g_macro.g_row[0].g_column[5].g_rf32x46.u_macro.mem_r[a][MACRO_TOP-:ENTRY_W];
       ram_live[a] = ((a >= 32'(rd_addr)) ? a - 32'(rd_addr) : a + FILL_DEPTH - 32'(rd_addr)) <
                     32'(ram_count);
     end
     for (int j = 0; j < 2; j++) begin
-      skid_word[j] = u_lane.u_fill_queue.u_skid.slots_r[1'(skid_rd+1'(j))][FILL_TOP-:10];
+      skid_word[j] = u_lane.u_fill_queue.u_skid.slots_r[1'(skid_rd+1'(j))][FILL_TOP-:ENTRY_W];
     end
     down_word[0] = (skid_count != '0) ? skid_word[0] : ram_out;
     down_word[1] = (skid_count == 2'd2) ? skid_word[1] : ram_out;
@@ -359,6 +363,9 @@ module tmc_fill_fv
           u_lane.rdq_r.beats_m1 == LAST_BEAT));
       l_jobs : assert (u_lane.used_r != 2'b11 || u_lane.job_r[0].job != u_lane.job_r[1].job);
       l_big : assert (!u_lane.big_r[1] && !(u_lane.big_r[0] && u_lane.used_r == 2'b11));
+      l_big_page :
+      assert ((!u_lane.used_r[0] || u_lane.big_r[0] == (u_lane.job_r[0].page != PG_4K)) &&
+          (!u_lane.used_r[1] || u_lane.job_r[1].page == PG_4K));
       l_burst_ptr :
       assert (burst_wr_r == BURST_PTR_W'(burst_rd_r + BURST_PTR_W'(bursts_r)) &&
           32'(bursts_r) <= BURSTS_IN_FLIGHT);
@@ -388,8 +395,8 @@ module tmc_fill_fv
       assert (push_open_r == (u_lane.even_pushed_r && (u_lane.rx_r[0][0] || u_lane.rx_r[1][0])));
       l_push_last :
       assert (!push_open_r || (u_lane.rx_r[0][0] ?
-          push_last_r == {1'b0, u_lane.slot_base[0] + 9'(u_lane.rx_r[0]) - 9'd1} :
-          push_last_r == {1'b1, u_lane.slot_base[1] + 9'(u_lane.rx_r[1]) - 9'd1}));
+          push_last_r == {1'b0, u_lane.slot_base[0] + BUF_BEAT_W'(u_lane.rx_r[0]) - 1'b1} :
+          push_last_r == {1'b1, u_lane.slot_base[1] + BUF_BEAT_W'(u_lane.rx_r[1]) - 1'b1}));
       l_push_even : assert (!push_open_r || !push_last_r.beat[0]);
       l_wr_parity : assert (wr_addr[0] == push_open_r);
 
@@ -409,7 +416,7 @@ module tmc_fill_fv
 
       // output stage and page buffer
       l_stage : assert (stage_valid == (pop_open_r && u_lane.even_written_r));
-      l_stage_line : assert (!stage_valid || stage_line_r == pop_last_r.beat[8:1]);
+      l_stage_line : assert (!stage_valid || stage_line_r == pop_last_r.beat[BUF_BEAT_W-1:1]);
       l_wait : assert (!fill_wait || pend_valid);
       l_offered : assert (!u_lane.fill_offered_r || (u_lane.fill_out_valid && queue_head.beat[0]));
     end
@@ -480,7 +487,7 @@ module tmc_fill_fv
 
   a_fill_odd_same_line :
   assert property (@(posedge i_clk)
-    !i_rst_n || !(fill_take && fill_beat[0] && stage_valid) || fill_beat[8:1] == stage_line_r);
+    !i_rst_n || !(fill_take && fill_beat[0] && stage_valid) || fill_beat[BUF_BEAT_W-1:1] == stage_line_r);
 
   a_fill_waits_one_cycle :
   assert property (@(posedge i_clk) !i_rst_n || !(pend_valid && fill_wait) || fill_grant);
@@ -507,7 +514,10 @@ module tmc_fill_fv
 
   // fill corner cases
   c_line_second_slot :
-  cover property (@(posedge i_clk) i_rst_n && fill_take && fill_beat[0] && fill_beat[8:7] == 2'b01);
+  cover property (@(posedge i_clk) i_rst_n && fill_take && fill_beat[0] && fill_beat[BUF_BEAT_W-1:7] == 1);
+
+  c_64k_job :
+  cover property (@(posedge i_clk) i_rst_n && i_job_valid && job_ready && i_job.page == PG_64K);
 
   c_odd_after_stop :
   cover property (@(posedge i_clk)
@@ -533,7 +543,7 @@ module tmc_fill_fv
 
   a_fill_odd_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fill_take && fill_beat[0] && stage_valid |-> fill_beat[8:1] == stage_line_r);
+    fill_take && fill_beat[0] && stage_valid |-> fill_beat[BUF_BEAT_W-1:1] == stage_line_r);
 
   a_fill_waits_one_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_valid && fill_wait |-> fill_grant);

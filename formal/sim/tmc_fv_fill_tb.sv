@@ -81,9 +81,12 @@ module tmc_fv_fill_tb;
         job           <= '0;
         job.job       <= id;
         job.word_mode <= 1'($urandom_range(1));
-        job.page_16k  <= u_fv.idle && $urandom_range(7) == 0;
-        job.src_addr  <= addr_t'({$urandom_range(255), 14'h0});
-        job.dst_addr  <= addr_t'({$urandom_range(255), 14'h0}) + addr_t'($urandom_range(4095));
+        job.page      <= PG_4K;
+        if (u_fv.idle && $urandom_range(7) == 0) begin
+          job.page <= $urandom_range(1) ? PG_64K : PG_16K;
+        end
+        job.src_addr <= addr_t'({$urandom_range(255), 16'h0});
+        job.dst_addr <= addr_t'({$urandom_range(255), 16'h0}) + addr_t'($urandom_range(4095));
         limit_pick = $urandom_range(3);
         if (limit_pick == 0) begin
           job.limit <= LEN_W'($urandom_range(1024, 16));
