@@ -608,7 +608,10 @@ module tmc_cmf_tb;
   // flipper each, because a task cannot pick a generate block by a variable.
   localparam int unsigned MACRO_W = 64;
   localparam int unsigned MACRO_D = 64;
-  localparam int unsigned PBUF_COLUMNS = (tmc_cmf_pkg::LINE_CODE_W + MACRO_W - 1) / MACRO_W;
+  localparam int unsigned PBUF_WIDE_W = 256;
+  localparam int unsigned PBUF_MACRO_D = 256;
+  localparam int unsigned PBUF_WIDE_COLUMNS = tmc_cmf_pkg::LINE_CODE_W / PBUF_WIDE_W;
+  localparam int unsigned PBUF_ROWS = tmc_cmf_pkg::PBUF_ROWS / PBUF_MACRO_D;
   localparam int unsigned HASH_ROWS = (1 << HASH_IDX_W) / MACRO_D;
   localparam int unsigned HASH_PARITY_BIT = 32 + POS_W;
 
@@ -620,11 +623,24 @@ module tmc_cmf_tb;
   int   hash_flip_index;
   event hash_flip_now;
 
+  // A buffer bank is two 256-bit columns and one 64-bit column of 256 rows.
   for (genvar bank = 0; bank < tmc_cmf_pkg::PBUF_BANKS; bank++) begin : g_pbuf_flip_bank
-    for (genvar column = 0; column < PBUF_COLUMNS; column++) begin : g_pbuf_flip_column
-      always @(pbuf_flip_now) begin
-        if (pbuf_flip_bank == bank && pbuf_flip_bit / MACRO_W == column) begin
-          u_dut.u_pbuf.g_bank[bank].u_ram.g_macro.g_row[0].g_column[column].u_macro.mem_r[pbuf_flip_row][pbuf_flip_bit%MACRO_W] ^= 1'b1;
+    for (genvar row = 0; row < PBUF_ROWS; row++) begin : g_pbuf_flip_row
+      for (genvar column = 0; column <= PBUF_WIDE_COLUMNS; column++) begin : g_pbuf_flip_column
+        if (column < PBUF_WIDE_COLUMNS) begin : g_wide
+          always @(pbuf_flip_now) begin
+            if (pbuf_flip_bank == bank && pbuf_flip_row / PBUF_MACRO_D == row &&
+                pbuf_flip_bit / PBUF_WIDE_W == column) begin
+              u_dut.u_pbuf.g_bank[bank].u_ram.g_macro.g_row[row].g_column[column].g_256x256.u_macro.mem_r[pbuf_flip_row%PBUF_MACRO_D][pbuf_flip_bit%PBUF_WIDE_W] ^= 1'b1;
+            end
+          end
+        end else begin : g_narrow
+          always @(pbuf_flip_now) begin
+            if (pbuf_flip_bank == bank && pbuf_flip_row / PBUF_MACRO_D == row &&
+                pbuf_flip_bit >= PBUF_WIDE_COLUMNS * PBUF_WIDE_W) begin
+              u_dut.u_pbuf.g_bank[bank].u_ram.g_macro.g_row[row].g_column[column].g_256x64.u_macro.mem_r[pbuf_flip_row%PBUF_MACRO_D][pbuf_flip_bit-PBUF_WIDE_COLUMNS*PBUF_WIDE_W] ^= 1'b1;
+            end
+          end
         end
       end
     end
