@@ -44,23 +44,22 @@ module tmc_cmf_pbuf
   logic                                       stage_valid_r;
   logic    [     DATA_W-1:0]                  stage_data_r;
   logic                                       pend_valid_r;
-  line_t                                      pend_line_r;
   logic    [     LINE_W-1:0]                  pend_data_r;
   logic    [LINE_CODE_W-1:0]                  pend_code;
   logic                                       fill_take;
   logic                                       fill_wait_r;
-  pb_req_t                                    fill_req;
+  pb_req_t                                    fill_req_r;
 
   // literal requests
   logic                                       lit_head_valid;
-  logic    [ BUF_BEAT_W-1:0]                  lit_head_beat;
+  logic    [            1:0]                  lit_head_sel;
   logic                                       lit_pop;
   logic                                       lit_fifo_valid;
   logic    [ BUF_BEAT_W-1:0]                  lit_fifo_beat;
   logic    [            1:0]                  lit_fifo_count;
   logic    [            2:0]                  lit_wait_r;
   logic    [            2:0]                  scan_wait_r;
-  pb_req_t                                    lit_req;
+  pb_req_t                                    lit_req_r;
 
   // arbitration
   logic                                       fill_grant;
@@ -99,7 +98,6 @@ module tmc_cmf_pbuf
   // the line, so every RAM write is a whole encoded line.
   assign o_fill_ready = !(pend_valid_r && stage_valid_r);
   assign fill_take = i_fill_valid && o_fill_ready;
-  assign fill_req = pb_lines(pend_line_r, 1'b1, '0, 1'b0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -127,7 +125,7 @@ module tmc_cmf_pbuf
     end
     if (fill_take && i_fill_beat[0]) begin
       pend_data_r <= {i_fill_data, stage_data_r};
-      pend_line_r <= i_fill_beat[BUF_BEAT_W-1:1];
+      fill_req_r  <= pb_lines(i_fill_beat[BUF_BEAT_W-1:1], 1'b1, '0, 1'b0);
     end
   end
 
@@ -155,9 +153,9 @@ module tmc_cmf_pbuf
       .o_count    (lit_fifo_count)
   );
 
-  // the head request is held in flops, so arbitration does not wait on the queue
+  // The head request is held in flops, also as a bank request, so the
+  // arbitration waits neither on the queue nor on a bank select.
   assign lit_pop = lit_fifo_valid && (!lit_head_valid || lit_grant);
-  assign lit_req = pb_lines(lit_head_beat[BUF_BEAT_W-1:1], 1'b1, '0, 1'b0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,7 +167,8 @@ module tmc_cmf_pbuf
 
   always_ff @(posedge i_clk) begin
     if (lit_pop) begin
-      lit_head_beat <= lit_fifo_beat;
+      lit_head_sel <= lit_fifo_beat[1:0];
+      lit_req_r <= pb_lines(lit_fifo_beat[BUF_BEAT_W-1:1], 1'b1, '0, 1'b0);
     end
   end
 
@@ -194,15 +193,21 @@ module tmc_cmf_pbuf
   // A read of the line still waiting in the fill register is held back until
   // the line is written, because the fill count already includes it. The
   // measurement only reads lines that the scan has read before.
+  // The pending line is kept as a bank request, so both banks are compared
+  // at once and the bank bit does not select the compare.
   function automatic logic pend_hazard(input pb_req_t req, input logic pend_valid,
-                                       input line_t pend_line);
-    return pend_valid && req.bank_en[pend_line[0]] &&
-           req.row[pend_line[0]] == pend_line[LINE_IDX_W-1:1];
+                                       input pb_req_t pend);
+    logic same_line;
+    same_line = 1'b0;
+    for (int bank = 0; bank < PBUF_BANKS; bank++) begin
+      same_line |= pend.bank_en[bank] && req.bank_en[bank] && req.row[bank] == pend.row[bank];
+    end
+    return pend_valid && same_line;
   endfunction
 
-  assign scan_hold = pend_hazard(i_scan_req, pend_valid_r, pend_line_r);
-  assign ext_hold  = pend_hazard(i_ext_req, pend_valid_r, pend_line_r);
-  assign lit_hold  = pend_hazard(lit_req, pend_valid_r, pend_line_r);
+  assign scan_hold = pend_hazard(i_scan_req, pend_valid_r, fill_req_r);
+  assign ext_hold  = pend_hazard(i_ext_req, pend_valid_r, fill_req_r);
+  assign lit_hold  = pend_hazard(lit_req_r, pend_valid_r, fill_req_r);
 
   // Bank arbitration. A fill that has waited a cycle and long-waiting literal
   // and scan reads come first. A two-line request takes both banks or none.
@@ -216,11 +221,11 @@ module tmc_cmf_pbuf
 
     if (pend_valid_r && fill_wait_r) begin
       fill_grant = 1'b1;
-      busy |= fill_req.bank_en;
+      busy |= fill_req_r.bank_en;
     end
-    if (lit_head_valid && !lit_hold && lit_wait_r == 3'(LIT_URGENT) && (busy & lit_req.bank_en) == '0) begin
+    if (lit_head_valid && !lit_hold && lit_wait_r == 3'(LIT_URGENT) && (busy & lit_req_r.bank_en) == '0) begin
       lit_grant = 1'b1;
-      busy |= lit_req.bank_en;
+      busy |= lit_req_r.bank_en;
     end
     if (i_scan_valid && !scan_hold && scan_wait_r == 3'(SCAN_URGENT) && (busy & i_scan_req.bank_en) == '0) begin
       o_scan_grant = 1'b1;
@@ -234,13 +239,13 @@ module tmc_cmf_pbuf
       o_meas_grant = 1'b1;
       busy |= i_meas_req.bank_en;
     end
-    if (pend_valid_r && !fill_grant && (busy & fill_req.bank_en) == '0) begin
+    if (pend_valid_r && !fill_grant && (busy & fill_req_r.bank_en) == '0) begin
       fill_grant = 1'b1;
-      busy |= fill_req.bank_en;
+      busy |= fill_req_r.bank_en;
     end
-    if (lit_head_valid && !lit_hold && !lit_grant && (busy & lit_req.bank_en) == '0) begin
+    if (lit_head_valid && !lit_hold && !lit_grant && (busy & lit_req_r.bank_en) == '0) begin
       lit_grant = 1'b1;
-      busy |= lit_req.bank_en;
+      busy |= lit_req_r.bank_en;
     end
     if (i_scan_valid && !scan_hold && !o_scan_grant && (busy & i_scan_req.bank_en) == '0) begin
       o_scan_grant = 1'b1;
@@ -253,12 +258,12 @@ module tmc_cmf_pbuf
     for (int bank = 0; bank < PBUF_BANKS; bank++) begin
       owner[bank] = OWN_NONE;
       addr[bank]  = '0;
-      if (fill_grant && fill_req.bank_en[bank]) begin
+      if (fill_grant && fill_req_r.bank_en[bank]) begin
         owner[bank] = OWN_FILL;
-        addr[bank]  = fill_req.row[bank];
-      end else if (lit_grant && lit_req.bank_en[bank]) begin
+        addr[bank]  = fill_req_r.row[bank];
+      end else if (lit_grant && lit_req_r.bank_en[bank]) begin
         owner[bank] = OWN_LIT;
-        addr[bank]  = lit_req.row[bank];
+        addr[bank]  = lit_req_r.row[bank];
       end else if (o_scan_grant && i_scan_req.bank_en[bank]) begin
         owner[bank] = OWN_FINDER;
         addr[bank]  = i_scan_req.row[bank];
@@ -312,7 +317,7 @@ module tmc_cmf_pbuf
   end
 
   always_ff @(posedge i_clk) begin
-    lit_sel_d1_r <= {lit_head_beat[1], lit_head_beat[0]};
+    lit_sel_d1_r <= lit_head_sel;
     lit_sel_d2_r <= lit_sel_d1_r;
     dec_data_r   <= dec_data;
     dec_single_r <= dec_single;
@@ -412,7 +417,7 @@ module tmc_cmf_pbuf
 
   a_one_owner_per_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ((fill_grant ? fill_req.bank_en : '0) & (lit_grant ? lit_req.bank_en : '0)) == '0 &&
+    ((fill_grant ? fill_req_r.bank_en : '0) & (lit_grant ? lit_req_r.bank_en : '0)) == '0 &&
     ((o_ext_grant ? i_ext_req.bank_en : '0) & (o_meas_grant ? i_meas_req.bank_en : '0)) == '0 &&
     ((o_scan_grant ? i_scan_req.bank_en : '0) & (o_ext_grant ? i_ext_req.bank_en : '0)) == '0);
 

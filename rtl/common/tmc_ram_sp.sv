@@ -98,26 +98,43 @@ module tmc_ram_sp
     if (ROWS == 1) begin : g_one_row
       assign o_rdata = WIDTH'(row_rdata[0]);
     end else begin : g_rows
-      logic [  ROWS-1:0] rd_rows_r;
+      localparam int unsigned SEL_W = 64;
+      localparam int unsigned SEL_COPIES = (TILE_W + SEL_W - 1) / SEL_W;
+
       logic [TILE_W-1:0] row_mux;
 
-      // The row of the last read is held one-hot, so the read mux is an and-or
-      // whose selects come straight from flops and the macro data passes one
-      // level of it.
+      // The row of the last read is held one-hot, in one copy for every 64
+      // bits of the word, so the read data passes one and-or level whose
+      // selects come from flops of small fan-out. The attribute keeps
+      // synthesis from joining the copies.
+      (* keep *)
+      logic [SEL_COPIES-1:0][ROWS-1:0] rd_rows_r;
+
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) begin
-          rd_rows_r <= row_hit;
+          rd_rows_r <= {SEL_COPIES{row_hit}};
         end
       end
 
       always_comb begin
         row_mux = '0;
         for (int row = 0; row < ROWS; row++) begin
-          row_mux |= row_rdata[row] & {TILE_W{rd_rows_r[row]}};
+          for (int bit_index = 0; bit_index < TILE_W; bit_index++) begin
+            row_mux[bit_index] |= row_rdata[row][bit_index] & rd_rows_r[bit_index/SEL_W][row];
+          end
         end
       end
 
       assign o_rdata = WIDTH'(row_mux);
+
+`ifndef SYNTHESIS
+      a_read_row_copies :
+      assert property (@(posedge i_clk) !$isunknown(
+          rd_rows_r[0]
+      ) |-> $onehot(
+          rd_rows_r[0]
+      ) && rd_rows_r == {SEL_COPIES{rd_rows_r[0]}});
+`endif
     end
   end
 
