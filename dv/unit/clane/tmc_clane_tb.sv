@@ -1443,6 +1443,48 @@ module tmc_clane_tb;
              checked, lz4_streams);
     $display("FIGURE clane held output: at most %0d beats before the classifier decided",
              hold_peak);
+`ifndef CLANE_STANDIN
+    measure_page_sizes();
+`endif
+  endtask
+
+  // lane rate on one 16 KB and one 64 KB page of two kinds, with a fixed
+  // 80-cycle memory and no backpressure
+  task automatic measure_page_sizes();
+    int id;
+    int saved[6];
+    longint start;
+    page_size_e sizes[2] = '{PG_16K, PG_64K};
+    saved = '{rd_lat_min, rd_lat_max, rd_ready_pct, rd_gap_pct, aw_ready_pct, w_ready_pct};
+    rd_lat_min = 80;
+    rd_lat_max = 80;
+    rd_ready_pct = 100;
+    rd_gap_pct = 0;
+    aw_ready_pct = 100;
+    w_ready_pct = 100;
+    for (int k = 0; k < 2; k++) begin
+      foreach (sizes[i]) begin
+        id = new_id();
+        if (k == 0) begin
+          page_pointers(id, int'(page_bytes(sizes[i])));
+        end else begin
+          page_text(id, int'(page_bytes(sizes[i])));
+        end
+        job_setup(id, (k == 0) ? "pointers" : "text", 1'(k == 0), sizes[i], 0, 0);
+        start = cycle;
+        submit(id);
+        run_jobs(2000000);
+        $display("FIGURE clane %s %0d KB, %s mode: lane %0.2f input bytes a cycle", jobs[id].name,
+                 page_bytes(sizes[i]) / 1024, (k == 0) ? "word" : "byte", real'(page_bytes(sizes[i]
+                 )) / real'(cycle - start));
+      end
+    end
+    rd_lat_min   = saved[0];
+    rd_lat_max   = saved[1];
+    rd_ready_pct = saved[2];
+    rd_gap_pct   = saved[3];
+    aw_ready_pct = saved[4];
+    w_ready_pct  = saved[5];
   endtask
 
   task automatic edge_job(int lit_len, int match_len);
