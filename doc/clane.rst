@@ -5,8 +5,8 @@ A compression lane (``tmc_clane``) reads a source page over the read engine,
 fills the match finder's page buffer, classifies the page and computes its
 CRC on the way in, turns the finder's sequences into LZ4 bytes and writes them
 to the destination through the write engine. It holds at most two 4 KB jobs,
-one in each page slot, or one 16 KB job. Its ports are those of ``u_clane``
-in ``tmc_top.sv``.
+one in each page slot, or one 16 KB or 64 KB job. Its ports are those of
+``u_clane`` in ``tmc_top.sv``.
 
 =====================  =======================  ===============================================
 Module                 File                     Holds
@@ -57,12 +57,28 @@ next one.
 Slots and stages
 ----------------
 
-Slot 0 is bytes 0 to 4095 of the page buffer and slot 1 bytes 4096 to 8191.
-A 4 KB job takes slot 0 when it is free and slot 1 otherwise. A 16 KB job
-uses the whole buffer, is recorded in slot 0 and may be offered only while
+The page buffer holds 64 KB. Slot 0 is bytes 0 to 4095 of the buffer and
+slot 1 bytes 4096 to 8191. A 4 KB job takes slot 0 when it is free and slot 1
+otherwise. A 16 KB job uses the first 16 KB of the buffer and a 64 KB job the
+whole of it. Both are recorded in slot 0 and may be offered only while
 ``o_idle`` is high. ``o_job_ready`` is low while both slots are held or a
-16 KB job is held. A slot is released only when its job reports done, so a
-slot is never refilled while the encoder can still read its literals.
+16 KB or 64 KB job is held. A slot is released only when its job reports
+done, so a slot is never refilled while the encoder can still read its
+literals. The page size comes from ``cjob_t.page`` and is passed to the
+finder with the page.
+
+================  ======  =====  =========================  ==================
+Page size         Bursts  Beats  Buffer lines               Slot
+================  ======  =====  =========================  ==================
+4 KB              16      128    0 to 63, or 64 to 127      0 or 1
+16 KB             64      512    0 to 255                   0, lane empty
+64 KB             256     2,048  0 to 1,023                 0, lane empty
+================  ======  =====  =========================  ==================
+
+The assertions ``a_16k_job_on_empty_lane`` and ``a_64k_job_on_empty_lane``
+check that such a job is only taken by an empty lane, ``a_big_job_alone``
+that nothing else is held beside it, and ``a_second_slot_4k`` that slot 1
+only ever holds a 4 KB job.
 
 A job passes through three stages, each held by one job at a time:
 
@@ -83,11 +99,11 @@ cycle report in successive cycles, the older first.
 Fill
 ----
 
-Reads are 256-byte bursts in page order (16 for a 4 KB page, 64 for a 16 KB
-page). Every beat is registered once on arrival, goes to the classifier and,
+Reads are 256-byte bursts in page order, 16, 64 or 256 of them for a 4 KB,
+16 KB or 64 KB page. Every beat is registered once on arrival, goes to the classifier and,
 unless the job has stopped filling, into the fill queue that feeds the
 finder's page buffer. The fill queue holds 24 beats (``FILL_DEPTH``) in a
-1R1W RAM, because 24 beats of 266 bits are past the flop limit. A burst is
+1R1W RAM, because 24 beats of 268 bits are past the flop limit. A burst is
 offered only while the beats in flight, the registered beat, the queued beats
 and the new burst together fit in the queue. Every returned beat therefore
 has a place, and at most three bursts of one lane are in flight, which
@@ -165,7 +181,8 @@ Packer and output
 takes it. A chunk that would make the size larger than the descriptor's limit
 is dropped and the job is marked over the limit, so no byte at or past the
 limit reaches the write engine. A stream whose size equals the limit is a
-success.
+success. The limit is 17 bits and the size 18, so the compare is exact up to
+the 64 KB bound of 65,809 bytes.
 
 Accepted bytes go to two 64-byte accumulators. The first places them at the
 destination's byte offset and pushes a 32-byte beat with its strobes into the
@@ -179,8 +196,11 @@ The output queue holds 16 beats (``OUT_DEPTH``). A burst covers the beats
 from the next unsent one to the end of its 256-byte block, or to the last
 beat of the stream, and is offered only when all its beats are queued and
 the classifier has seen two different words on the page. Until then the
-queue holds the output, which for a pattern page is well below the queue's
-512 bytes. W beats are sent from an output register in burst order.
+queue holds the output. The most it holds is that of a 64 KB same-filled
+page, which produces about 285 bytes before the classifier decides, at most
+10 beats with the destination offset. A full queue would only stall the
+encoder, because the fill never waits on the finder. W beats are sent from
+an output register in burst order.
 
 The write engine pulls a granted burst's beats back to back, starting in the
 cycle after the AW handshake, and expects ``o_wr_w_valid`` in every cycle in
@@ -205,17 +225,18 @@ job's first output beat (the beat that holds ``dst_addr``) to the burst's
 first beat. The packer counts the beats of the bursts it has handed over in
 ``aw_offset_r``, which also forms the burst address, and copies the count
 into a register of its own when it offers the burst, so that register drives
-the port alone. A job's output is at most 16 KB, so the index fits its 10
-bits.
+the port alone. A job's output is at most 65,809 bytes, 2,058 beats or 2,059
+with an unaligned destination, so the index fits its 12 bits.
 
 A job that ends ``RD_ERR`` reports the address of its first read burst whose
 data came back with an error response, in ``result[47:0]``. Reads of one
 lane return in the order they were issued, and every lane read is a whole
 256-byte burst from a page-aligned source. The beats of the job that came
 back before the failing burst are therefore its beat count with the low
-three bits cleared, and the lane keeps only that burst number (7 bits a
-slot), taken at the first error beat. The address is formed at the done
-report as ``src_addr`` with the burst number in bits 13:8. An error on any
+three bits cleared, and the lane keeps only that burst number (9 bits a
+slot, for the 256 bursts of a 64 KB page), taken at the first error beat.
+The address is formed at the done report as ``src_addr`` with the burst
+number in bits 15:8. An error on any
 beat of a burst gives the burst's first address. The two jobs of a lane
 count their beats apart, so the fault of one never moves the other's.
 
@@ -318,14 +339,43 @@ finder that replays the model's sequences with random delays and stalls.
 ``tmc_clane_cmf_tb.f`` uses ``tmc_cmf`` and leaves out the two ECC cases,
 which need the stand-in's hooks.
 
-=======================  ==========================================================
-Run                      Result
-=======================  ==========================================================
-stand-in, simulator      passes, seeds 1 to 8
-stand-in, Verilator      passes, seeds 1 to 20 with random reset values
-``tmc_cmf``, simulator   passes, seeds 1 to 5
-``tmc_cmf``, Verilator   passes, seeds 1 to 5 with random reset values
-=======================  ==========================================================
+With ``+page64k`` (rows ``clane_64k_unit`` and ``clane_cmf_64k_unit``) the
+run adds a 64 KB phase after the reset phase, on the same lane and with the
+same checks. It covers 64 KB pages of every kind in both modes, each followed
+by a 4 KB or 16 KB job, two 64 KB pages made of 16 consecutive 4 KB pages of
+the team corpus, 64 KB same-filled, zero and random pages, a 64 KB page whose
+last word differs (a match length field above 65,299), output on the limit and
+one byte over it, a random page over a 40,000-byte limit, read faults on the
+first, a middle and the last burst of a 64 KB page with a 4 KB job between
+them, and stops at random points of four 64 KB pages, each followed by a 4 KB
+job. A random 64 KB page is one literal run, whose field of 65,521 takes 256
+bytes of 255 in its extension. The run fails unless all three 64 KB faults were
+checked. Where the model refuses a 64 KB page, the stand-in run takes the lz4
+library's stream of the page as its sequences and expected output, zlib's
+CRCs and the pattern test of the page itself, and prints how many jobs did
+so. The run with ``tmc_cmf`` needs the model's own sequences and fails
+without them.
+
+The 64 KB run with ``tmc_cmf`` ends by timing one 16 KB and one 64 KB page
+alone on the lane, with an 80-cycle memory and no backpressure. It also
+prints the most output beats the packer held while a page could still be a
+pattern. That figure is 0 in every run, because the finder hands over a
+sequence only once its match has ended, which needs fill data past the end
+of the match, and the classifier has seen those beats first.
+
+=============================  ==========================================================
+Run                            Result
+=============================  ==========================================================
+stand-in, simulator            passes, seeds 1 to 8
+stand-in, Verilator            passes, seeds 1 to 20 with random reset values, before
+                               the 64 KB page
+``tmc_cmf``, simulator         passes, seeds 1 to 5
+``tmc_cmf``, Verilator         passes, seeds 1 to 5 with random reset values, before
+                               the 64 KB page
+stand-in, 64 KB, simulator     passes, seeds 1 to 6 with the model's 64 KB pages and
+                               seeds 1 to 4 with the lz4 library's streams
+``tmc_cmf``, 64 KB, simulator  passes, seeds 1 to 4 with the model's 64 KB pages
+=============================  ==========================================================
 
 The rates below were measured on one lane with an 80-cycle memory and no
 backpressure, four 4 KB pages of each kind. The encoder rate counts the
@@ -345,6 +395,20 @@ text, byte mode                6.8 to 7.1             2.3
 The ranges cover seeds 1 to 100 for the encoder and 1 to 5 for the lane.
 With ``tmc_cmf`` (seed 1) the encoder held up the finder for 5 cycles in the
 four pointer pages and never in the others.
+
+One page alone on the lane, with ``tmc_cmf``, seed 4:
+
+=========================  ====================  ====================
+Page                       16 KB, input bytes    64 KB, input bytes
+                           a cycle               a cycle
+=========================  ====================  ====================
+pointers, word mode        7.47                  7.80
+text, byte mode            2.21                  2.22
+=========================  ====================  ====================
+
+A 64 KB page runs at least at the rate of a 16 KB page of the same kind,
+because its read latency and page start are spread over four times the
+bytes.
 
 Timing
 ------
@@ -381,6 +445,32 @@ Unit                 Cells      Slack (ps)  Cells      Slack (ps)
 ``tmc_clane``        148,091    57          150,170    9
 ``tmc_clane_pack``   30,698     48          30,299     10
 ===================  =========  ==========  =========  ==========
+
+For the 64 KB page the lane, the page buffer and the packer were synthesized
+alone with ``make synth-units``, one unit at a time, on the RTL of commit
+9522dc4, which holds the 64 KB finder and encoder. Slack is by the estimate
+after the 50 ps margin, and the fan-out slack ranks the paths.
+
+===================  =======  ==========  ==================  ==========================================
+Unit                   Cells  Slack (ps)  Fan-out slack (ps)  Worst path
+===================  =======  ==========  ==================  ==========================================
+``tmc_clane``        157,763          34                 -80  scan base to the scan's line register
+``tmc_cmf_pbuf``      13,227         314                -368  scan request to the scan grant, from the
+                                                              unit's port budget
+``tmc_clane_pack``    29,374         103                 221  tail step to the tail data of the stream
+                                                              CRC
+===================  =======  ==========  ==================  ==========================================
+
+The first build of the lane with the 512-line banks met the clock by 53 ps,
+on a path from the bank bit of the pending fill line through the buffer's
+arbitration to the enables of the macros. With that bit fixed, the next
+latest path ran from the bank bit of the literal head (11 ps), and then from
+the one-hot read row of a bank, which drove all 576 data bits, through the
+SECDED decoder (36 ps). The fill and literal requests are now also held as
+bank requests, and the wrapper keeps one copy of the read row for every 64
+data bits, so the four latest paths of the lane are in the scan, at 34 ps.
+No register after the row mux was needed, so a buffer read still returns in
+two cycles.
 
 Port copies
 ~~~~~~~~~~~

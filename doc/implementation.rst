@@ -303,15 +303,28 @@ tiled from the platform's fake macros, in rows of depth and columns of
 width. The low address bits go to every macro of a row, the high bits select
 the row, and a register holds the row of the last read to select its data
 after the clock edge. Unused high bits of the last column are tied off. The
-one-port arrays use ``fakeram7_128x64``, the only one-port macro in use. The
 1R1W arrays use ``fakeregfile_64x64`` or ``fakeregfile_32x46``, whichever
 gives the least total area, with the write mask tied to all ones. The choice
 and the areas it compares are in ``tmc_ram_pkg``.
 
+The one-port macros of the platform all have the same area per bit, so the
+one-port wrapper picks the tiling with the fewest macros. An array whose
+depth is a multiple of 256 and whose width is 256 bits or more takes
+``fakeram7_256x256`` columns, and the width they leave is tiled from
+``fakeram_256x64`` columns of the same depth. Any other one-port array uses
+``fakeram7_128x64``. A 576-bit line does not divide into 256-bit macros, and
+the two kinds together hold it with no unused bit. The one-port wrapper holds
+the row of the last read as a one-hot register, so the read data of the
+macros passes one and-or level selected from flip-flops. With 256 lines a
+macro, a page buffer bank of 512 lines has two rows, where
+``fakeram7_128x64`` would need four rows of nine macros, and each address
+bit drives six macros where it would drive 36.
+
 ===================  ============  =====================  ======  =====  ======
 Array                Words x bits  Macro                  Tiles   Count  Macros
 ===================  ============  =====================  ======  =====  ======
-``tmc_cmf_pbuf``     128 x 576     ``fakeram7_128x64``    1 x 9   8      72
+``tmc_cmf_pbuf``     512 x 576     ``fakeram7_256x256``   2 x 2   8      32
+                                  ``fakeram_256x64``     2 x 1   8      16
 ``tmc_cmf_hash``     1,024 x 47    ``fakeregfile_64x64``  16 x 1  16     256
 ``tmc_dobuf``        128 x 576     ``fakeregfile_64x64``  2 x 9   16     288
 ``tmc_dibuf``        64 x 256      ``fakeregfile_64x64``  1 x 4   4      16
@@ -319,8 +332,12 @@ Array                Words x bits  Macro                  Tiles   Count  Macros
 ``tmc_clane_fillq``  24 x 266      ``fakeregfile_32x46``  1 x 6   4      24
 ===================  ============  =====================  ======  =====  ======
 
-Tiles are rows by columns, and the count is of arrays in one ``tmc_top``,
-which holds 660 macros of 156,084 µm² in all. The macros' Liberty files
+Tiles are rows by columns, and the count is of arrays in one ``tmc_top``.
+The page buffer banks take 48 macros of 99,068 µm², where the 16 KB buffer
+of release 1.1 took 72 ``fakeram7_128x64`` of 24,767 µm². A bank of 512
+lines of ``fakeram7_128x64`` would have the same area in 36 macros.
+
+The macros' Liberty files
 give one operating point only, so their timing is the same at the slow and
 the fast corner. The macros are listed in
 ``syn/macros.mk``, which adds their LEF and Liberty files to
@@ -336,7 +353,7 @@ macros. Without it these two arrays take 544 macros of 124,752 µm² in one
 so its read data passes one more level of row select, and the output buffer
 has two rows instead of one.
 
-The project's own simulation models of the three macros are in
+The project's own simulation models of the five macros are in
 ``rtl/macros`` (``rtl/macros/macros.f``, read by every file list that holds
 a wrapper). They are written from the pins and timing of the LEF and
 Liberty files, which give a clock-to-output time of 218 ps and setup and
@@ -496,6 +513,26 @@ The hash banks and the output buffers were therefore moved to
 ``fakeregfile_64x64`` tiles (see RAM macros above, which gives the cost).
 The floorplan settings were left as they were, and with the new tiles both
 lanes routed at the first attempt.
+
+One-port macros for the 64 KB page buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before the page buffer was built on ``fakeram7_256x256`` and
+``fakeram_256x64``, ``tmc_ram_trial_one`` was changed to hold one
+``tmc_ram_sp`` of 256 x 320, which the wrapper tiles as one macro of each
+kind side by side, and both trial tops were laid out again with ``make
+pnr-trials PNR_CORES=3`` on the RTL of commit 777df2b.
+
+======================  ============  ==================================  =====  =============  ============  ======
+Trial top               Words x bits  Macros                                DRC  WC setup (ps)  BC hold (ps)  Result
+======================  ============  ==================================  =====  =============  ============  ======
+``tmc_ram_trial_one``   256 x 320     1 ``fakeram7_256x256``,                 0          1,446            17  met
+                                      1 ``fakeram_256x64``
+``tmc_ram_trial_bank``  1,024 x 47    16 ``fakeregfile_64x64``                0            972            28  met
+======================  ============  ==================================  =====  =============  ============  ======
+
+Both macros carry their supply straps and the metal-4 blockage over the
+whole macro as ``fakeram7_128x64`` does, and both routed without a fault.
 
 Equivalence
 -----------
