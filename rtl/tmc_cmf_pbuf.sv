@@ -192,9 +192,9 @@ module tmc_cmf_pbuf
 
   // A read of the line still waiting in the fill register is held back until
   // the line is written, because the fill count already includes it. The
-  // measurement only reads lines that the scan has read before.
-  // The pending line is kept as a bank request, so both banks are compared
-  // at once and the bank bit does not select the compare.
+  // measurement only reads lines that the scan has read before. The pending
+  // line is kept as a bank request, so both banks are compared at once and no
+  // bank bit selects the compare.
   function automatic logic pend_hazard(input pb_req_t req, input logic pend_valid,
                                        input pb_req_t pend);
     logic same_line;
