@@ -544,7 +544,7 @@ Before the page buffer was built on ``fakeram7_256x256`` and
 ``fakeram_256x64``, ``tmc_ram_trial_one`` was changed to hold one
 ``tmc_ram_sp`` of 256 x 320, which the wrapper tiles as one macro of each
 kind side by side, and both trial tops were laid out again with ``make
-pnr-trials PNR_CORES=3`` on the RTL of commit 777df2b.
+pnr-trials PNR_CORES=3`` at commit 97c24f5.
 
 ======================  ============  ==================================  =====  =============  ============  ======
 Trial top               Words x bits  Macros                                DRC  WC setup (ps)  BC hold (ps)  Result
