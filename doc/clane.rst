@@ -447,14 +447,16 @@ Unit                 Cells      Slack (ps)  Cells      Slack (ps)
 ===================  =========  ==========  =========  ==========
 
 For the 64 KB page the lane, the page buffer and the packer were synthesized
-alone with ``make synth-units``, one unit at a time, on the RTL of commit
-9522dc4, which holds the 64 KB finder and encoder. Slack is by the estimate
-after the 50 ps margin, and the fan-out slack ranks the paths.
+alone with ``make synth-units``, one unit at a time. The lane's row is from
+the RTL of commit d3d1aa6, which holds the 64 KB finder and encoder and the
+scan's last timing change, and the other rows from that of commit 9522dc4,
+whose page buffer and packer are the same. Slack is by the estimate after
+the 50 ps margin, and the fan-out slack ranks the paths.
 
 ===================  =======  ==========  ==================  ==========================================
 Unit                   Cells  Slack (ps)  Fan-out slack (ps)  Worst path
 ===================  =======  ==========  ==================  ==========================================
-``tmc_clane``        157,763          34                 -80  scan base to the scan's line register
+``tmc_clane``        157,546          73                 -61  packer's accumulator fill point to its data
 ``tmc_cmf_pbuf``      13,227         314                -368  scan request to the scan grant, from the
                                                               unit's port budget
 ``tmc_clane_pack``    29,374         103                 221  tail step to the tail data of the stream
@@ -468,9 +470,10 @@ latest path ran from the bank bit of the literal head (11 ps), and then from
 the one-hot read row of a bank, which drove all 576 data bits, through the
 SECDED decoder (36 ps). The fill and literal requests are now also held as
 bank requests, and the wrapper keeps one copy of the read row for every 64
-data bits, so the four latest paths of the lane are in the scan, at 34 ps.
-No register after the row mux was needed, so a buffer read still returns in
-two cycles.
+data bits. The lane then met the clock by 34 ps on a path of the scan
+(commit 9522dc4), and by 73 ps once the scan's path was shortened. No
+register after the row mux was needed, so a buffer read still returns in two
+cycles.
 
 Port copies
 ~~~~~~~~~~~
