@@ -458,25 +458,29 @@ worst hold slack of ``tmc_clane`` is at a data pin of a hash bank macro
 Compression lane with the 64 KB page buffer
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The compression lane was laid out again from the RTL of commit 9522dc4,
-which holds the 64 KB page buffer, finder and encoder, with ``make
+The compression lane was laid out again for the 64 KB page with ``make
 pnr-tmc_clane PNR_CORES=3`` and the settings of ``syn/config.mk`` as
-committed. It meets the sign-off limits.
+committed, first from the RTL of commit 9522dc4 and then from that of commit
+d3d1aa6, which adds the finder's last timing change. Both meet the sign-off
+limits.
 
-==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
-Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
-==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
-``tmc_clane``    214,820      82      67,031          32%            368            13      0         0  met
-==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
+==========  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
+RTL            Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Result
+==========  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
+9522dc4      214,820      82      67,031          32%            368            13      0         0  met
+d3d1aa6      220,737      82      67,418          32%            369            14      0         0  met
+==========  ========  ======  ==========  ===========  =============  ============  =====  ========  ======
 
 The macros are the 12 of the page buffer (8 ``fakeram7_256x256`` and 4
 ``fakeram_256x64``), the 64 ``fakeregfile_64x64`` of the hash banks and the
-6 ``fakeregfile_32x46`` of the fill queue. The core is 212,519 µm² at the
-lanes' 30% utilization, about 40% more than in release 1.1, because the page
-buffer macros grew from 6,192 to 24,767 µm². The worst setup path runs from
-``i_job`` to the job register of slot 1 (``job_r``), and the worst hold
-slack is again at a data pin of a hash bank macro. The run took 29 minutes
-on three threads, with the machine's load average near 40.
+6 ``fakeregfile_32x46`` of the fill queue. The core is about 212,500 µm² at
+the lanes' 30% utilization, about 40% more than in release 1.1, because the
+page buffer macros grew from 6,192 to 24,767 µm². In the layout of commit
+d3d1aa6 the worst setup path runs from ``i_rst_n`` to ``beat_slot_r``, and
+the worst hold slack is at a data pin of a page buffer macro. In that of
+commit 9522dc4 they were from ``i_job`` to ``job_r`` and at a hash bank
+macro. Each run took 25 to 29 minutes on three threads, with the machine's
+load average between 32 and 42.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~
@@ -581,12 +585,14 @@ taken. The table gives the proofs of release 1.0.1, on the RTL of commit
 87a2e96, with at most two proofs running at a time. Times are wall times of
 the make target and include writing the reference and copying the stages.
 
-The compression lane laid out with the 64 KB page buffer (see Compression
-lane with the 64 KB page buffer) was proved equal to its RTL with ``make
-equiv-tmc_clane PNR_CORES=3``, with its 82 macros compared at their pins, in
-about six minutes with the machine's load average near 40. The reference
-was read from the RTL of commit 2188c0d, which differs from that of the
-layout only in a comment.
+Both layouts of the compression lane with the 64 KB page buffer (see
+Compression lane with the 64 KB page buffer) were proved equal to their RTL
+with ``make equiv-tmc_clane PNR_CORES=3``, with the 82 macros compared at
+their pins. The first proof took about six minutes and the second about two,
+with the machine's load average between 32 and 42. The reference of the
+first was read from the RTL of commit 2188c0d, which differs from that of
+its layout only in a comment, and that of the second from the RTL of its
+layout, commit d3d1aa6.
 
 ==============  ======  ==========  =====
 Unit            Macros  Result      Time
