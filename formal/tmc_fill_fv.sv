@@ -128,16 +128,16 @@ module tmc_fill_fv
   end
 
   // page buffer fill port
-  logic        fill_valid;
-  logic        fill_ready;
-  logic        fill_take;
+  logic                   fill_valid;
+  logic                   fill_ready;
+  logic                   fill_take;
   logic  [BUF_BEAT_W-1:0] fill_beat;
-  logic        stage_valid;
-  logic        pend_valid;
-  logic        fill_wait;
-  logic        fill_grant;
-  line_t       stage_line_r;
-  logic        fill_stall_r;
+  logic                   stage_valid;
+  logic                   pend_valid;
+  logic                   fill_wait;
+  logic                   fill_grant;
+  line_t                  stage_line_r;
+  logic                   fill_stall_r;
   logic  [BUF_BEAT_W-1:0] fill_beat_r;
 
   assign fill_valid  = u_lane.u_cmf.u_pbuf.i_fill_valid;
@@ -255,10 +255,10 @@ module tmc_fill_fv
   end
 
   // beats owed to each slot and beats it has received
-  logic [BURSTS-1:0] burst_live;
-  logic              head_slot;
-  int                owed       [2];
-  logic [BEAT_CNT_W-1:0] got   [2];
+  logic [    BURSTS-1:0] burst_live;
+  logic                  head_slot;
+  int                    owed       [2];
+  logic [BEAT_CNT_W-1:0] got        [2];
 
   assign head_slot = burst_slot_r[burst_rd_r];
 
