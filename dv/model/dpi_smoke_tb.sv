@@ -53,32 +53,38 @@ module dpi_smoke_tb;
   function automatic desc_t random_desc();
     desc_t desc;
     int unsigned pick;
-    logic [47:0] edges[4];
+    logic [47:0] edges[5];
     edges[0] = 48'h0;
     edges[1] = 48'hFFFF_FFFF_F000;
     edges[2] = 48'hFFFF_FFFF_C000;
     edges[3] = 48'hFFFF_FFFF_FF00;
+    edges[4] = 48'hFFFF_FFFF_0000;
     desc = '0;
     desc.opcode = ($urandom_range(0, 9) == 0) ? 4'($urandom) : 4'($urandom_range(1, 2));
     desc.word_mode = 1'($urandom);
     desc.page_16k = 1'($urandom);
+    desc.page_64k = ($urandom_range(0, 2) == 0);
+    desc.length_hi = ($urandom_range(0, 2) == 0);
     desc.verify = ($urandom_range(0, 3) == 0);
     desc.stream_crc_en = ($urandom_range(0, 3) == 0);
     desc.tag = 16'($urandom);
     desc.page_crc = $urandom;
     desc.stream_crc = $urandom;
-    pick = $urandom_range(0, 7);
+    pick = $urandom_range(0, 9);
     case (pick)
       0: desc.length = 16'd0;
       1: desc.length = 16'd4128;
       2: desc.length = 16'd4129;
       3: desc.length = 16'd16464;
       4: desc.length = 16'd16465;
+      // 65,809 and 65,810 with bit 48 set
+      5: desc.length = 16'd273;
+      6: desc.length = 16'd274;
       default: desc.length = 16'($urandom_range(1, 20000));
     endcase
-    desc.src_addr = ($urandom_range(0, 2) == 0) ? edges[$urandom_range(0, 3)]
+    desc.src_addr = ($urandom_range(0, 2) == 0) ? edges[$urandom_range(0, 4)]
                                                  : {$urandom, 16'h0} | 48'($urandom_range(0, 3) << 12);
-    desc.dst_addr = ($urandom_range(0, 2) == 0) ? edges[$urandom_range(0, 3)]
+    desc.dst_addr = ($urandom_range(0, 2) == 0) ? edges[$urandom_range(0, 4)]
                                                  : {$urandom, 16'h0} | 48'($urandom_range(0, 3) << 12);
     if ($urandom_range(0, 5) == 0) begin
       desc.src_addr[4:0] = 5'($urandom);
@@ -89,8 +95,8 @@ module dpi_smoke_tb;
     if ($urandom_range(0, 7) == 0) begin
       case ($urandom_range(0, 4))
         0: desc.rsvd_op = 4'($urandom_range(1, 15));
-        1: desc.rsvd_flags = 4'($urandom_range(1, 15));
-        2: desc.rsvd_len = 16'($urandom_range(1, 65535));
+        1: desc.rsvd_flags = 3'($urandom_range(1, 7));
+        2: desc.rsvd_len = 15'($urandom_range(1, 32767));
         3: desc.rsvd_src = 16'($urandom_range(1, 65535));
         default: desc.rsvd_dst = 16'($urandom_range(1, 65535));
       endcase
@@ -245,6 +251,45 @@ module dpi_smoke_tb;
             (corrupted_length != size || !same_bytes(corrupted, stream, size)),
             "corruption changes the stream");
     end
+
+    // 64 KB corpus page, compressed by the model and the lz4 library
+    kind = tmc_dpi_corpus_page(7, 3, PAGE_64K, page);
+    check(kind >= 0, "64 KB corpus page kind");
+    reference_crc = tmc_dpi_crc32(page, PAGE_64K);
+    for (int mode = 0; mode < 2; mode++) begin
+      status = tmc_dpi_compress(page, PAGE_64K, mode, PAGE_64K, stream, size, page_crc,
+                                stream_crc, pattern_low, pattern_high);
+      check(status == 0 && page_crc == reference_crc, "64 KB compress");
+      result = tmc_dpi_lz4_decompress(stream, size, back, PAGE_64K);
+      check(result == PAGE_64K && same_bytes(back, page, PAGE_64K),
+            "lz4 decodes the 64 KB model stream");
+    end
+    lz_size = tmc_dpi_lz4_compress(page, PAGE_64K, lz_stream);
+    status = tmc_dpi_decompress(lz_stream, lz_size, PAGE_64K, back, cause, page_crc, stream_crc);
+    check(lz_size > 0 && status == 0 && same_bytes(back, page, PAGE_64K) &&
+          page_crc == reference_crc, "model decodes the 64 KB lz4 stream");
+
+    // 64 KB jobs: a size past 15 bits lands in record bits 47:46
+    desc = '0;
+    desc.opcode = OP_DECOMPRESS;
+    desc.page_64k = 1'b1;
+    desc.length = 16'(lz_size);
+    desc.length_hi = 1'(lz_size >> 16);
+    desc.src_addr = 48'h3000_0005;
+    desc.dst_addr = 48'h5000_0000;
+    desc.page_crc = reference_crc;
+    pack_desc(desc, raw);
+    status = tmc_dpi_predict(raw, lz_stream, 2, 1, record, data, data_length);
+    cpl = unpack_cpl(record);
+    check(status == 0 && cpl.status == ST_SUCCESS && {cpl.out_size_hi, cpl.out_size} == 17'h10000
+          && cpl.rsvd == '0 && data_length == PAGE_64K && same_bytes(data, page, PAGE_64K),
+          "64 KB decompress prediction");
+    desc.length_hi = 1'b1;
+    desc.page_64k = 1'b0;
+    pack_desc(desc, raw);
+    status = tmc_dpi_predict(raw, lz_stream, 2, 1, record, data, data_length);
+    cpl = unpack_cpl(record);
+    check(status == 3 && cpl.detail == 4'(DERR_RESERVED), "bit 48 without page 64K");
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -72,7 +72,8 @@ static uint8_t *read_copy(const svOpenArrayHandle handle, int length) {
 }
 
 static int page_size_ok(int page_size) {
-  return page_size == (int)TMC_PAGE_4K || page_size == (int)TMC_PAGE_16K;
+  return page_size == (int)TMC_PAGE_4K || page_size == (int)TMC_PAGE_16K ||
+         page_size == (int)TMC_PAGE_64K;
 }
 
 /* parity miss list */
@@ -127,7 +128,7 @@ int tmc_dpi_compress(const svOpenArrayHandle page, int page_size, int word_mode,
 int tmc_dpi_decompress(const svOpenArrayHandle stream, int length, int page_size,
                        const svOpenArrayHandle page, int *cause, int *page_crc,
                        int *stream_crc) {
-  static uint8_t out[TMC_PAGE_16K];
+  static uint8_t out[TMC_PAGE_MAX];
   struct tmc_decompress_result result;
 
   if (!page_size_ok(page_size)) {
@@ -249,7 +250,7 @@ int tmc_dpi_crc32(const svOpenArrayHandle data, int length) {
 /* corpus and corruption */
 
 int tmc_dpi_corpus_page(int seed, int index, int page_size, const svOpenArrayHandle page) {
-  static uint8_t out[TMC_PAGE_16K];
+  static uint8_t out[TMC_PAGE_MAX];
 
   if (!page_size_ok(page_size)) {
     return -1;

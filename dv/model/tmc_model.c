@@ -46,7 +46,7 @@ static uint64_t read_dword(const uint8_t *bytes) {
 }
 
 static int valid_page_size(size_t page_size) {
-  return page_size == TMC_PAGE_4K || page_size == TMC_PAGE_16K;
+  return page_size == TMC_PAGE_4K || page_size == TMC_PAGE_16K || page_size == TMC_PAGE_64K;
 }
 
 /* encoder */
@@ -403,10 +403,13 @@ void tmc_desc_unpack(const uint8_t raw[TMC_DESC_BYTES], struct tmc_desc *desc) {
   desc->page_16k = (control >> 9) & 1u;
   desc->verify = (control >> 10) & 1u;
   desc->stream_crc_valid = (control >> 11) & 1u;
-  desc->reserved_flags = (control >> 12) & 0xFu;
+  desc->page_64k = (control >> 12) & 1u;
+  desc->reserved_flags = (control >> 13) & 0x7u;
   desc->tag = (uint16_t)read_le(raw + 2, 2);
   desc->length = (uint16_t)read_le(raw + 4, 2);
-  desc->reserved_length = (uint16_t)read_le(raw + 6, 2);
+  uint16_t length_word = (uint16_t)read_le(raw + 6, 2);
+  desc->length_hi = length_word & 1u;
+  desc->reserved_length = (uint16_t)(length_word >> 1);
   desc->source = read_le(raw + 8, 6);
   desc->reserved_source = (uint16_t)read_le(raw + 14, 2);
   desc->destination = read_le(raw + 16, 6);
@@ -421,12 +424,14 @@ void tmc_desc_pack(const struct tmc_desc *desc, uint8_t raw[TMC_DESC_BYTES]) {
                                 (desc->page_16k ? 1u : 0u) << 9 |
                                 (desc->verify ? 1u : 0u) << 10 |
                                 (desc->stream_crc_valid ? 1u : 0u) << 11 |
-                                (desc->reserved_flags & 0xFu) << 12);
+                                (desc->page_64k ? 1u : 0u) << 12 |
+                                (desc->reserved_flags & 0x7u) << 13);
+  uint16_t length_word = (uint16_t)((desc->length_hi & 1u) | (desc->reserved_length & 0x7FFFu) << 1);
 
   write_le(raw, 2, control);
   write_le(raw + 2, 2, desc->tag);
   write_le(raw + 4, 2, desc->length);
-  write_le(raw + 6, 2, desc->reserved_length);
+  write_le(raw + 6, 2, length_word);
   write_le(raw + 8, 6, desc->source);
   write_le(raw + 14, 2, desc->reserved_source);
   write_le(raw + 16, 6, desc->destination);
@@ -436,22 +441,32 @@ void tmc_desc_pack(const struct tmc_desc *desc, uint8_t raw[TMC_DESC_BYTES]) {
 }
 
 size_t tmc_desc_page_size(const struct tmc_desc *desc) {
+  if (desc->page_64k) {
+    return TMC_PAGE_64K;
+  }
   return desc->page_16k ? TMC_PAGE_16K : TMC_PAGE_4K;
+}
+
+size_t tmc_desc_length(const struct tmc_desc *desc) {
+  return (size_t)desc->length | (desc->page_64k && desc->length_hi ? (size_t)1 << 16 : 0);
 }
 
 int tmc_desc_check(const struct tmc_desc *desc) {
   const uint64_t address_space = (uint64_t)1 << 48;
   int compress = desc->opcode == TMC_OP_COMPRESS;
   size_t page_size = tmc_desc_page_size(desc);
+  size_t length = tmc_desc_length(desc);
 
   if (desc->opcode != TMC_OP_COMPRESS && desc->opcode != TMC_OP_DECOMPRESS) {
     return TMC_DERR_OPCODE;
   }
   if (desc->reserved_op || desc->reserved_flags || desc->reserved_length ||
-      desc->reserved_source || desc->reserved_destination) {
+      (desc->length_hi && !desc->page_64k) || desc->reserved_source ||
+      desc->reserved_destination) {
     return TMC_DERR_RESERVED;
   }
-  if (compress ? desc->stream_crc_valid : (desc->word_mode || desc->verify)) {
+  if ((desc->page_16k && desc->page_64k) ||
+      (compress ? desc->stream_crc_valid : (desc->word_mode || desc->verify))) {
     return TMC_DERR_FLAGS;
   }
 
@@ -459,12 +474,12 @@ int tmc_desc_check(const struct tmc_desc *desc) {
   if (page_address % page_size) {
     return TMC_DERR_ALIGN;
   }
-  if (desc->length == 0 || desc->length > TMC_BOUND(page_size)) {
+  if (length == 0 || length > TMC_BOUND(page_size)) {
     return TMC_DERR_LENGTH;
   }
 
-  uint64_t source_end = desc->source + (compress ? page_size : desc->length);
-  uint64_t destination_end = desc->destination + (compress ? desc->length : page_size);
+  uint64_t source_end = desc->source + (compress ? page_size : length);
+  uint64_t destination_end = desc->destination + (compress ? length : page_size);
   if (source_end > address_space || destination_end > address_space) {
     return TMC_DERR_ADDRESS;
   }
@@ -475,7 +490,7 @@ size_t tmc_desc_read_length(const struct tmc_desc *desc) {
   if (tmc_desc_check(desc) != TMC_DERR_NONE) {
     return 0;
   }
-  return desc->opcode == TMC_OP_COMPRESS ? tmc_desc_page_size(desc) : desc->length;
+  return desc->opcode == TMC_OP_COMPRESS ? tmc_desc_page_size(desc) : tmc_desc_length(desc);
 }
 
 /* completion record */
@@ -483,6 +498,7 @@ size_t tmc_desc_read_length(const struct tmc_desc *desc) {
 void tmc_cpl_pack(const struct tmc_cpl *cpl, uint8_t raw[TMC_CPL_BYTES]) {
   uint64_t low = (uint64_t)cpl->tag | (uint64_t)(cpl->sq_index & 0xFFFu) << 16 |
                  (uint64_t)(cpl->status & 0xFu) << 28 | (uint64_t)(cpl->detail & 0xFu) << 32 |
+                 (uint64_t)((cpl->size >> 15) & 0x3u) << 46 |
                  (uint64_t)(cpl->size & 0x7FFFu) << 48 | (uint64_t)(cpl->phase & 1u) << 63;
 
   write_le(raw, 8, low);
@@ -497,7 +513,7 @@ void tmc_cpl_unpack(const uint8_t raw[TMC_CPL_BYTES], struct tmc_cpl *cpl) {
   cpl->sq_index = (uint16_t)((low >> 16) & 0xFFFu);
   cpl->status = (unsigned)((low >> 28) & 0xFu);
   cpl->detail = (unsigned)((low >> 32) & 0xFu);
-  cpl->size = (unsigned)((low >> 48) & 0x7FFFu);
+  cpl->size = (unsigned)((low >> 48) & 0x7FFFu) | (unsigned)((low >> 46) & 0x3u) << 15;
   cpl->phase = (unsigned)(low >> 63);
   cpl->page_crc = (uint32_t)read_le(raw + 8, 4);
   cpl->stream_crc = (uint32_t)read_le(raw + 12, 4);
@@ -512,7 +528,7 @@ static int predict_compress(const struct tmc_desc *desc, const uint8_t *source,
   struct tmc_compress_result compressed;
   struct tmc_cpl *cpl = &result->cpl;
 
-  if (tmc_compress(source, page_size, desc->word_mode, desc->length, miss, data,
+  if (tmc_compress(source, page_size, desc->word_mode, tmc_desc_length(desc), miss, data,
                    data_capacity, &compressed)) {
     return -1;
   }
@@ -563,7 +579,7 @@ static int predict_decompress(const struct tmc_desc *desc, const uint8_t *source
   struct tmc_decompress_result decompressed;
   struct tmc_cpl *cpl = &result->cpl;
 
-  if (tmc_decompress(source, desc->length, page_size, desc->stream_crc_valid,
+  if (tmc_decompress(source, tmc_desc_length(desc), page_size, desc->stream_crc_valid,
                      desc->stream_crc, desc->page_crc, data, &decompressed)) {
     return -1;
   }
@@ -609,7 +625,7 @@ int tmc_predict(const uint8_t raw[TMC_DESC_BYTES], const uint8_t *source,
     return -1;
   }
   if (desc.opcode == TMC_OP_COMPRESS) {
-    result->write_limit = desc.length;
+    result->write_limit = tmc_desc_length(&desc);
     return predict_compress(&desc, source, miss, data, data_capacity, result);
   }
   result->write_limit = tmc_desc_page_size(&desc);

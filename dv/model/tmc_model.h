@@ -10,8 +10,10 @@ extern "C" {
 
 #define TMC_PAGE_4K 4096u
 #define TMC_PAGE_16K 16384u
+#define TMC_PAGE_64K 65536u
+#define TMC_PAGE_MAX TMC_PAGE_64K
 #define TMC_BOUND(n) ((n) + (n) / 255u + 16u)
-#define TMC_BOUND_MAX TMC_BOUND(TMC_PAGE_16K)
+#define TMC_BOUND_MAX TMC_BOUND(TMC_PAGE_MAX)
 #define TMC_DESC_BYTES 32u
 #define TMC_CPL_BYTES 16u
 
@@ -129,10 +131,12 @@ struct tmc_desc {
   int page_16k;
   int verify;
   int stream_crc_valid;
-  unsigned reserved_flags;
+  int page_64k;
+  unsigned reserved_flags;   /* bits 15:13 */
   uint16_t tag;
-  uint16_t length;
-  uint16_t reserved_length;
+  uint16_t length;           /* bits 15:0 of the length */
+  unsigned length_hi;        /* bit 48: length bit 16 with page_64k, else reserved */
+  uint16_t reserved_length;  /* bits 63:49 */
   uint64_t source;
   uint16_t reserved_source;
   uint64_t destination;
@@ -146,6 +150,9 @@ void tmc_desc_pack(const struct tmc_desc *desc, uint8_t raw[TMC_DESC_BYTES]);
 int tmc_desc_check(const struct tmc_desc *desc);
 size_t tmc_desc_page_size(const struct tmc_desc *desc);
 
+/* 17 bits with page_64k, 16 bits otherwise */
+size_t tmc_desc_length(const struct tmc_desc *desc);
+
 /* bytes of memory the job reads from its source address */
 size_t tmc_desc_read_length(const struct tmc_desc *desc);
 
@@ -154,7 +161,7 @@ struct tmc_cpl {
   uint16_t sq_index;
   unsigned status;
   unsigned detail;
-  unsigned size;
+  unsigned size;       /* 17 bits: [62:48] holds 14:0, [47:46] holds 16:15 */
   unsigned phase;
   uint32_t page_crc;
   uint32_t stream_crc;

@@ -2,10 +2,11 @@ package tmc_model_pkg;
 
   localparam int MODEL_BOUND_4K = 4128;
   localparam int MODEL_BOUND_16K = 16464;
+  localparam int MODEL_BOUND_64K = 65809;
 
   // Pass fixed-size arrays to the imports, because Verilator refuses a
   // dynamic array as an open array argument.
-  typedef byte unsigned model_buffer_t[MODEL_BOUND_16K];
+  typedef byte unsigned model_buffer_t[MODEL_BOUND_64K];
   typedef byte unsigned model_desc_t[32];
   typedef byte unsigned model_record_t[16];
 

@@ -422,6 +422,14 @@ int corpus_kind_of(uint32_t seed, uint32_t index) {
 
 void corpus_page_of_kind(uint32_t seed, uint32_t index, int kind, uint8_t *page,
                          size_t page_size) {
+  if (page_size == CORPUS_PAGE_64K) {
+    for (uint32_t part = 0; part < CORPUS_PARTS_64K; part++) {
+      corpus_page_of_kind(seed, CORPUS_PARTS_64K * index + part, kind,
+                          page + part * CORPUS_PAGE_4K, CORPUS_PAGE_4K);
+    }
+    return;
+  }
+
   struct rng r = page_rng(seed, index, 1);
   struct page pg = {page, page_size, 0};
   struct process proc;
@@ -471,6 +479,17 @@ void corpus_page_of_kind(uint32_t seed, uint32_t index, int kind, uint8_t *page,
 }
 
 int corpus_page(uint32_t seed, uint32_t index, uint8_t *page, size_t page_size) {
+  if (page_size == CORPUS_PAGE_64K) {
+    int kind = corpus_kind_of(seed, CORPUS_PARTS_64K * index);
+    for (uint32_t part = 0; part < CORPUS_PARTS_64K; part++) {
+      int part_kind = corpus_page(seed, CORPUS_PARTS_64K * index + part,
+                                  page + part * CORPUS_PAGE_4K, CORPUS_PAGE_4K);
+      if (part_kind != kind) {
+        kind = CORPUS_HEAP_MIX;
+      }
+    }
+    return kind;
+  }
   int kind = corpus_kind_of(seed, index);
   corpus_page_of_kind(seed, index, kind, page, page_size);
   return kind;

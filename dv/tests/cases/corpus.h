@@ -23,11 +23,17 @@ enum corpus_kind {
   CORPUS_KINDS
 };
 
+#define CORPUS_PAGE_4K 4096u
+#define CORPUS_PAGE_64K 65536u
+#define CORPUS_PARTS_64K 16u
+
 /* Fills page with page index of the corpus named by seed and returns its
-   kind. The result depends on seed, index and page_size only. */
+   kind. The result depends on seed, index and page_size only. A 64 KB page
+   is the 4 KB pages 16 * index to 16 * index + 15 back to back, and its kind
+   is theirs when all 16 share one, otherwise CORPUS_HEAP_MIX. */
 int corpus_page(uint32_t seed, uint32_t index, uint8_t *page, size_t page_size);
 
-/* Same, with the kind chosen by the caller. */
+/* Same, with the kind chosen by the caller for every part of a 64 KB page. */
 void corpus_page_of_kind(uint32_t seed, uint32_t index, int kind, uint8_t *page,
                          size_t page_size);
 

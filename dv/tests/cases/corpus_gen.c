@@ -4,7 +4,7 @@
 #include "corpus.h"
 
 int main(int argc, char **argv) {
-  static uint8_t page[16384];
+  static uint8_t page[CORPUS_PAGE_64K];
   unsigned counts[CORPUS_KINDS] = {0};
 
   if (argc < 3) {
@@ -14,8 +14,8 @@ int main(int argc, char **argv) {
   unsigned pages = (unsigned)strtoul(argv[2], NULL, 0);
   uint32_t seed = argc > 3 ? (uint32_t)strtoul(argv[3], NULL, 0) : 1;
   size_t page_size = argc > 4 ? (size_t)strtoul(argv[4], NULL, 0) : 4096;
-  if (page_size != 4096 && page_size != 16384) {
-    fprintf(stderr, "page size must be 4096 or 16384\n");
+  if (page_size != 4096 && page_size != 16384 && page_size != CORPUS_PAGE_64K) {
+    fprintf(stderr, "page size must be 4096, 16384 or 65536\n");
     return 2;
   }
 
