@@ -1,8 +1,9 @@
 class tb_coverage;
   static tb_coverage single;
 
-  covergroup record_cg with function sample(int opcode, int status, int detail, bit page_16k,
-                                            bit word_mode, bit verify);
+  // page is a page_size_e value, page_rule a code of tb_scoreboard::page_rule
+  covergroup record_cg with function sample(int opcode, int status, int detail, int page,
+                                            bit word_mode, bit verify, int page_rule);
     cp_opcode: coverpoint opcode {
       bins compress = {1};
       bins decompress = {2};
@@ -14,12 +15,24 @@ class tb_coverage;
     cp_detail: coverpoint detail {
       bins code[] = {[0:6]};
     }
-    cp_page: coverpoint page_16k;
+    cp_page: coverpoint page {
+      bins page_4k = {0};
+      bins page_16k = {1};
+      bins page_64k = {2};
+    }
     cp_mode: coverpoint word_mode;
     cp_verify: coverpoint verify;
+    cp_page_rule: coverpoint page_rule {
+      bins length_hi_reserved = {1};
+      bins both_page_flags = {2};
+      bins misaligned_64k = {3};
+      bins length_above_64k_bound = {4};
+      bins length_hi_accepted = {5};
+    }
     cx_opcode_status: cross cp_opcode, cp_status;
     cx_status_detail: cross cp_status, cp_detail;
     cx_mode_page: cross cp_mode, cp_page;
+    cx_opcode_page: cross cp_opcode, cp_page;
   endgroup
 
   covergroup burst_cg with function sample(bit write, int len, int id, int outstanding);

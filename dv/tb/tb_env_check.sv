@@ -424,6 +424,100 @@ module tb_env_check;
     check(data == 32'h544D_4345 && !error, "read in the first cycle after reset failed");
   endtask
 
+  // A 64 KB job as the test API builds it: descriptor bits, the model's
+  // record, 64 KB buffers in a PASID space and the fault addresses predicted
+  // for a granule taken out of each buffer.
+  task check_page_64k();
+    localparam int SPACE = 9;
+    tb_scoreboard sb;
+    tb_host host;
+    tb_job job;
+    byte unsigned page[];
+    byte unsigned stream[];
+    byte unsigned decoded[];
+    longint unsigned source;
+    longint unsigned destination;
+    longint unsigned frames[longint unsigned];
+    longint unsigned phys;
+    int produced;
+
+    sb = new(mem);
+    sb.iommu[0] = iommu;
+    host = new(0, apb, mem, sb, port);
+    void'(tb_ref::corpus_page(3, 2, PAGE_64K, page));
+    check(page.size() == PAGE_64K, "64 KB corpus page size");
+
+    // buffers and their granules
+    source = host.alloc_in(SPACE, PAGE_64K, PAGE_64K);
+    destination = host.alloc_in(SPACE, BOUND_64K + 64, 32) + 64'd31;
+    check(source[15:0] == 0, $sformatf("64 KB page at 0x%0h", source));
+    for (int i = 0; i < 16; i++) begin
+      check(iommu.lookup(SPACE, source + 64'(4096 * i), 0, phys, 1), "granule mapped");
+      check(!frames.exists(phys >> 12), "granules share a frame");
+      frames[phys >> 12] = 1;
+    end
+    iommu.write_bytes(SPACE, source, page);
+
+    // compression at the 64 KB bound
+    job = new();
+    job.space = SPACE;
+    job.desc = tb_job::make_compress(source, destination, BOUND_64K, 0, 0, 0, 16'h6401, 1);
+    job.page = page;
+    check(job.desc[12] && job.desc[48] && job.desc[47:32] == 16'h0111 && !job.desc[9],
+          $sformatf("64 KB compress descriptor %h", job.desc[63:0]));
+    check(job.page_size() == PAGE_64K && job.page_kind() == PG_64K && job.length() == BOUND_64K,
+          "64 KB job page and length");
+    sb.expect_job(job);
+    check(job.expected.status == ST_SUCCESS && !job.fault_predicted,
+          $sformatf("64 KB compression predicted status %0d", job.expected.status));
+    check(record_size(job.expected) == job.expected_data.size(), "64 KB predicted size");
+    produced = tb_ref::lz4_decompress(job.expected_data, PAGE_64K, decoded);
+    check(produced == PAGE_64K && decoded == page, "lz4 decodes the predicted 64 KB stream");
+    check(tb_ref::crc32(page) == job.expected.page_crc, "64 KB page CRC");
+    sb.forget(job);
+
+    // the last granule out of the page: its first burst fails
+    host.unmap_at(SPACE, source + 64'hF000);
+    sb.expect_job(job);
+    check(job.fault_predicted && job.accept_rd && !job.accept_model
+          && job.rd_fault_addr == source + 64'hF000,
+          $sformatf("64 KB read fault at 0x%0h", job.rd_fault_addr));
+    sb.forget(job);
+    host.remap_at(SPACE, source + 64'hF000);
+
+    // decompression of the library's stream, whose size lands in bits 47:46
+    void'(tb_ref::lz4_compress(page, stream));
+    source = host.alloc_in(SPACE, 64'(stream.size() + 128), 64) + 64'd17;
+    iommu.write_bytes(SPACE, source, stream);
+    destination = host.alloc_in(SPACE, PAGE_64K, PAGE_64K);
+    job = new();
+    job.space = SPACE;
+    job.desc = tb_job::make_decompress(source, stream.size(), destination, 0, tb_ref::crc32(page),
+                                       1, tb_ref::crc32(stream), 16'h6402, 1);
+    job.page = page;
+    job.stream = stream;
+    sb.expect_job(job);
+    check(job.expected.status == ST_SUCCESS && record_size(job.expected) == PAGE_64K
+          && job.expected.out_size_hi == 2'b10 && job.expected.out_size == 0
+          && job.expected.rsvd == 0 && job.expected_data == page,
+          $sformatf("64 KB decompression predicted status %0d size %0d", job.expected.status,
+                    record_size(job.expected)));
+    sb.forget(job);
+
+    // the last granule out of the destination: the write fault is its start
+    host.unmap_at(SPACE, destination + 64'hF000);
+    sb.expect_job(job);
+    check(job.fault_predicted && job.accept_wr && job.wr_fault_addr == destination + 64'hF000,
+          $sformatf("64 KB write fault at 0x%0h", job.wr_fault_addr));
+    sb.forget(job);
+    host.remap_at(SPACE, destination + 64'hF000);
+
+    // bit 48 without page 64K is a reserved bit
+    job.desc.page_64k = 1'b0;
+    job.desc.length_hi = 1'b1;
+    check(tb_ref::desc_check(job.desc) == int'(DERR_RESERVED), "bit 48 without page 64K");
+  endtask
+
   initial begin
     ctl.rst_n = 1'b0;
     mem = new();
@@ -446,6 +540,7 @@ module tb_env_check;
     check_errors();
     check_backpressure();
     check_apb();
+    check_page_64k();
 
     if (tb_report::errors == 0) begin
       $display("TEST PASSED: env_check, %0d checks", checks);

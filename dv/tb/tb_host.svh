@@ -280,8 +280,8 @@ class tb_host;
     if (tb_ref::desc_check(job.desc) != 0) begin
       return;
     end
-    source_length = job.compress() ? 64'(job.page_size()) : 64'(job.desc.length);
-    destination_length = job.compress() ? 64'(job.desc.length) : 64'(job.page_size());
+    source_length = job.compress() ? 64'(job.page_size()) : 64'(job.length());
+    destination_length = job.compress() ? 64'(job.length()) : 64'(job.page_size());
     job.region_source = mem.add_region(instance_id, 64'(job.desc.src_addr), source_length, 1, 0,
                                        "source", job.space, job.priv, job.serial);
     job.region_destination = mem.add_region(instance_id, 64'(job.desc.dst_addr),

@@ -63,26 +63,52 @@ class tb_job;
     return desc.opcode == OP_COMPRESS;
   endfunction
 
+  // with both size flags set, which the checks refuse, the page reads as 64 KB
   function int page_size();
+    if (desc.page_64k) begin
+      return PAGE_64K;
+    end
     return desc.page_16k ? PAGE_16K : PAGE_4K;
   endfunction
 
+  function page_size_e page_kind();
+    if (desc.page_64k) begin
+      return PG_64K;
+    end
+    return desc.page_16k ? PG_16K : PG_4K;
+  endfunction
+
+  // limit or compressed length, with bit 48 only under page 64K
+  function int length();
+    return int'({desc.page_64k & desc.length_hi, desc.length});
+  endfunction
+
   function string describe();
-    return $sformatf("%s inst %0d q %0d idx %0d tag 0x%04h op %0d len %0d",
-                     label, instance_id, queue_id, sq_index, desc.tag, desc.opcode, desc.length);
+    return $sformatf("%s inst %0d q %0d idx %0d tag 0x%04h op %0d page %0d len %0d",
+                     label, instance_id, queue_id, sq_index, desc.tag, desc.opcode, page_size(),
+                     length());
+  endfunction
+
+  // Bits 15:0 of a length go to [47:32], and bit 16 goes to bit 48 only with
+  // page 64K. A test that wants bit 48 set on a smaller page sets length_hi
+  // itself.
+  static function void set_length(ref desc_t d, input int length);
+    d.length = 16'(length);
+    d.length_hi = d.page_64k ? 1'(length >> 16) : 1'b0;
   endfunction
 
   static function desc_t make_compress(longint unsigned source, longint unsigned destination,
                                        int limit, bit word_mode, bit page_16k, bit verify,
-                                       int tag);
+                                       int tag, bit page_64k = 0);
     desc_t d;
     d = '0;
     d.opcode = OP_COMPRESS;
     d.word_mode = word_mode;
     d.page_16k = page_16k;
+    d.page_64k = page_64k;
     d.verify = verify;
     d.tag = 16'(tag);
-    d.length = 16'(limit);
+    set_length(d, limit);
     d.src_addr = ADDR_W'(source);
     d.dst_addr = ADDR_W'(destination);
     return d;
@@ -91,14 +117,15 @@ class tb_job;
   static function desc_t make_decompress(longint unsigned source, int length,
                                          longint unsigned destination, bit page_16k,
                                          int unsigned page_crc, bit stream_crc_valid,
-                                         int unsigned stream_crc, int tag);
+                                         int unsigned stream_crc, int tag, bit page_64k = 0);
     desc_t d;
     d = '0;
     d.opcode = OP_DECOMPRESS;
     d.page_16k = page_16k;
+    d.page_64k = page_64k;
     d.stream_crc_en = stream_crc_valid;
     d.tag = 16'(tag);
-    d.length = 16'(length);
+    set_length(d, length);
     d.src_addr = ADDR_W'(source);
     d.dst_addr = ADDR_W'(destination);
     d.page_crc = page_crc;

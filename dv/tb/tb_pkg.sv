@@ -5,8 +5,8 @@ package tb_pkg;
   localparam real CLOCK_PERIOD = 2.352;
   localparam real SAMPLE_DELAY = CLOCK_PERIOD / 4.0;
 
-  // largest buffer handed to the model: the 16 KB bound
-  localparam int BUF_BYTES = BOUND_16K;
+  // largest buffer handed to the model: the 64 KB bound
+  localparam int BUF_BYTES = BOUND_64K;
   localparam byte unsigned CANARY = 8'hA5;
 
   // global registers
@@ -56,6 +56,16 @@ package tb_pkg;
 
   function automatic bit [11:0] queue_reg(int q, bit [11:0] offset);
     return 12'h100 + 12'(q * 'h40) + offset;
+  endfunction
+
+  // largest lz4 block of a page, as the descriptor checks take it
+  function automatic int bound_of(int page_size);
+    return page_size + page_size / 255 + 16;
+  endfunction
+
+  // output size of a record, bits 16:15 from [47:46]
+  function automatic int record_size(cpl_t record);
+    return int'({record.out_size_hi, record.out_size});
   endfunction
 
   // cycle limit of the run, read by the watchdog in tb_top

@@ -27,7 +27,7 @@ class tb_scoreboard extends tb_b_listener;
     byte unsigned source[];
     int length;
     bit ok;
-    length = job.compress() ? job.page_size() : int'(job.desc.length);
+    length = job.compress() ? job.page_size() : job.length();
     if (length > BUF_BYTES) begin
       length = BUF_BYTES;
     end
@@ -119,11 +119,11 @@ class tb_scoreboard extends tb_b_listener;
     if (job.compress()) begin
       read_length = job.page_size();
       read_sure = 1;
-      write_length = want == ST_SUCCESS ? int'(job.expected.out_size)
-                   : want == ST_INCOMPRESSIBLE ? int'(job.desc.length) : 0;
+      write_length = want == ST_SUCCESS ? record_size(job.expected)
+                   : want == ST_INCOMPRESSIBLE ? job.length() : 0;
       write_sure = want == ST_SUCCESS;
     end else begin
-      read_length = int'(job.desc.length);
+      read_length = job.length();
       read_sure = want inside {ST_SUCCESS, ST_CRC_ERR, ST_STREAM_CRC_ERR};
       write_length = job.page_size();
       write_sure = want == ST_SUCCESS;
@@ -132,7 +132,7 @@ class tb_scoreboard extends tb_b_listener;
     write_hole = mmu.first_hole(job.space, destination, 64'(write_length), 1);
     verify_hole = '1;
     if (job.compress() && job.desc.verify && want == ST_SUCCESS) begin
-      verify_hole = mmu.first_hole(job.space, destination, 64'(job.expected.out_size), 0);
+      verify_hole = mmu.first_hole(job.space, destination, 64'(record_size(job.expected)), 0);
     end
     if (read_hole == '1 && write_hole == '1 && verify_hole == '1) begin
       return;
@@ -170,9 +170,9 @@ class tb_scoreboard extends tb_b_listener;
     serial = writing ? job.wr_fail_serial : job.rd_fail_serial;
     seen = writing ? job.wr_fail_addr : job.rd_fail_addr;
     resp = writing ? job.wr_fail_resp : job.rd_fail_resp;
-    if (got.out_size != 0 || got.stream_crc[31:16] != 0) begin
+    if (record_size(got) != 0 || got.stream_crc[31:16] != 0) begin
       fail(job, $sformatf("status %0d carries size %0d and record bits 127:112 0x%04h",
-                          got.status, got.out_size, got.stream_crc[31:16]));
+                          got.status, record_size(got), got.stream_crc[31:16]));
     end
     if (serial == 0) begin
       fail(job, $sformatf("status %0d, but no %s burst of the job got an error response",
@@ -217,6 +217,30 @@ class tb_scoreboard extends tb_b_listener;
     return word;
   endfunction
 
+  // Which rule of the 64 KB mode a descriptor meets, where the checks would
+  // otherwise reach it: 1 bit 48 without page 64K, 2 both page flags, 3 a
+  // 64 KB page address off 64 KB, 4 a 64 KB length above 65,809, 5 a good
+  // 64 KB descriptor with bit 48 set. 0 for any other descriptor.
+  static function int page_rule(desc_t d);
+    desc_err_e check;
+    check = desc_err_e'(tb_ref::desc_check(d));
+    if (check == DERR_RESERVED && d.length_hi && !d.page_64k) begin
+      return 1;
+    end
+    if (check == DERR_FLAGS && d.page_16k && d.page_64k) begin
+      return 2;
+    end
+    if (!d.page_64k) begin
+      return 0;
+    end
+    case (check)
+      DERR_ALIGN: return 3;
+      DERR_LENGTH: return {d.length_hi, d.length} != 0 ? 4 : 0;
+      DERR_NONE: return d.length_hi ? 5 : 0;
+      default: return 0;
+    endcase
+  endfunction
+
   function tb_job complete(int instance_id, int ring, cpl_t record, longint unsigned cycle);
     string name;
     tb_job job;
@@ -231,8 +255,9 @@ class tb_scoreboard extends tb_b_listener;
     pending.delete(name);
     by_serial.delete(job.serial);
     tb_coverage::get().record_cg.sample(int'(job.desc.opcode), int'(record.status),
-                                        int'(record.detail), job.desc.page_16k,
-                                        job.desc.word_mode, job.desc.verify);
+                                        int'(record.detail), int'(job.page_kind()),
+                                        job.desc.word_mode, job.desc.verify,
+                                        page_rule(job.desc));
     job.done = 1;
     job.record = record;
     job.done_cycle = cycle;
@@ -267,10 +292,10 @@ class tb_scoreboard extends tb_b_listener;
         fail(job, $sformatf("status %0d detail %0d, expected %0d detail %0d", got.status,
                             got.detail, job.forced_status, job.forced_detail));
       end else if (got.status == ST_VERIFY_ERR) begin
-        if (got.out_size != want.out_size || got.page_crc != want.page_crc
+        if (record_size(got) != record_size(want) || got.page_crc != want.page_crc
             || got.stream_crc != want.stream_crc) begin
           fail(job, $sformatf("VERIFY_ERR carries size %0d crc %08h/%08h, model %0d %08h/%08h",
-                              got.out_size, got.page_crc, got.stream_crc, want.out_size,
+                              record_size(got), got.page_crc, got.stream_crc, record_size(want),
                               want.page_crc, want.stream_crc));
         end
       end else begin
@@ -286,11 +311,12 @@ class tb_scoreboard extends tb_b_listener;
       return;
     end
 
-    if (got.status != want.status || got.detail != want.detail || got.out_size != want.out_size
-        || got.page_crc != want.page_crc || got.stream_crc != want.stream_crc) begin
+    if (got.status != want.status || got.detail != want.detail
+        || record_size(got) != record_size(want) || got.page_crc != want.page_crc
+        || got.stream_crc != want.stream_crc) begin
       fail(job, $sformatf("record status %0d detail %0d size %0d crc %08h/%08h, model %0d detail %0d size %0d crc %08h/%08h",
-                          got.status, got.detail, got.out_size, got.page_crc, got.stream_crc,
-                          want.status, want.detail, want.out_size, want.page_crc,
+                          got.status, got.detail, record_size(got), got.page_crc, got.stream_crc,
+                          want.status, want.detail, record_size(want), want.page_crc,
                           want.stream_crc));
       if (job.compress() && got.status == ST_SUCCESS && want.status == ST_SUCCESS) begin
         explain_stream(job);
@@ -306,7 +332,7 @@ class tb_scoreboard extends tb_b_listener;
     byte unsigned decoded[];
     int produced;
     int first;
-    read_space(job, 64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    read_space(job, 64'(job.desc.dst_addr), record_size(job.record), written);
     first = -1;
     for (int i = 0; i < written.size() && i < job.expected_data.size(); i++) begin
       if (written[i] != job.expected_data[i]) begin
@@ -331,12 +357,12 @@ class tb_scoreboard extends tb_b_listener;
                           job.record.detail));
       return;
     end
-    if (int'(job.record.out_size) == 0 || int'(job.record.out_size) > int'(job.desc.length)) begin
-      fail(job, $sformatf("size %0d outside 1 to the limit %0d", job.record.out_size,
-                          job.desc.length));
+    if (record_size(job.record) == 0 || record_size(job.record) > job.length()) begin
+      fail(job, $sformatf("size %0d outside 1 to the limit %0d", record_size(job.record),
+                          job.length()));
       return;
     end
-    read_space(job, 64'(job.desc.dst_addr), int'(job.record.out_size), written);
+    read_space(job, 64'(job.desc.dst_addr), record_size(job.record), written);
     produced = tb_ref::lz4_decompress(written, job.page_size(), decoded);
     if (produced != job.page_size() || decoded != job.page) begin
       fail(job, $sformatf("the lz4 library decodes the output to %0d bytes that differ from the page",
@@ -354,10 +380,10 @@ class tb_scoreboard extends tb_b_listener;
   function void check_zero_fields(tb_job job);
     bit fault;
     fault = job.record.status inside {ST_RD_ERR, ST_WR_ERR};
-    if (job.record.out_size != 0
+    if (record_size(job.record) != 0
         || (!fault && (job.record.page_crc != 0 || job.record.stream_crc != 0))) begin
       fail(job, $sformatf("status %0d carries size %0d crc %08h/%08h", job.record.status,
-                          job.record.out_size, job.record.page_crc, job.record.stream_crc));
+                          record_size(job.record), job.record.page_crc, job.record.stream_crc));
     end
   endfunction
 
@@ -369,7 +395,7 @@ class tb_scoreboard extends tb_b_listener;
     case (job.record.status)
       ST_SUCCESS: begin
         if (job.compress()) begin
-          size = int'(job.record.out_size);
+          size = record_size(job.record);
           read_space(job, 64'(job.desc.dst_addr), size, written);
           if (written != job.expected_data) begin
             fail(job, "compressed bytes differ from the model's");
@@ -416,7 +442,7 @@ class tb_scoreboard extends tb_b_listener;
       end
     endcase
     if (job.check_untouched && job.record.status == ST_PATTERN) begin
-      read_space(job, 64'(job.desc.dst_addr), int'(job.desc.length), written);
+      read_space(job, 64'(job.desc.dst_addr), job.length(), written);
       foreach (written[i]) begin
         if (written[i] != CANARY) begin
           fail(job, $sformatf("destination byte %0d written", i));

@@ -36,7 +36,9 @@ class tb_test;
     return tb_ref::corpus_page(seed, index, size, page);
   endfunction
 
-  // first corpus page of a kind at or after index; returns its index
+  // first corpus page of a kind at or after index; returns its index. A 64 KB
+  // page rarely has one kind in all 16 of its parts, so ask for 4 KB pages
+  // and join them instead.
   function int corpus_of_kind(int kind, int size, ref byte unsigned page[], input int index = 0);
     for (int i = index; i < index + 4000; i++) begin
       if (tb_ref::corpus_page(seed, i, size, page) == kind) begin
@@ -49,7 +51,8 @@ class tb_test;
 
   // Buffers lie in the address space (PASID, or -1 untagged) of the queue the
   // job will be posted on. A source or destination I/O address may be given
-  // (all ones: allocate), and its pages are then backed where unmapped.
+  // (all ones: allocate), and its pages are then backed where unmapped. The
+  // page size follows page.size(): 4,096, 16,384 or 65,536 bytes.
   function tb_job new_compress(int inst, const ref byte unsigned page[], input int word_mode,
                                int limit = -1, bit verify = 0, int offset = -1,
                                int space = -1, longint unsigned source_at = '1,
@@ -82,28 +85,30 @@ class tb_test;
     job = new();
     job.space = space;
     job.desc = tb_job::make_compress(source, destination, limit, word_mode != 0,
-                                     page.size() == PAGE_16K, verify, host.next_tag());
+                                     page.size() == PAGE_16K, verify, host.next_tag(),
+                                     page.size() == PAGE_64K);
     job.page = page;
     job.check_untouched = 1;
     job.label = name;
     return job;
   endfunction
 
-  // page may be empty when the original is not known
+  // page may be empty when the original is not known; page_64k (with
+  // page_16k 0) asks for a 64 KB page
   function tb_job new_decompress(int inst, const ref byte unsigned stream[],
                                  const ref byte unsigned page[], input bit page_16k,
                                  bit stream_crc_valid = 1, int offset = -1,
                                  bit crcs_given = 0, int unsigned page_crc = 0,
                                  int unsigned stream_crc = 0, int space = -1,
                                  longint unsigned source_at = '1,
-                                 longint unsigned destination_at = '1);
+                                 longint unsigned destination_at = '1, bit page_64k = 0);
     tb_job job;
     tb_host host;
     longint unsigned source;
     longint unsigned destination;
     int page_size;
     host = env.host[inst];
-    page_size = page_16k ? PAGE_16K : PAGE_4K;
+    page_size = page_64k ? PAGE_64K : page_16k ? PAGE_16K : PAGE_4K;
     if (offset < 0) begin
       offset = $urandom_range(63, 0);
     end
@@ -127,7 +132,8 @@ class tb_test;
     job = new();
     job.space = space;
     job.desc = tb_job::make_decompress(source, stream.size(), destination, page_16k, page_crc,
-                                       stream_crc_valid, stream_crc, host.next_tag());
+                                       stream_crc_valid, stream_crc, host.next_tag(),
+                                       page_64k);
     job.page = page;
     job.stream = stream;
     job.label = name;
