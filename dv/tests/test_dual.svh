@@ -10,7 +10,7 @@ class test_dual extends tb_test;
       void'(corpus_page(600 * inst + i, i % 9 == 8 ? PAGE_16K : PAGE_4K, page));
       if (i % 3 == 1) begin
         void'(tb_ref::compress(page, 0, page.size(), stream));
-        if (stream.size() <= page_bound(page.size() == PAGE_16K)) begin
+        if (stream.size() <= bound_of(page.size())) begin
           jobs.push_back(new_decompress(inst, stream, page, page.size() == PAGE_16K));
         end
       end else begin

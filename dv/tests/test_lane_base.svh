@@ -173,7 +173,7 @@ class test_lane_base extends tb_test;
     case (kind)
       KIND_PLAIN: begin
         compressible_page(size, word_mode, page, stream);
-        job = compress_at(page, word_mode, $urandom_range(1, 0) ? size : int'(page_bound(big)));
+        job = compress_at(page, word_mode, $urandom_range(1, 0) ? size : bound_of(size));
       end
       KIND_ON_LIMIT: begin
         compressible_page(size, word_mode, page, stream);

@@ -152,7 +152,7 @@ class test_pasid_random extends tb_test;
       end else begin
         void'(tb_ref::compress(page, choice[0], page.size(), stream));
       end
-      if (stream.size() == 0 || stream.size() > int'(page_bound(big))) begin
+      if (stream.size() == 0 || stream.size() > bound_of(big ? PAGE_16K : PAGE_4K)) begin
         return new_compress(inst, page, 0, -1, 0, -1, space);
       end
       job = new_decompress(inst, stream, page, big, $urandom_range(1, 0), -1, 0, 0, 0, space);

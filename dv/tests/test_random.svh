@@ -51,7 +51,7 @@ class test_random extends tb_test;
     int size;
     int choice;
     int limit;
-    bound = int'(page_bound(page.size() == PAGE_16K));
+    bound = bound_of(page.size());
     void'(tb_ref::compress(page, word_mode, page.size(), stream));
     size = stream.size();
     choice = $urandom_range(99, 0);
@@ -104,7 +104,7 @@ class test_random extends tb_test;
     end else begin
       void'(tb_ref::compress(page, choice[0], page.size(), stream));
     end
-    return stream.size() > 0 && stream.size() <= int'(page_bound(big));
+    return stream.size() > 0 && stream.size() <= bound_of(big ? PAGE_16K : PAGE_4K);
   endfunction
 
   function tb_job decompress_job(int inst, int kind);

@@ -7,8 +7,8 @@ class test_regs extends tb_test;
 
   task check_global_resets();
     host.check_reg(REG_ID, 32'h544D_4345);
-    host.check_reg(REG_VERSION, 32'h0001_0100);
-    host.check_reg(REG_CAPABILITY, 32'h0120_4410);
+    host.check_reg(REG_VERSION, 32'h0001_0200);
+    host.check_reg(REG_CAPABILITY, 32'h0320_4410);
     host.check_reg(REG_CTRL, 0);
     host.check_reg(REG_STATUS, 32'h2, 32'hFFFF_FFFE);
     host.check_reg(REG_WDOG_LIMIT, 0);
