@@ -100,14 +100,18 @@ static void random_page(uint8_t *page, size_t page_size) {
 
 /* independent reading of a stream */
 
+#define EDGES 6
+
 struct stream_stats {
   int ok;
   const char *error;
   size_t produced;
   unsigned sequences;
-  unsigned literal_edge[4];   /* 14, 15, 270, 271 */
-  unsigned match_edge[4];     /* 18, 19, 273, 274 */
-  unsigned unaligned;         /* word mode: offsets, starts or lengths not a multiple of 4 */
+  unsigned literal_edge[EDGES];   /* 14, 15, 270, 271, 65294, 65295 */
+  unsigned match_edge[EDGES];     /* 18, 19, 273, 274, 65298, 65299 */
+  unsigned unaligned;             /* word mode: offsets, starts or lengths not a multiple of 4 */
+  size_t largest_offset;
+  unsigned crossing;              /* matches whose source lies in an earlier 4 KB part */
 };
 
 static size_t read_length(const uint8_t *stream, size_t length, size_t *ip, size_t nibble,
@@ -130,7 +134,7 @@ static size_t read_length(const uint8_t *stream, size_t length, size_t *ip, size
 }
 
 static void note_edges(unsigned *edges, size_t value, const size_t *points) {
-  for (int i = 0; i < 4; i++) {
+  for (int i = 0; i < EDGES; i++) {
     if (value == points[i]) {
       edges[i]++;
     }
@@ -139,8 +143,8 @@ static void note_edges(unsigned *edges, size_t value, const size_t *points) {
 
 static void read_stream(const uint8_t *stream, size_t length, size_t page_size,
                         struct stream_stats *stats) {
-  static const size_t literal_points[4] = {14, 15, 270, 271};
-  static const size_t match_points[4] = {18, 19, 273, 274};
+  static const size_t literal_points[EDGES] = {14, 15, 270, 271, 65294, 65295};
+  static const size_t match_points[EDGES] = {18, 19, 273, 274, 65298, 65299};
   size_t ip = 0;
   size_t op = 0;
   int ok = 1;
@@ -183,6 +187,12 @@ static void read_stream(const uint8_t *stream, size_t length, size_t page_size,
     if (offset % 4 || op % 4 || match % 4) {
       stats->unaligned++;
     }
+    if (offset > stats->largest_offset) {
+      stats->largest_offset = offset;
+    }
+    if ((op - offset) / TMC_PAGE_4K != op / TMC_PAGE_4K) {
+      stats->crossing++;
+    }
     op += match;
   }
   if (op != page_size) {
@@ -204,13 +214,15 @@ static int all_words_equal(const uint8_t *page, size_t page_size) {
 
 /* (a) and (b): round trips through the lz4 library and zlib */
 
-static unsigned literal_edges[4];
-static unsigned match_edges[4];
+static unsigned literal_edges[EDGES];
+static unsigned match_edges[EDGES];
+static size_t largest_offset_64k;
+static unsigned crossing_64k;
 
 static void check_page(const uint8_t *page, size_t page_size, const char *what, unsigned index) {
   static uint8_t stream[TMC_BOUND_MAX];
-  static uint8_t back[TMC_PAGE_16K];
-  static uint8_t lz[LZ4_COMPRESSBOUND(TMC_PAGE_16K)];
+  static uint8_t back[TMC_PAGE_MAX];
+  static uint8_t lz[LZ4_COMPRESSBOUND(TMC_PAGE_MAX)];
   uint32_t page_crc = (uint32_t)crc32(0, page, (uInt)page_size);
 
   for (int mode = 0; mode < 2; mode++) {
@@ -252,9 +264,15 @@ static void check_page(const uint8_t *page, size_t page_size, const char *what, 
           index);
     check(stats.sequences == result.sequences, "%s %u mode %d: sequence count", what, index,
           mode);
-    for (int e = 0; e < 4; e++) {
+    for (int e = 0; e < EDGES; e++) {
       literal_edges[e] += stats.literal_edge[e];
       match_edges[e] += stats.match_edge[e];
+    }
+    if (page_size == TMC_PAGE_64K) {
+      if (stats.largest_offset > largest_offset_64k) {
+        largest_offset_64k = stats.largest_offset;
+      }
+      crossing_64k += stats.crossing;
     }
   }
 
@@ -564,7 +582,7 @@ static void test_worked_examples(void) {
 struct builder {
   uint8_t bytes[TMC_BOUND_MAX + 64];
   size_t size;
-  uint8_t page[TMC_PAGE_16K];
+  uint8_t page[TMC_PAGE_MAX];
   size_t produced;
 };
 
@@ -615,8 +633,8 @@ static void build(struct builder *b, size_t literals, uint8_t value, size_t offs
 /* decode a built stream with the model and the library and compare */
 static void expect_decode(const struct builder *b, size_t length, size_t page_size,
                           int cause, const char *what) {
-  static uint8_t out[TMC_PAGE_16K];
-  static uint8_t library_out[TMC_PAGE_16K];
+  static uint8_t out[TMC_PAGE_MAX];
+  static uint8_t library_out[TMC_PAGE_MAX];
   struct tmc_decode_result result;
   uint8_t *exact = copy_exact(b->bytes, length);
 
@@ -1100,8 +1118,8 @@ static unsigned library_lenient;
 
 static void fuzz_one(const uint8_t *stream, size_t length, size_t page_size, const char *what,
                      unsigned trial) {
-  static uint8_t out[TMC_PAGE_16K];
-  static uint8_t library_out[TMC_PAGE_16K];
+  static uint8_t out[TMC_PAGE_MAX];
+  static uint8_t library_out[TMC_PAGE_MAX];
   struct tmc_decode_result result;
   uint8_t *exact = copy_exact(stream, length);
 
@@ -1213,6 +1231,529 @@ static void test_ratio(void) {
   }
 }
 
+/* (f) 64 KB pages */
+
+/* A page that should put one length edge into the model's stream. kind 0: a
+   literal run of length ahead of a match, 1: a final literal run of length,
+   2: a match of length. Random bytes elsewhere rarely match, so callers
+   retry until the edge shows. */
+static void edge_page(uint8_t *page, int kind, size_t length) {
+  for (size_t i = 0; i < TMC_PAGE_64K; i++) {
+    page[i] = (uint8_t)next_random();
+  }
+  switch (kind) {
+    case 0:
+      memcpy(page + length, page + length - 64, 64);
+      break;
+    case 1:
+      memset(page, 0, TMC_PAGE_64K - length);
+      page[TMC_PAGE_64K - length] |= 1;
+      break;
+    default:
+      page[63] |= 1;
+      memset(page + 64, 0, length + 4);
+      page[64 + length + 4] |= 1;
+      break;
+  }
+}
+
+static void expect_stream(const uint8_t *page, int word_mode, const size_t (*sequence)[3],
+                          size_t count, const char *what) {
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t expected[TMC_BOUND_MAX];
+  static uint8_t back[TMC_PAGE_64K];
+  struct tmc_compress_result result;
+  size_t size = expected_stream(page, TMC_PAGE_64K, sequence, count, expected);
+
+  tmc_compress(page, TMC_PAGE_64K, word_mode, TMC_PAGE_64K, NULL, stream, sizeof(stream),
+               &result);
+  check(result.status == TMC_ST_SUCCESS && result.stream_size == size &&
+            !memcmp(stream, expected, size),
+        "%s: stream of %zu bytes, expected %zu", what, result.stream_size, size);
+  uint8_t *exact = copy_exact(stream, result.stream_size);
+  int decoded = LZ4_decompress_safe((const char *)exact, (char *)back, (int)result.stream_size,
+                                    (int)TMC_PAGE_64K);
+  check(decoded == (int)TMC_PAGE_64K && !memcmp(back, page, TMC_PAGE_64K),
+        "%s: lz4 library decodes the stream", what);
+  free(exact);
+}
+
+static size_t count_byte(const uint8_t *bytes, size_t from, size_t length, uint8_t value) {
+  size_t count = 0;
+  while (count < length && bytes[from + count] == value) {
+    count++;
+  }
+  return count;
+}
+
+static void test_page_64k_streams(void) {
+  static uint8_t page[TMC_PAGE_64K];
+  static uint8_t stream[TMC_BOUND_MAX];
+  struct tmc_compress_result result;
+  const size_t n = TMC_PAGE_64K;
+
+  /* 01 02 03 04 then zeros: the match runs to N - 5 (byte) or N - 8 (word),
+     and its length field needs 256 bytes of 255 */
+  memset(page, 0, sizeof(page));
+  page[0] = 1;
+  page[1] = 2;
+  page[2] = 3;
+  page[3] = 4;
+  static const size_t byte_match[][3] = {{8, 4, 65523}};
+  static const size_t word_match[][3] = {{16, 12, 65512}};
+  expect_stream(page, 0, byte_match, 1, "64 KB worked example, byte mode");
+  expect_stream(page, 1, word_match, 1, "64 KB worked example, word mode");
+  tmc_compress(page, n, 0, n, NULL, stream, sizeof(stream), &result);
+  check(result.stream_size == 274 && count_byte(stream, 11, 300, 0xFF) == 256 &&
+            stream[267] == 0xE0 && stream[268] == 0x50,
+        "64 KB match extension of 256 bytes of 255 and 224");
+  tmc_compress(page, n, 1, n, NULL, stream, sizeof(stream), &result);
+  check(count_byte(stream, 20, 300, 0xFF) == 256 && stream[276] == 0xD5 && stream[277] == 0x80,
+        "64 KB word match extension of 256 bytes of 255 and 213");
+
+  /* literal and match length fields on both sides of 256 bytes of 255 */
+  static const size_t lengths[2][2] = {{65294, 65295}, {65298, 65299}};
+  static const char *const names[3] = {"literal run ahead of a match", "final literal run",
+                                       "match"};
+  for (int kind = 0; kind < 3; kind++) {
+    for (int e = 0; e < 2; e++) {
+      size_t length = lengths[kind == 2][e];
+      int found = 0;
+      for (int attempt = 0; attempt < 16 && !found; attempt++) {
+        struct stream_stats stats;
+        edge_page(page, kind, length);
+        tmc_compress(page, n, 0, n, NULL, stream, sizeof(stream), &result);
+        read_stream(stream, result.stream_size, n, &stats);
+        found = stats.ok && (kind == 2 ? stats.match_edge[4 + e] : stats.literal_edge[4 + e]) == 1;
+      }
+      check(found, "64 KB page with a %s of %zu", names[kind], length);
+      check_page(page, n, "64 KB length edge", (unsigned)length);
+    }
+  }
+
+  /* pattern pages and the last byte that breaks one */
+  memset(page, 0, sizeof(page));
+  for (int mode = 0; mode < 2; mode++) {
+    tmc_compress(page, n, mode, n, NULL, stream, sizeof(stream), &result);
+    check(result.status == TMC_ST_PATTERN && result.pattern == 0, "64 KB zero page, mode %d",
+          mode);
+  }
+  for (size_t i = 0; i < sizeof(page); i++) {
+    page[i] = (uint8_t)(0xA1 + i % 8);
+  }
+  for (int mode = 0; mode < 2; mode++) {
+    tmc_compress(page, n, mode, 1, NULL, stream, sizeof(stream), &result);
+    check(result.status == TMC_ST_PATTERN && result.pattern == 0xA8A7A6A5A4A3A2A1ull &&
+              result.page_crc == (uint32_t)crc32(0, page, (uInt)n),
+          "64 KB same-filled page ahead of the limit, mode %d", mode);
+  }
+  page[n - 1] ^= 0x10;
+  check_page(page, n, "64 KB page off a pattern in its last byte", 0);
+  tmc_compress(page, n, 0, n, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS, "64 KB page off a pattern in its last byte");
+
+  /* a page without a match: one literal run, over the page size but within the bound */
+  for (size_t i = 0; i < sizeof(page); i++) {
+    page[i] = (uint8_t)next_random();
+  }
+  tmc_compress(page, n, 0, n, NULL, stream, sizeof(stream), &result);
+  size_t all_literal = 1 + 257 + n;
+  check(result.status == TMC_ST_INCOMPRESSIBLE && result.stream_size == all_literal,
+        "64 KB random page over the page size: %zu bytes", result.stream_size);
+  tmc_compress(page, n, 0, TMC_BOUND(n), NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS && result.sequences == 1 && stream[0] == 0xF0 &&
+            count_byte(stream, 1, 300, 0xFF) == 256 && stream[257] == 0xF1,
+        "64 KB all-literal layout");
+  tmc_compress(page, n, 1, all_literal, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_SUCCESS, "64 KB output on the limit");
+  tmc_compress(page, n, 1, all_literal - 1, NULL, stream, sizeof(stream), &result);
+  check(result.status == TMC_ST_INCOMPRESSIBLE, "64 KB output one byte over the limit");
+}
+
+static void test_page_64k_decode(void) {
+  static struct builder b;
+  const size_t n = TMC_PAGE_64K;
+
+  /* length edges as the final run, ahead of a match, and as a match */
+  static const size_t literal_runs[] = {65294, 65295};
+  for (int i = 0; i < 2; i++) {
+    memset(&b, 0, sizeof(b));
+    build(&b, 8, 1, 8, n - literal_runs[i] - 8);
+    finish(&b, n);
+    expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB final literal run edge");
+    memset(&b, 0, sizeof(b));
+    build(&b, literal_runs[i], 1, 1000, 7);
+    finish(&b, n);
+    expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB literal run edge ahead of a match");
+    check(count_byte(b.bytes, 1, 300, 0xFF) == 255u + (unsigned)i, "%zu extends as %u bytes of 255",
+          literal_runs[i], 255u + (unsigned)i);
+  }
+  static const size_t match_runs[] = {65298, 65299};
+  for (int i = 0; i < 2; i++) {
+    memset(&b, 0, sizeof(b));
+    build(&b, 8, 1, 8, match_runs[i]);
+    finish(&b, n);
+    expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB match length edge");
+    check(count_byte(b.bytes, 11, 300, 0xFF) == 255u + (unsigned)i, "%zu extends as %u bytes of 255",
+          match_runs[i], 255u + (unsigned)i);
+  }
+
+  /* offsets out to the page start */
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 12, 1, n - 12, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB offset 65,524 back to byte 0");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 12, 1, n - 11, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "64 KB offset one before the page");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 12, 1, 0xFFFF, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "64 KB offset 65,535 at N - 12");
+  memset(&b, 0, sizeof(b));
+  build(&b, 40000, 1, 0xFFFF, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OFFSET_BEGIN, "64 KB offset 65,535 at 40,000");
+  memset(&b, 0, sizeof(b));
+  build(&b, 0, 1, 0, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_ZERO_OFFSET, "64 KB zero offset");
+
+  /* literal runs and matches against the page end */
+  memset(&b, 0, sizeof(b));
+  build(&b, n, 1, 0, 0);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB literal run of exactly N");
+  memset(&b, 0, sizeof(b));
+  build(&b, n + 1, 1, 0, 0);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OUT_OVERRUN, "64 KB literal run one past N");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 1, 1, 0, 0);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "64 KB input ends one byte short of N");
+  memset(&b, 0, sizeof(b));
+  build(&b, 16, 1, 16, n - 5 - 16);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB match ends at N - 5");
+  memset(&b, 0, sizeof(b));
+  build(&b, 16, 1, 16, n - 4 - 16);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_OUT_OVERRUN, "64 KB match ends one past N - 5");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 12, 1, 16, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_NONE, "64 KB match starts at N - 12");
+  memset(&b, 0, sizeof(b));
+  build(&b, n - 11, 1, 16, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "64 KB match starts at N - 11");
+  memset(&b, 0, sizeof(b));
+  build(&b, n, 1, 8, 4);
+  finish(&b, n);
+  expect_decode(&b, b.size, n, TMC_CAUSE_END_OF_BLOCK, "64 KB match after a full page");
+
+  /* input cut inside and after a long literal extension, and inside a long match one */
+  memset(&b, 0, sizeof(b));
+  build(&b, 65295, 1, 0, 0);
+  expect_decode(&b, 200, n, TMC_CAUSE_TRUNCATED, "64 KB input ends inside the extension");
+  expect_decode(&b, 257, n, TMC_CAUSE_TRUNCATED, "64 KB input ends on the last 255");
+  expect_decode(&b, 258, n, TMC_CAUSE_IN_OVERRUN, "64 KB input ends after the extension");
+  expect_decode(&b, b.size - 1, n, TMC_CAUSE_IN_OVERRUN, "64 KB literal run one past the input");
+  memset(&b, 0, sizeof(b));
+  build(&b, 8, 1, 8, 65299);
+  finish(&b, n);
+  expect_decode(&b, 11 + 256, n, TMC_CAUSE_TRUNCATED, "64 KB input ends before the last length byte");
+  expect_decode(&b, 11 + 257, n, TMC_CAUSE_END_OF_BLOCK, "64 KB input ends after a long match");
+}
+
+static void test_page_64k_pages(void) {
+  static uint8_t page[TMC_PAGE_64K];
+  static uint8_t part[TMC_PAGE_4K];
+
+  /* a 64 KB corpus page is 16 consecutive 4 KB pages */
+  int kind = corpus_page(13, 5, page, TMC_PAGE_64K);
+  int same = 1;
+  int first_kind = -1;
+  for (uint32_t i = 0; i < 16; i++) {
+    int part_kind = corpus_page(13, 80 + i, part, TMC_PAGE_4K);
+    same &= !memcmp(part, page + TMC_PAGE_4K * i, TMC_PAGE_4K);
+    if (i == 0) {
+      first_kind = part_kind;
+    } else if (part_kind != first_kind) {
+      first_kind = CORPUS_HEAP_MIX;
+    }
+  }
+  check(same && kind == first_kind, "64 KB corpus page from 4 KB pages 80 to 95");
+
+  for (uint32_t i = 0; i < 24; i++) {
+    corpus_page(13, i, page, TMC_PAGE_64K);
+    check_page(page, TMC_PAGE_64K, "64 KB corpus", i);
+  }
+  for (unsigned i = 0; i < 6; i++) {
+    random_page(page, TMC_PAGE_64K);
+    check_page(page, TMC_PAGE_64K, "64 KB random", i);
+  }
+  check(largest_offset_64k > 3 * TMC_PAGE_16K,
+        "64 KB corpus pages reach offsets past 48 KB (largest %zu)", largest_offset_64k);
+  check(crossing_64k > 0, "64 KB matches copy from earlier 4 KB parts");
+  for (int e = 4; e < EDGES; e++) {
+    check(literal_edges[e] > 0 && match_edges[e] > 0, "64 KB length edge %d in model output", e);
+  }
+  printf("64 KB: largest offset %zu, %u matches from an earlier 4 KB part\n", largest_offset_64k,
+         crossing_64k);
+}
+
+static void test_page_64k_fuzz(void) {
+  static uint8_t page[TMC_PAGE_64K];
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t corrupted[TMC_BOUND_MAX];
+  struct tmc_compress_result result;
+
+  for (unsigned trial = 0; trial < 200; trial++) {
+    corpus_page(23, trial / 2, page, TMC_PAGE_64K);
+    tmc_compress(page, TMC_PAGE_64K, trial & 1, TMC_PAGE_64K, NULL, stream, sizeof(stream),
+                 &result);
+    size_t length = 0;
+    int kind = tmc_corrupt(trial, stream, result.stream_size, stream, result.stream_size,
+                           corrupted, TMC_BOUND(TMC_PAGE_64K), &length);
+    check(kind >= 0 && length <= TMC_BOUND(TMC_PAGE_64K), "64 KB corruption %u", trial);
+    if (kind >= 0) {
+      fuzz_one(corrupted, length, TMC_PAGE_64K, "64 KB corrupt", trial);
+    }
+    memcpy(corrupted, stream, result.stream_size);
+    corrupted[random_below(result.stream_size)] = (uint8_t)next_random();
+    fuzz_one(corrupted, result.stream_size, TMC_PAGE_64K, "64 KB overwrite", trial);
+  }
+}
+
+static void test_page_64k_jobs(void) {
+  static uint8_t page[TMC_PAGE_64K];
+  static uint8_t data[TMC_BOUND_MAX];
+  static uint8_t back[TMC_PAGE_64K];
+  static uint8_t lz[LZ4_COMPRESSBOUND(TMC_PAGE_64K)];
+  const uint64_t top = (uint64_t)1 << 48;
+  uint8_t raw[TMC_DESC_BYTES];
+  struct tmc_job_result job;
+  struct tmc_desc desc;
+
+  /* descriptor rules with page 64K and bit 48 */
+  desc = good_desc(1);
+  desc.page_64k = 1;
+  desc.source = 0x30000;
+  expect_check(&desc, TMC_DERR_NONE, "compress 64 KB");
+  desc.length = (uint16_t)(TMC_BOUND(TMC_PAGE_64K) & 0xFFFF);
+  desc.length_hi = 1;
+  expect_check(&desc, TMC_DERR_NONE, "length 65809 on 64 KB");
+  check(tmc_desc_length(&desc) == 65809, "length bit 16 from bit 48");
+  desc.length++;
+  expect_check(&desc, TMC_DERR_LENGTH, "length 65810 on 64 KB");
+  desc.length = 0;
+  desc.length_hi = 0;
+  expect_check(&desc, TMC_DERR_LENGTH, "length 0 on 64 KB");
+  desc.length_hi = 1;
+  expect_check(&desc, TMC_DERR_NONE, "length 65536 on 64 KB");
+  desc = good_desc(1);
+  desc.page_64k = 1;
+  desc.source = 0x34000;
+  expect_check(&desc, TMC_DERR_ALIGN, "64 KB source on a 16 KB boundary");
+  desc.source = 0x38000;
+  desc.length = 0;
+  expect_check(&desc, TMC_DERR_ALIGN, "64 KB alignment ahead of length");
+  desc = good_desc(2);
+  desc.page_64k = 1;
+  desc.destination = 0x210000 + 0x1000;
+  expect_check(&desc, TMC_DERR_ALIGN, "64 KB decompress page on a 4 KB boundary");
+  desc = good_desc(1);
+  desc.page_64k = 1;
+  desc.page_16k = 1;
+  desc.source = 0x30000;
+  expect_check(&desc, TMC_DERR_FLAGS, "page 16K and page 64K");
+  desc.length_hi = 1;
+  desc.source = 0x31000;
+  expect_check(&desc, TMC_DERR_FLAGS, "both page flags ahead of alignment");
+  for (int page = 0; page < 2; page++) {
+    for (int op = 1; op <= 2; op++) {
+      desc = good_desc(op);
+      desc.page_16k = page;
+      desc.source = 0x40000;
+      desc.destination = 0x40000;
+      desc.length_hi = 1;
+      expect_check(&desc, TMC_DERR_RESERVED, "bit 48 without page 64K");
+      desc.length = 0;
+      desc.stream_crc_valid = 1;
+      desc.word_mode = 1;
+      expect_check(&desc, TMC_DERR_RESERVED, "bit 48 without page 64K ahead of flags and length");
+      desc.length_hi = 0;
+      desc.length = 2000;
+      desc.stream_crc_valid = 0;
+      desc.word_mode = 0;
+      expect_check(&desc, TMC_DERR_NONE, "same descriptor without bit 48");
+    }
+  }
+  desc = good_desc(2);
+  desc.page_64k = 1;
+  desc.destination = top - TMC_PAGE_64K;
+  expect_check(&desc, TMC_DERR_NONE, "64 KB page ends at 2^48");
+  desc = good_desc(2);
+  desc.page_64k = 1;
+  desc.length = 0x0111;
+  desc.length_hi = 1;
+  desc.source = top - 65809;
+  expect_check(&desc, TMC_DERR_NONE, "65,809 compressed bytes end at 2^48");
+  desc.source++;
+  expect_check(&desc, TMC_DERR_ADDRESS, "65,809 compressed bytes end past 2^48");
+
+  /* record size bits 16:15 at [47:46], worked by hand */
+  struct tmc_cpl cpl = {0x6464, 0x001, 0, 0, 65809, 1, 0x11223344, 0x55667788};
+  uint8_t record[TMC_CPL_BYTES];
+  uint8_t expected[TMC_CPL_BYTES] = {0x64, 0x64, 0x01, 0x00, 0x00, 0x80, 0x11, 0x81,
+                                     0x44, 0x33, 0x22, 0x11, 0x88, 0x77, 0x66, 0x55};
+  tmc_cpl_pack(&cpl, record);
+  check(!memcmp(record, expected, sizeof(record)), "record layout of size 65,809");
+  struct tmc_cpl unpacked;
+  tmc_cpl_unpack(record, &unpacked);
+  check(unpacked.size == 65809, "record size 65,809 round trip");
+  cpl.size = 32767;
+  tmc_cpl_pack(&cpl, record);
+  check(record[5] == 0x00 && record[6] == 0xFF && record[7] == 0xFF, "size 32,767 keeps bits 47:46 zero");
+  cpl.size = 32768;
+  tmc_cpl_pack(&cpl, record);
+  check(record[5] == 0x40 && record[6] == 0x00 && record[7] == 0x80, "size 32,768 sets bit 46");
+
+  /* a verified compression, its limit at the bound */
+  unsigned index = 0;
+  do {
+    corpus_page(5, index++, page, TMC_PAGE_64K);
+  } while (all_words_equal(page, TMC_PAGE_64K));
+  uint32_t page_crc = (uint32_t)crc32(0, page, TMC_PAGE_64K);
+  desc = good_desc(1);
+  desc.page_64k = 1;
+  desc.verify = 1;
+  desc.word_mode = 1;
+  desc.source = 0x50000;
+  desc.length = 0x0111;
+  desc.length_hi = 1;
+  tmc_desc_pack(&desc, raw);
+  check(!tmc_predict(raw, page, TMC_PAGE_64K, NULL, 9, 1, data, sizeof(data), &job),
+        "predict 64 KB compress");
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.size == job.data_length &&
+            job.cpl.page_crc == page_crc && job.read_length == TMC_PAGE_64K &&
+            job.write_limit == 65809 &&
+            job.cpl.stream_crc == (uint32_t)crc32(0, data, (uInt)job.data_length),
+        "64 KB compress record");
+  uint8_t *exact = copy_exact(data, job.data_length);
+  int decoded = LZ4_decompress_safe((const char *)exact, (char *)back, (int)job.data_length,
+                                    (int)TMC_PAGE_64K);
+  free(exact);
+  check(decoded == (int)TMC_PAGE_64K && !memcmp(back, page, TMC_PAGE_64K),
+        "lz4 library decodes the predicted 64 KB stream");
+  size_t size = job.data_length;
+  desc.length = (uint16_t)size;
+  desc.length_hi = (unsigned)(size >> 16);
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, page, TMC_PAGE_64K, NULL, 9, 1, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.size == size, "64 KB output on the limit");
+  desc.length = (uint16_t)(size - 1);
+  desc.length_hi = (unsigned)((size - 1) >> 16);
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, page, TMC_PAGE_64K, NULL, 9, 1, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_INCOMPRESSIBLE && job.cpl.size == 0 && job.data_length == 0 &&
+            job.cpl.page_crc == page_crc,
+        "64 KB output one byte over the limit");
+
+  /* an all-literal stream whose size needs bit 16 */
+  for (size_t i = 0; i < sizeof(page); i++) {
+    page[i] = (uint8_t)next_random();
+  }
+  desc = good_desc(1);
+  desc.page_64k = 1;
+  desc.length = 0x0111;
+  desc.length_hi = 1;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, page, TMC_PAGE_64K, NULL, 0, 0, data, sizeof(data), &job);
+  tmc_cpl_pack(&job.cpl, record);
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.size == 65794 && (record[5] >> 6) == 2 &&
+            record[6] == 0x02 && (record[7] & 0x7F) == 0x01,
+        "64 KB all-literal record size 65,794");
+
+  /* decompression of the library's stream, with bit 48 set where it must be */
+  int lz_size = LZ4_compress_default((const char *)page, (char *)lz, (int)TMC_PAGE_64K,
+                                     (int)sizeof(lz));
+  check(lz_size > 65536 && lz_size <= (int)TMC_BOUND(TMC_PAGE_64K),
+        "lz4 library stream of a random 64 KB page needs bit 16 (%d bytes)", lz_size);
+  desc = good_desc(2);
+  desc.page_64k = 1;
+  desc.destination = 0x60000;
+  desc.length = (uint16_t)lz_size;
+  desc.length_hi = (unsigned)lz_size >> 16;
+  desc.page_crc = (uint32_t)crc32(0, page, TMC_PAGE_64K);
+  desc.stream_crc = (uint32_t)crc32(0, lz, (uInt)lz_size);
+  desc.stream_crc_valid = 1;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, lz, (size_t)lz_size, NULL, 4, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_SUCCESS && job.cpl.size == TMC_PAGE_64K &&
+            job.data_length == TMC_PAGE_64K && !memcmp(data, page, TMC_PAGE_64K) &&
+            job.read_length == (size_t)lz_size && job.write_limit == TMC_PAGE_64K,
+        "64 KB decompress record");
+  tmc_cpl_pack(&job.cpl, record);
+  check((record[5] >> 6) == 2 && record[6] == 0 && (record[7] & 0x7F) == 0,
+        "64 KB decompress record size bits");
+  desc.length_hi = 0;
+  tmc_desc_pack(&desc, raw);
+  tmc_predict(raw, lz, (size_t)lz_size, NULL, 4, 0, data, sizeof(data), &job);
+  check(job.cpl.status == TMC_ST_DECODE_ERR && job.read_length == (size_t)(lz_size & 0xFFFF),
+        "64 KB stream cut to its low 16 length bits");
+
+  /* bursts and beats of the largest buffers */
+  check(tmc_bursts(0x50000, TMC_PAGE_64K) == 256 && tmc_beats(0x50000, TMC_PAGE_64K) == 2048,
+        "64 KB page in 256 bursts of 2,048 beats");
+  check(tmc_bursts(0x7000FF, 65809) == 259, "65,809 bytes from byte 255 of a block in 259 bursts");
+  check(tmc_beats(0x70001F, 65809) == 2058, "65,809 bytes from byte 31 of a beat in 2,058 beats");
+  check(tmc_burst_address(0x7000FF, 0) == 0x7000E0 && tmc_burst_address(0x7000FF, 1) == 0x700100 &&
+            tmc_burst_address(0x7000FF, 258) == 0x710200,
+        "burst addresses of an unaligned buffer");
+}
+
+/* byte mode on the 32 pages of 64 KB that the 512 pages of the 4 KB ratio
+   make, against the lz4 library, reported with no target */
+static void test_ratio_64k(void) {
+  static uint8_t page[TMC_PAGE_64K];
+  static uint8_t stream[TMC_BOUND_MAX];
+  static uint8_t lz[LZ4_COMPRESSBOUND(TMC_PAGE_64K)];
+  size_t model_total[2] = {0, 0};
+  size_t library_total = 0;
+  unsigned pattern_pages = 0;
+
+  for (uint32_t i = 0; i < 32; i++) {
+    corpus_page(1, i, page, sizeof(page));
+    struct tmc_compress_result result[2];
+    for (int mode = 0; mode < 2; mode++) {
+      tmc_compress(page, sizeof(page), mode, sizeof(page), NULL, stream, sizeof(stream),
+                   &result[mode]);
+    }
+    if (result[0].status == TMC_ST_PATTERN) {
+      pattern_pages++;
+      continue;
+    }
+    int size = LZ4_compress_default((const char *)page, (char *)lz, (int)sizeof(page),
+                                    (int)sizeof(lz));
+    check(size > 0, "lz4 compress for the 64 KB ratio");
+    library_total += size > 0 && (size_t)size <= sizeof(page) ? (size_t)size : sizeof(page);
+    for (int mode = 0; mode < 2; mode++) {
+      model_total[mode] += result[mode].status == TMC_ST_SUCCESS ? result[mode].stream_size
+                                                                 : sizeof(page);
+    }
+  }
+  check(library_total > 0, "64 KB ratio total");
+  if (!library_total) {
+    return;
+  }
+  for (int mode = 0; mode < 2; mode++) {
+    printf("ratio 64 KB: %s mode %zu bytes, lz4 default %zu bytes, %+.2f%% (%u pattern pages left out)\n",
+           mode ? "word" : "byte", model_total[mode], library_total,
+           100.0 * ((double)model_total[mode] / (double)library_total - 1.0), pattern_pages);
+  }
+}
+
 int main(void) {
   test_worked_examples();
   test_rule_examples();
@@ -1228,6 +1769,12 @@ int main(void) {
   }
   test_fuzz();
   test_ratio();
+  test_page_64k_streams();
+  test_page_64k_decode();
+  test_page_64k_jobs();
+  test_page_64k_pages();
+  test_page_64k_fuzz();
+  test_ratio_64k();
   printf("%lu passed, %lu failed\n", passed, failed);
   return failed ? 1 : 0;
 }

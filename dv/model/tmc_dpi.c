@@ -196,6 +196,20 @@ int tmc_dpi_predict(const svOpenArrayHandle descriptor, const svOpenArrayHandle 
   return (int)result.cpl.status;
 }
 
+/* bursts of a buffer */
+
+int tmc_dpi_bursts(long long address, int length) {
+  return length < 0 ? -1 : (int)tmc_bursts((uint64_t)address, (size_t)length);
+}
+
+int tmc_dpi_beats(long long address, int length) {
+  return length < 0 ? -1 : (int)tmc_beats((uint64_t)address, (size_t)length);
+}
+
+long long tmc_dpi_burst_address(long long address, int index) {
+  return index < 0 ? -1 : (long long)tmc_burst_address((uint64_t)address, (size_t)index);
+}
+
 /* lz4 library and zlib */
 
 int tmc_dpi_lz4_decompress(const svOpenArrayHandle source, int length,

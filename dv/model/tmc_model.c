@@ -493,6 +493,20 @@ size_t tmc_desc_read_length(const struct tmc_desc *desc) {
   return desc->opcode == TMC_OP_COMPRESS ? tmc_desc_page_size(desc) : tmc_desc_length(desc);
 }
 
+/* bursts */
+
+size_t tmc_beats(uint64_t address, size_t length) {
+  return length ? (size_t)(((address + length - 1) >> 5) - (address >> 5) + 1) : 0;
+}
+
+size_t tmc_bursts(uint64_t address, size_t length) {
+  return length ? (size_t)(((address + length - 1) >> 8) - (address >> 8) + 1) : 0;
+}
+
+uint64_t tmc_burst_address(uint64_t address, size_t index) {
+  return index ? (address & ~(uint64_t)0xFF) + 256u * index : address & ~(uint64_t)0x1F;
+}
+
 /* completion record */
 
 void tmc_cpl_pack(const struct tmc_cpl *cpl, uint8_t raw[TMC_CPL_BYTES]) {

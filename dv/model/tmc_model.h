@@ -156,6 +156,13 @@ size_t tmc_desc_length(const struct tmc_desc *desc);
 /* bytes of memory the job reads from its source address */
 size_t tmc_desc_read_length(const struct tmc_desc *desc);
 
+/* Beats and bursts of a buffer when every burst runs to the next 256-byte
+   boundary, and the address of burst index. The first burst starts at the
+   beat that holds the first byte. */
+size_t tmc_beats(uint64_t address, size_t length);
+size_t tmc_bursts(uint64_t address, size_t length);
+uint64_t tmc_burst_address(uint64_t address, size_t index);
+
 struct tmc_cpl {
   uint16_t tag;
   uint16_t sq_index;

@@ -51,6 +51,12 @@ package tmc_model_pkg;
     output int data_length
   );
 
+  // beats, bursts and burst addresses of a buffer when every burst runs to
+  // the next 256-byte boundary
+  import "DPI-C" function int tmc_dpi_bursts(input longint address, input int length);
+  import "DPI-C" function int tmc_dpi_beats(input longint address, input int length);
+  import "DPI-C" function longint tmc_dpi_burst_address(input longint address, input int index);
+
   // lz4 library and zlib
   import "DPI-C" function int tmc_dpi_lz4_decompress(
     input byte unsigned source[],
