@@ -512,6 +512,9 @@ module tb_env_check;
     sb.forget(job);
     host.remap_at(SPACE, destination + 64'hF000);
 
+    check(tb_ref::bursts(64'h7000FF, BOUND_64K) == 259 && tb_ref::beats(64'h70001F, BOUND_64K) == 2058
+          && tb_ref::burst_address(64'h7000FF, 258) == 64'h710200, "bursts of 65,809 bytes");
+
     // bit 48 without page 64K is a reserved bit
     job.desc.page_64k = 1'b0;
     job.desc.length_hi = 1'b1;

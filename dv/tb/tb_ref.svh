@@ -88,6 +88,21 @@ class tb_ref;
     return kind;
   endfunction
 
+  // Burst index of a buffer and its address, when every burst runs to the
+  // next 256-byte boundary, as compression page reads and decompression page
+  // writes always do. The first burst starts at the beat of the first byte.
+  static function int bursts(longint unsigned address, int length);
+    return tmc_dpi_bursts(longint'(address), length);
+  endfunction
+
+  static function int beats(longint unsigned address, int length);
+    return tmc_dpi_beats(longint'(address), length);
+  endfunction
+
+  static function longint unsigned burst_address(longint unsigned address, int index);
+    return longint'(tmc_dpi_burst_address(longint'(address), index));
+  endfunction
+
   // descriptor check as the model reads the specification, 0 when good
   static function int desc_check(desc_t desc);
     for (int i = 0; i < 32; i++) begin
