@@ -78,6 +78,17 @@ void tmc_header_write(int index, int *offset, int *value, int *readback) {
   *readback = (int)writes[index].readback;
 }
 
+int tmc_header_record_size(int word1) {
+  struct tmc_cpl record = {0, (uint32_t)word1, 0, 0};
+  return (int)TMC_CPL_SIZE(&record);
+}
+
+int tmc_header_desc_flag(int which) {
+  static const uint32_t flags[] = {TMC_DESC_WORD_MODE, TMC_DESC_PAGE_16K, TMC_DESC_VERIFY,
+                                   TMC_DESC_STREAM_CRC, TMC_DESC_PAGE_64K};
+  return which >= 0 && which < 5 ? (int)flags[which] : 0;
+}
+
 long long tmc_header_fault_addr(int page_crc, int stream_crc) {
   struct tmc_cpl record = {0, 0, (uint32_t)page_crc, (uint32_t)stream_crc};
   return (long long)TMC_CPL_FAULT_ADDR(&record);

@@ -15,6 +15,8 @@ module tmc_regs_header_tb;
     output int value,
     output int readback
   );
+  import "DPI-C" function int tmc_header_record_size(input int word1);
+  import "DPI-C" function int tmc_header_desc_flag(input int which);
   import "DPI-C" function longint tmc_header_fault_addr(
     input int page_crc,
     input int stream_crc
@@ -156,6 +158,9 @@ module tmc_regs_header_tb;
     int          value;
     int          readback;
     logic [47:0] fault_addr;
+    cpl_t        record;
+    desc_t       desc;
+    int          sizes[5];
     errors  = 0;
     rst_n   = 1'b0;
     psel    = 1'b0;
@@ -184,6 +189,37 @@ module tmc_regs_header_tb;
         $display(
           "header field mismatch at 0x%03x: wrote 0x%08x, read 0x%08x error %0d, expected 0x%08x",
           offset, value, data, error, readback);
+        errors++;
+      end
+    end
+
+    // record sizes on both sides of 15 bits, read back through the header
+    sizes = '{0, 32767, 32768, 65536, 65809};
+    foreach (sizes[i]) begin
+      record = '0;
+      {record.out_size_hi, record.out_size} = 17'(sizes[i]);
+      record.phase = 1'b1;
+      record.detail = 4'hF;
+      if (tmc_header_record_size(int'(record[63:32])) != sizes[i]) begin
+        $display("header record size %0d, expected %0d", tmc_header_record_size(int'(record[63:32])),
+                 sizes[i]);
+        errors++;
+      end
+    end
+
+    // descriptor flags of the header against the package layout
+    for (int which = 0; which < 5; which++) begin
+      desc = '0;
+      case (which)
+        0: desc.word_mode = 1'b1;
+        1: desc.page_16k = 1'b1;
+        2: desc.verify = 1'b1;
+        3: desc.stream_crc_en = 1'b1;
+        default: desc.page_64k = 1'b1;
+      endcase
+      if (tmc_header_desc_flag(which) != int'(desc[31:0])) begin
+        $display("header descriptor flag %0d is 0x%08x, expected 0x%08x", which,
+                 tmc_header_desc_flag(which), desc[31:0]);
         errors++;
       end
     end
