@@ -15,6 +15,11 @@ class tb_coverage;
     cp_detail: coverpoint detail {
       bins code[] = {[0:6]};
     }
+    // jobs that pass the opcode check, for the cross with the page size
+    cp_job: coverpoint opcode {
+      bins compress = {1};
+      bins decompress = {2};
+    }
     cp_page: coverpoint page {
       bins page_4k = {0};
       bins page_16k = {1};
@@ -32,7 +37,7 @@ class tb_coverage;
     cx_opcode_status: cross cp_opcode, cp_status;
     cx_status_detail: cross cp_status, cp_detail;
     cx_mode_page: cross cp_mode, cp_page;
-    cx_opcode_page: cross cp_opcode, cp_page;
+    cx_job_page: cross cp_job, cp_page;
   endgroup
 
   covergroup burst_cg with function sample(bit write, int len, int id, int outstanding);
