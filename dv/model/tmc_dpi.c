@@ -72,7 +72,8 @@ static uint8_t *read_copy(const svOpenArrayHandle handle, int length) {
 }
 
 static int page_size_ok(int page_size) {
-  return page_size == (int)TMC_PAGE_4K || page_size == (int)TMC_PAGE_16K;
+  return page_size == (int)TMC_PAGE_4K || page_size == (int)TMC_PAGE_16K ||
+         page_size == (int)TMC_PAGE_64K;
 }
 
 /* parity miss list */
@@ -127,7 +128,7 @@ int tmc_dpi_compress(const svOpenArrayHandle page, int page_size, int word_mode,
 int tmc_dpi_decompress(const svOpenArrayHandle stream, int length, int page_size,
                        const svOpenArrayHandle page, int *cause, int *page_crc,
                        int *stream_crc) {
-  static uint8_t out[TMC_PAGE_16K];
+  static uint8_t out[TMC_PAGE_MAX];
   struct tmc_decompress_result result;
 
   if (!page_size_ok(page_size)) {
@@ -195,6 +196,20 @@ int tmc_dpi_predict(const svOpenArrayHandle descriptor, const svOpenArrayHandle 
   return (int)result.cpl.status;
 }
 
+/* bursts of a buffer */
+
+int tmc_dpi_bursts(long long address, int length) {
+  return length < 0 ? -1 : (int)tmc_bursts((uint64_t)address, (size_t)length);
+}
+
+int tmc_dpi_beats(long long address, int length) {
+  return length < 0 ? -1 : (int)tmc_beats((uint64_t)address, (size_t)length);
+}
+
+long long tmc_dpi_burst_address(long long address, int index) {
+  return index < 0 ? -1 : (long long)tmc_burst_address((uint64_t)address, (size_t)index);
+}
+
 /* lz4 library and zlib */
 
 int tmc_dpi_lz4_decompress(const svOpenArrayHandle source, int length,
@@ -249,7 +264,7 @@ int tmc_dpi_crc32(const svOpenArrayHandle data, int length) {
 /* corpus and corruption */
 
 int tmc_dpi_corpus_page(int seed, int index, int page_size, const svOpenArrayHandle page) {
-  static uint8_t out[TMC_PAGE_16K];
+  static uint8_t out[TMC_PAGE_MAX];
 
   if (!page_size_ok(page_size)) {
     return -1;

@@ -2,10 +2,11 @@ package tmc_model_pkg;
 
   localparam int MODEL_BOUND_4K = 4128;
   localparam int MODEL_BOUND_16K = 16464;
+  localparam int MODEL_BOUND_64K = 65809;
 
   // Pass fixed-size arrays to the imports, because Verilator refuses a
   // dynamic array as an open array argument.
-  typedef byte unsigned model_buffer_t[MODEL_BOUND_16K];
+  typedef byte unsigned model_buffer_t[MODEL_BOUND_64K];
   typedef byte unsigned model_desc_t[32];
   typedef byte unsigned model_record_t[16];
 
@@ -49,6 +50,12 @@ package tmc_model_pkg;
     output byte unsigned data[],
     output int data_length
   );
+
+  // beats, bursts and burst addresses of a buffer when every burst runs to
+  // the next 256-byte boundary
+  import "DPI-C" function int tmc_dpi_bursts(input longint address, input int length);
+  import "DPI-C" function int tmc_dpi_beats(input longint address, input int length);
+  import "DPI-C" function longint tmc_dpi_burst_address(input longint address, input int index);
 
   // lz4 library and zlib
   import "DPI-C" function int tmc_dpi_lz4_decompress(
