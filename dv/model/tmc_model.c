@@ -269,7 +269,7 @@ static int read_extension(const uint8_t *in, size_t length, size_t *ip, size_t *
 int tmc_decode(const uint8_t *in, size_t length, size_t page_size,
                uint8_t *page, struct tmc_decode_result *result) {
   if ((!in && length) || !page || !result ||
-      !(valid_page_size(page_size) || page_size == 65536u)) {
+      !valid_page_size(page_size)) {
     return -1;
   }
   memset(result, 0, sizeof(*result));
