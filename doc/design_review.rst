@@ -11,6 +11,9 @@ the completion writer that keeps several records of a queue in flight and the
 hash table insert that is written one cycle after its lookup. Its reviewers
 read only the requirements and the changed plan. Findings PR-1 to PR-5 come
 from the review of the plan for PASID-tagged queues, made the same way.
+Findings KR-1 to KR-5 come from the review of the plan for the 64 KB page
+mode, whose reviewer had the requirements, the changed plan and the released
+interface documents.
 
 .. list-table::
    :header-rows: 1
@@ -239,4 +242,55 @@ from the review of the plan for PASID-tagged queues, made the same way.
        pending, so the stall is one walk. The interface states this
        requirement.
      - ``top_pasid_walk``
-
+   * - KR-1
+     - A 64 KB page of 4,096 copies of one 16-byte record whose halves
+       differ gives a match length field of 65,511, which needs 256 bytes of
+       255 and then 216. A count of 255-bytes kept in one byte wraps to 0,
+       and the encoder writes a 27-byte stream that decodes to 256 bytes and
+       reports ``SUCCESS``.
+     - high
+     - The count has 9 bits and a shortcut of shifts and adds that is exact
+       to 130,559, past the bound of 65,809. Assertions compare every count
+       with ``runs * 255 + rest``.
+     - ``cmf_unit`` (every length from 0 to 65,809, the record page, literal
+       fields 65,294 and 65,295, match length fields 65,298 and 65,299),
+       ``model_selftest``, ``top_page64_lengths``
+   * - KR-2
+     - Lane C0 starts a 64 KB job alone, C1 to C3 keep turning over pairs of
+       4 KB jobs, and a 16 KB head arrives. The rule of release 1.1 reserves
+       a lane that holds a single job, which is C0, so the 16 KB job and its
+       queue wait about 21,800 cycles instead of about 2,700.
+     - medium
+     - A lane with one 4 KB job is reserved first, then one with two 4 KB
+       jobs, and a lane with a 16 KB or 64 KB job only when every lane in
+       service holds one. The dispatcher keeps a flag a lane for a 16 KB or
+       64 KB job.
+     - ``sched_unit`` (``reservation_64k``), ``top_page64_reserve``,
+       ``make formal-disp`` (``a_resv_order``)
+   * - KR-3
+     - The plan had the history as single-port banks, which brings the 4 KB
+       latency of a page with two far matches a cycle to about 828 cycles,
+       and scaling both history copies to 64 KB adds about 272,000 µm².
+     - high
+     - Copy A holds the whole 64 KB page and copy B the first 16 KB. A far
+       read at or above 16 KB uses copy A, and when both far reads of a cycle
+       need copy A the second waits a cycle.
+     - ``dlane_unit``, ``dlane_copy_unit``, ``top_page64_far``,
+       ``top_latency``
+   * - KR-4
+     - 512-line banks need an 8:1 row select and four times the address
+       fan-out on the history read path into the lane state, which met the
+       held margin by 3 ps in release 1.1.
+     - medium
+     - The 1R1W and single-port wrappers keep the read row as a registered
+       one-hot select, and the copy engine registers the ECC flags of its
+       gather stage. No register after the row mux was needed, so no cycle
+       was added to a job.
+     - ``make synth-units``, ``make pnr``, ``top_latency`` (666 cycles, as
+       in release 1.1)
+   * - KR-5
+     - A 4 KB descriptor with reserved bit 48 set ended ``DESC_ERR`` detail 2,
+       and with a 17-bit length field it would end detail 5.
+     - medium
+     - Bit 48 is a length bit only with page 64K and is reserved otherwise.
+     - ``sched_unit``, ``ctl_unit``, ``top_page64_desc``
