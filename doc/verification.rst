@@ -352,6 +352,17 @@ fault address, resubmission                       ``axi_err``, ``verify``
 ring faults of a PASID queue                      ``pasid_rings``
 two PASIDs in one compression lane, one faulting  ``pasid_share``
 a table walk on one lane's write                  ``pasid_walk``
+abort, read and write errors with the fault       ``page64_faults``
+address, and watchdog expiry in mid-page of
+64 KB jobs of both kinds, each lane in service
+afterwards
+SECDED errors in a 64 KB page buffer and in the   ``page64_ecc``
+history above 16 KB
+reset in mid-page of 64 KB jobs, access after     ``page64_reset``
+reset
+reservation for a 16 KB head beside a 64 KB job   ``page64_reserve``
+``WDOG_LIMIT`` for 64 KB jobs, verify waiting     ``page64_wdog``
+behind 64 KB decompressions
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM

@@ -70,6 +70,14 @@ package tmc_tests_pkg;
   `include "test_pasid_share.svh"
   `include "test_pasid_walk.svh"
 
+  // 64 KB page faults, reset, reservation and watchdog
+  `include "test_page64_base.svh"
+  `include "test_page64_faults.svh"
+  `include "test_page64_ecc.svh"
+  `include "test_page64_reset.svh"
+  `include "test_page64_reserve.svh"
+  `include "test_page64_wdog.svh"
+
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
       "smoke": begin
@@ -274,6 +282,26 @@ package tmc_tests_pkg;
       end
       "pasid_walk": begin
         test_pasid_walk test = new(env);
+        return test;
+      end
+      "page64_faults": begin
+        test_page64_faults test = new(env);
+        return test;
+      end
+      "page64_ecc": begin
+        test_page64_ecc test = new(env);
+        return test;
+      end
+      "page64_reset": begin
+        test_page64_reset test = new(env);
+        return test;
+      end
+      "page64_reserve": begin
+        test_page64_reserve test = new(env);
+        return test;
+      end
+      "page64_wdog": begin
+        test_page64_wdog test = new(env);
         return test;
       end
       default: return null;
