@@ -19,9 +19,13 @@ class test_random extends tb_test;
   int irq_time[2][NUM_QUEUES];
   bit holding;
   int holds;
+  // +PAGE64: half of the large pages are 64 KB
+  bit page64;
+  int pages_64k;
 
   function new(tb_env env);
     super.new(env, "random");
+    page64 = $test$plusargs("PAGE64");
   endfunction
 
   function void expect_failure(tb_job job, status_e status, int detail, string what);
@@ -40,8 +44,20 @@ class test_random extends tb_test;
     end
   endfunction
 
-  function int page_of(bit big, ref byte unsigned page[]);
-    return corpus_page($urandom_range(3999, 0), big ? PAGE_16K : PAGE_4K, page);
+  // draws nothing more unless 64 KB pages are on, so the other rows keep their jobs
+  function int size_of(bit big);
+    if (!big) begin
+      return PAGE_4K;
+    end
+    if (page64 && $urandom_range(1, 0) == 0) begin
+      pages_64k++;
+      return PAGE_64K;
+    end
+    return PAGE_16K;
+  endfunction
+
+  function int page_of(int size, ref byte unsigned page[]);
+    return corpus_page($urandom_range(3999, 0), size, page);
   endfunction
 
   // limits at, under and around the model's output size
@@ -78,12 +94,14 @@ class test_random extends tb_test;
     byte unsigned page[];
     bit big;
     bit word_mode;
+    int size;
     big = $urandom_range(4, 0) == 0;
     word_mode = $urandom_range(1, 0);
+    size = size_of(big);
     if (pattern) begin
-      pattern_page(big ? PAGE_16K : PAGE_4K, page);
+      pattern_page(size, page);
     end else begin
-      void'(page_of(big, page));
+      void'(page_of(size, page));
     end
     return new_compress(
         inst, page, word_mode, pick_limit(page, word_mode), $urandom_range(3, 0) == 0
@@ -91,12 +109,12 @@ class test_random extends tb_test;
   endfunction
 
   // a model stream in either mode or one from the lz4 library
-  function bit make_stream(bit big, ref byte unsigned page[], ref byte unsigned stream[]);
+  function bit make_stream(int size, ref byte unsigned page[], ref byte unsigned stream[]);
     int choice;
     if ($urandom_range(9, 0) == 0) begin
-      pattern_page(big ? PAGE_16K : PAGE_4K, page);
+      pattern_page(size, page);
     end else begin
-      void'(page_of(big, page));
+      void'(page_of(size, page));
     end
     choice = $urandom_range(2, 0);
     if (choice == 2) begin
@@ -104,7 +122,7 @@ class test_random extends tb_test;
     end else begin
       void'(tb_ref::compress(page, choice[0], page.size(), stream));
     end
-    return stream.size() > 0 && stream.size() <= bound_of(big ? PAGE_16K : PAGE_4K);
+    return stream.size() > 0 && stream.size() <= bound_of(size);
   endfunction
 
   function tb_job decompress_job(int inst, int kind);
@@ -114,8 +132,10 @@ class test_random extends tb_test;
     bit big;
     bit bad_stream;
     tb_job job;
+    int size;
     big = kind != KIND_CORRUPT && $urandom_range(4, 0) == 0;
-    if (!make_stream(big, page, stream)) begin
+    size = size_of(big);
+    if (!make_stream(size, page, stream)) begin
       return compress_job(inst, 0);
     end
     case (kind)
@@ -125,7 +145,7 @@ class test_random extends tb_test;
             inst,
             stream,
             page,
-            big,
+            size == PAGE_16K,
             1,
             -1,
             1,
@@ -133,7 +153,11 @@ class test_random extends tb_test;
                 page
             ) ^ (bad_stream ? 32'h0 : 32'h1),
             tb_ref::crc32(
-                stream) ^ (bad_stream ? 32'h8000_0000 : 32'h0)
+                stream) ^ (bad_stream ? 32'h8000_0000 : 32'h0),
+            -1,
+            '1,
+            '1,
+            size == PAGE_64K
         );
       end
       KIND_CORRUPT: begin
@@ -164,23 +188,34 @@ class test_random extends tb_test;
         );
       end
       default: begin
-        job = new_decompress(inst, stream, page, big, $urandom_range(1, 0));
+        job = new_decompress(inst, stream, page, size == PAGE_16K, $urandom_range(1, 0), -1, 0, 0,
+                             0, -1, '1, '1, size == PAGE_64K);
       end
     endcase
     last_stream = stream;
     return job;
   endfunction
 
-  // a reserved bit, so the descriptor is refused without memory access
+  // A reserved bit, or a flag rule of the 64 KB mode, so the descriptor is
+  // refused without memory access. Bit 48 is drawn with bits 63:49 as
+  // before, and is a length bit only under page 64K.
   function tb_job refused_job(int inst);
     tb_job job;
     job = compress_job(inst, 0);
     case ($urandom_range(
-        2, 0
+        page64 ? 4 : 2, 0
     ))
       0: job.desc.rsvd_op = 4'(1 << $urandom_range(3, 0));
-      1: job.desc.rsvd_len = 16'(1 << $urandom_range(15, 0));
-      default: job.desc.opcode = 4'(3 + $urandom_range(12, 0));
+      1: {job.desc.rsvd_len, job.desc.length_hi} = 16'(1 << $urandom_range(15, 0));
+      2: job.desc.opcode = 4'(3 + $urandom_range(12, 0));
+      3: begin
+        job.desc.page_64k = 1'b0;
+        job.desc.length_hi = 1'b1;
+      end
+      default: begin
+        job.desc.page_16k = 1'b1;
+        job.desc.page_64k = 1'b1;
+      end
     endcase
     return job;
   endfunction
@@ -210,7 +245,7 @@ class test_random extends tb_test;
     end
     if (on_write) begin
       if (job.compress()) begin
-        addr = 64'(job.desc.dst_addr) + 64'($urandom_range(int'(want.out_size) - 1, 0));
+        addr = 64'(job.desc.dst_addr) + 64'($urandom_range(record_size(want) - 1, 0));
       end else begin
         addr = 64'(job.desc.dst_addr) + 64'($urandom_range(job.page_size() - 1, 0));
       end
@@ -221,7 +256,7 @@ class test_random extends tb_test;
       if (job.compress()) begin
         addr = 64'(job.desc.src_addr) + 64'($urandom_range(job.page_size() - 1, 0));
       end else begin
-        addr = 64'(job.desc.src_addr) + 64'($urandom_range(int'(job.desc.length) - 1, 0));
+        addr = 64'(job.desc.src_addr) + 64'($urandom_range(job.length() - 1, 0));
       end
       void'(env.mem.add_error(inst, 0, addr, addr + 1, resp));
       expect_failure(job, ST_RD_ERR, resp, resp == 2 ? "slverr on a read" : "decerr on a read");
@@ -386,6 +421,9 @@ class test_random extends tb_test;
            env.sb.by_status[ST_STREAM_CRC_ERR],
            env.sb.by_status[ST_CRC_ERR]
            ));
+    if (page64) begin
+      figure($sformatf("64 KB pages drawn: %0d", pages_64k));
+    end
     check_interrupts();
   endtask
 
