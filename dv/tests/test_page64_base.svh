@@ -15,6 +15,7 @@ class page64_track;
   int write_bursts;
   int write_beats;
   longint unsigned first_write;
+  longint unsigned last_answer;
   int verify_id = -1;
   int verify_bursts;
   longint unsigned first_verify_read;
@@ -112,6 +113,15 @@ class page64_watch extends tb_b_listener;
     end
     track.write_bursts++;
     track.write_beats += burst.len + 1;
+  endfunction
+
+  virtual function void burst_answered(int instance_id, tb_burst_t burst,
+                                       longint unsigned cycle);
+    page64_track track;
+    track = holding(instance_id, burst.addr, 1);
+    if (track != null) begin
+      track.last_answer = cycle;
+    end
   endfunction
 
   // cycle at which the beat holding a descriptor returned, 0 if not yet

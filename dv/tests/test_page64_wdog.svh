@@ -64,7 +64,7 @@ class test_page64_wdog extends test_page64_base;
 
     // the verify pass waited for a lane and took the first one that freed
     later_track = watch.of_job(later[0]);
-    written = verify_track.first_write;
+    written = verify_track.last_answer;
     first_free = '1;
     foreach (held[i]) begin
       if (held[i].done_cycle < first_free) begin
@@ -75,7 +75,7 @@ class test_page64_wdog extends test_page64_base;
       tb_report::error($sformatf("%s: no read of the verify pass", verified.label));
     end else begin
       if (verify_track.first_verify_read < written + 64'(1_000)) begin
-        tb_report::error($sformatf("%s: verify read %0d cycles after the output was written, so it did not wait",
+        tb_report::error($sformatf("%s: verify read %0d cycles after the last write response of its output, so it did not wait",
                                    verified.label, verify_track.first_verify_read - written));
       end
       if (later_track.read_bursts > 0 && later_track.first_read < verify_track.first_verify_read) begin
@@ -84,7 +84,7 @@ class test_page64_wdog extends test_page64_base;
                                    verify_track.first_verify_read));
       end
     end
-    figure($sformatf("WDOG_LIMIT %0d: the verified job took %0d cycles from its doorbell to its record, its verify pass waited %0d cycles after its output was written, and the first held lane freed %0d cycles after that output",
+    figure($sformatf("WDOG_LIMIT %0d: the verified job took %0d cycles from its doorbell to its record, its verify pass started %0d cycles after the last write response of its output, and the first held decompression's record came %0d cycles after that response",
                      WDOG_BASE + MEMORY_WAIT, verified.done_cycle - verified.doorbell_cycle,
                      verify_track.first_verify_read - written, first_free - written));
   endtask
