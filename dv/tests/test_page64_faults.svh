@@ -28,30 +28,36 @@ class test_page64_faults extends test_page64_base;
     endcase
   endfunction
 
-  // the job of the case, with its error rule; at is the predicted fault address
-  function tb_job fault_job(fault_e fault, bit decompress, bit word_mode,
-                            output longint unsigned at);
+  // No burst crosses a 256-byte boundary and a buffer is read or written in
+  // order, so the first burst that meets the block is the model's burst there.
+  static function longint unsigned first_burst_in(longint unsigned buffer,
+                                                  longint unsigned block);
+    return tb_ref::burst_address(buffer, int'((block >> 8) - (buffer >> 8)));
+  endfunction
+
+  // the job of the case, with its error rule on one 256-byte block
+  function tb_job fault_job(fault_e fault, bit decompress, bit word_mode);
     byte unsigned page[];
     byte unsigned stream[];
     tb_job job;
     longint unsigned base;
+    longint unsigned at;
     big_page_streaming(word_mode, 2048, page, stream);
     job = decompress ? decompress_job(0, stream, page) : compress_job(0, page, word_mode);
-    at = '1;
     case (fault)
       READ_ERROR: begin
         base = 64'(job.desc.src_addr);
         at = decompress ? (base + 64'(stream.size() / 2)) & ~64'hFF : base + 64'h8000;
         void'(env.mem.add_error(0, 0, at, at + 256, 2));
         force_result(job, ST_RD_ERR, 2);
-        job.forced_fault_addr = at;
+        job.forced_fault_addr = first_burst_in(base, at);
       end
       WRITE_ERROR: begin
         base = 64'(job.desc.dst_addr);
         at = decompress ? base + 64'h8000 : (base + 64'(stream.size() / 2)) & ~64'hFF;
         void'(env.mem.add_error(0, 1, at, at + 256, 2));
         force_result(job, ST_WR_ERR, 2);
-        job.forced_fault_addr = at;
+        job.forced_fault_addr = first_burst_in(base, at);
       end
       WATCHDOG: force_result(job, ST_TIMEOUT, 0);
       default: force_result(job, ST_ABORTED, 0);
@@ -65,7 +71,6 @@ class test_page64_faults extends test_page64_base;
     tb_job job;
     tb_job jobs[$];
     page64_track track;
-    longint unsigned at;
     bit [31:0] status;
     bit [31:0] entries[$];
     bit word_mode;
@@ -76,7 +81,7 @@ class test_page64_faults extends test_page64_base;
     only_lane(0, lane);
     word_mode = fault != WATCHDOG && cases % 2 == 1;
     cases++;
-    job = fault_job(fault, decompress, word_mode, at);
+    job = fault_job(fault, decompress, word_mode);
     track = watch.add(0, job);
     if (fault == WATCHDOG) begin
       env.host[0].write_reg(REG_WDOG_LIMIT, decompress ? DECOMPRESS_WDOG : COMPRESS_WDOG);
