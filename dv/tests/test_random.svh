@@ -427,20 +427,28 @@ class test_random extends tb_test;
     check_interrupts();
   endtask
 
-  // the sink checks every raise; here every queue with coalescing on must have raised
+  // The sink checks every raise. Here every queue whose records reached its
+  // count, or that had a record and a time threshold, must have raised.
   function void check_interrupts();
     int queues[4];
     int raises;
     int hidden;
+    int records[2][NUM_QUEUES];
+    bit due;
+    foreach (env.sb.finished[i]) begin
+      records[env.sb.finished[i].instance_id][env.sb.finished[i].queue_id]++;
+    end
     for (int inst = 0; inst < 2; inst++) begin
       for (int q = 0; q < NUM_QUEUES; q++) begin
         queues[int'(irq_count[inst][q] != 0)+2*int'(irq_time[inst][q] != 0)]++;
         raises += env.irq[inst].raises[q];
         hidden += env.irq[inst].hidden[q];
-        if ((irq_count[inst][q] != 0 || irq_time[inst][q] != 0) && env.irq[inst].raises[q] == 0)
-        begin
-          tb_report::error($sformatf("irq%0d q %0d (count %0d, time %0d) never raised", inst, q,
-                                     irq_count[inst][q], irq_time[inst][q]));
+        due = (irq_count[inst][q] != 0 && records[inst][q] >= irq_count[inst][q])
+            || (irq_time[inst][q] != 0 && records[inst][q] > 0);
+        if (due && env.irq[inst].raises[q] == 0) begin
+          tb_report::error($sformatf("irq%0d q %0d (count %0d, time %0d) never raised in %0d records",
+                                     inst, q, irq_count[inst][q], irq_time[inst][q],
+                                     records[inst][q]));
         end
       end
     end
