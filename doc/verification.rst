@@ -428,6 +428,12 @@ Test               Fault and checks
                    a hand-built stream). One bit: the page equals the original and the
                    model's. Two bits: ``ECC_ERR``. The lane then decodes four pages
                    alone, one of them with the same far match.
+``page64_ecc``     The faults of ``ras_pbuf`` in lines 700 (two bits, word mode) and 900
+                   (one bit, byte mode) of a 64 KB compression page, and those of
+                   ``ras_dobuf`` in the history line at byte 40,000 of a hand-built
+                   64 KB stream, which the page's only far match (offset 20,032) reads
+                   from copy A. The lane that took each fault then runs a 64 KB and a
+                   4 KB job of its kind alone.
 =================  =====================================================================
 
 Every fault is injected under traffic on all eight lanes. A background of
