@@ -378,6 +378,27 @@ the seeds of their rows (26 and 27) and on seeds 1 to 3, and in Verilator
 5.052 on the seeds of their rows. On one core in the simulator the rows took
 33 s and 40 s.
 
+The rows of the 64 KB page mode were run in the simulator at commit 696a2e7,
+which holds its RTL. ``page64_faults``, ``page64_ecc``, ``page64_reset``,
+``page64_reserve``, ``page64_wdog`` and ``random_64k_6`` pass, and so do
+``random`` 1 to 4. These draw the same jobs as before the plusarg was added,
+and only their cycle counts and the figures that depend on timing changed
+with the RTL. On an earlier merge of the same RTL, ``page64_faults`` and
+``page64_reserve`` also passed seed 1, and ``random_64k_5`` seeds 7 and 8. In
+``page64_reserve`` the 16 KB page started on read ID 2, 2,280 cycles after its
+descriptor returned, while the 64 KB page ran for 21,536 cycles. In
+``page64_wdog`` the verify pass started 6,775 cycles after the last write
+response of its output, and the verified job took 8,901 cycles. On the RTL
+before the 64 KB mode, which kept the earlier reservation rule,
+``page64_reserve`` failed with the 16 KB page on the lane of the 64 KB page.
+
+``random_64k_5`` fails and is marked as a known failure in the test list. The
+assertion ``a_cycle_bound`` of decompression lane 0 in instance 0 fires at
+about cycle 10,645, at the end of a 64 KB decompression of a 27,984-byte
+stream (queue 0, SQ index 2) whose record and page are correct. The job read
+its stream from cycle 2,143 to 8,928 at a memory latency of 80 to 284 cycles
+with R valid in 77% of the cycles.
+
 Injected RAM errors
 ~~~~~~~~~~~~~~~~~~~
 
