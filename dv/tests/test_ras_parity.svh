@@ -1,5 +1,5 @@
 class test_ras_parity extends test_ras_base;
-  localparam int ENTRY_POS_W = 14;
+  localparam int ENTRY_POS_W = 16;
   localparam int ENTRY_WORD_W = 32;
   localparam int PARITY_BIT = ENTRY_POS_W + ENTRY_WORD_W;
 
