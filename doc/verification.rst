@@ -453,8 +453,8 @@ Test               Fault and checks
                    (one bit, byte mode) of a 64 KB compression page, and those of
                    ``ras_dobuf`` in the history line at byte 40,000 of a hand-built
                    64 KB stream, which the page's only far match (offset 20,032) reads
-                   from copy A. The lane that took each fault then runs a 64 KB and a
-                   4 KB job of its kind alone.
+                   from copy A. The lane that took each fault then runs 64 KB and 4 KB
+                   jobs of its kind alone.
 =================  =====================================================================
 
 Every fault is injected under traffic on all eight lanes. A background of
