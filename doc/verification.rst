@@ -352,6 +352,17 @@ fault address, resubmission                       ``axi_err``, ``verify``
 ring faults of a PASID queue                      ``pasid_rings``
 two PASIDs in one compression lane, one faulting  ``pasid_share``
 a table walk on one lane's write                  ``pasid_walk``
+abort, read and write errors with the fault       ``page64_faults``
+address, and watchdog expiry in mid-page of
+64 KB jobs of both kinds, each lane in service
+afterwards
+SECDED errors in a 64 KB page buffer and in the   ``page64_ecc``
+history above 16 KB
+reset in mid-page of 64 KB jobs, access after     ``page64_reset``
+reset
+reservation for a 16 KB head beside a 64 KB job   ``page64_reserve``
+``WDOG_LIMIT`` for 64 KB jobs, verify waiting     ``page64_wdog``
+behind 64 KB decompressions
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
@@ -366,6 +377,27 @@ page slots of a lane) within 16 cycles. Both tests pass in the simulator on
 the seeds of their rows (26 and 27) and on seeds 1 to 3, and in Verilator
 5.052 on the seeds of their rows. On one core in the simulator the rows took
 33 s and 40 s.
+
+The rows of the 64 KB page mode were run in the simulator at commit 696a2e7,
+which holds its RTL. ``page64_faults``, ``page64_ecc``, ``page64_reset``,
+``page64_reserve``, ``page64_wdog`` and ``random_64k_6`` pass, and so do
+``random`` 1 to 4. These draw the same jobs as before the plusarg was added,
+and only their cycle counts and the figures that depend on timing changed
+with the RTL. On an earlier merge of the same RTL, ``page64_faults`` and
+``page64_reserve`` also passed seed 1, and ``random_64k_5`` seeds 7 and 8. In
+``page64_reserve`` the 16 KB page started on read ID 2, 2,280 cycles after its
+descriptor returned, while the 64 KB page ran for 21,536 cycles. In
+``page64_wdog`` the verify pass started 6,775 cycles after the last write
+response of its output, and the verified job took 8,901 cycles. On the RTL
+before the 64 KB mode, which kept the earlier reservation rule,
+``page64_reserve`` failed with the 16 KB page on the lane of the 64 KB page.
+
+``random_64k_5`` fails and is marked as a known failure in the test list. The
+assertion ``a_cycle_bound`` of decompression lane 0 in instance 0 fires at
+about cycle 10,645, at the end of a 64 KB decompression of a 27,984-byte
+stream (queue 0, SQ index 2) whose record and page are correct. The job read
+its stream from cycle 2,143 to 8,928 at a memory latency of 80 to 284 cycles
+with R valid in 77% of the cycles.
 
 Injected RAM errors
 ~~~~~~~~~~~~~~~~~~~
@@ -417,6 +449,12 @@ Test               Fault and checks
                    a hand-built stream). One bit: the page equals the original and the
                    model's. Two bits: ``ECC_ERR``. The lane then decodes four pages
                    alone, one of them with the same far match.
+``page64_ecc``     The faults of ``ras_pbuf`` in lines 700 (two bits, word mode) and 900
+                   (one bit, byte mode) of a 64 KB compression page, and those of
+                   ``ras_dobuf`` in the history line at byte 40,000 of a hand-built
+                   64 KB stream, which the page's only far match (offset 20,032) reads
+                   from copy A. The lane that took each fault then runs 64 KB and 4 KB
+                   jobs of its kind alone.
 =================  =====================================================================
 
 Every fault is injected under traffic on all eight lanes. A background of
