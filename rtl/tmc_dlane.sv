@@ -429,9 +429,11 @@ module tmc_dlane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r != LS_IDLE |-> job_r.page inside {PG_4K, PG_16K, PG_64K});
 
+  // in the start cycle the count still holds the last job's cycles, which a
+  // 64 KB job can take past the bound of the small job that follows it
   a_cycle_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    progress_r <= 32'(job_r.src_len) + 32'(page_size) + LANE_DEPTH);
+    state_r != LS_START |-> progress_r <= 32'(job_r.src_len) + 32'(page_size) + LANE_DEPTH);
 
   a_input_within_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
