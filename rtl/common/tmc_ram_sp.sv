@@ -128,10 +128,9 @@ module tmc_ram_sp
       assign o_rdata = WIDTH'(row_mux);
 
 `ifndef SYNTHESIS
+      // checked after a read only, because the selects start from any value
       a_read_row_copies :
-      assert property (@(posedge i_clk) !$isunknown(
-          rd_rows_r[0]
-      ) |-> $onehot(
+      assert property (@(posedge i_clk) i_en && !i_we |=> $onehot(
           rd_rows_r[0]
       ) && rd_rows_r == {SEL_COPIES{rd_rows_r[0]}});
 `endif
