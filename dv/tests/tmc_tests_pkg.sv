@@ -70,6 +70,17 @@ package tmc_tests_pkg;
   `include "test_pasid_share.svh"
   `include "test_pasid_walk.svh"
 
+  // 64 KB page mode
+  `include "test_page64_base.svh"
+  `include "test_page64_mix.svh"
+  `include "test_page64_far.svh"
+  `include "test_page64_lengths.svh"
+  `include "test_page64_edges.svh"
+  `include "test_page64_desc.svh"
+  `include "test_page64_throughput.svh"
+  `include "test_page64_latency.svh"
+  `include "test_page64_ratio.svh"
+
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
       "smoke": begin
@@ -274,6 +285,38 @@ package tmc_tests_pkg;
       end
       "pasid_walk": begin
         test_pasid_walk test = new(env);
+        return test;
+      end
+      "page64_mix": begin
+        test_page64_mix test = new(env);
+        return test;
+      end
+      "page64_far": begin
+        test_page64_far test = new(env);
+        return test;
+      end
+      "page64_lengths": begin
+        test_page64_lengths test = new(env);
+        return test;
+      end
+      "page64_edges": begin
+        test_page64_edges test = new(env);
+        return test;
+      end
+      "page64_desc": begin
+        test_page64_desc test = new(env);
+        return test;
+      end
+      "page64_throughput": begin
+        test_page64_throughput test = new(env);
+        return test;
+      end
+      "page64_latency": begin
+        test_page64_latency test = new(env);
+        return test;
+      end
+      "page64_ratio": begin
+        test_page64_ratio test = new(env);
         return test;
       end
       default: return null;
