@@ -352,6 +352,18 @@ fault address, resubmission                       ``axi_err``, ``verify``
 ring faults of a PASID queue                      ``pasid_rings``
 two PASIDs in one compression lane, one faulting  ``pasid_share``
 a table walk on one lane's write                  ``pasid_walk``
+64 KB jobs of both kinds and modes, with verify,  ``page64_mix``
+beside 4 KB and 16 KB jobs on the same lanes
+64 KB decompression with far offsets, and far     ``page64_far``
+matches on one bank of copy A in one cycle
+length extensions of 256 or more 255-bytes, in    ``page64_lengths``
+both directions
+decode causes, the limit and pattern pages at     ``page64_edges``
+64 KB
+descriptor rules of page 64K and bit 48, record   ``page64_desc``
+sizes above 32,767
+64 KB throughput, latency and byte-mode size,     ``page64_throughput``, ``page64_latency``,
+printed without a target                          ``page64_ratio``
 ================================================  ==========================================
 
 Hash table parity errors and SECDED errors are driven by the testbench's RAM
