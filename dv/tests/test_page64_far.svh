@@ -46,9 +46,10 @@ class test_page64_far extends test_page64_base;
 
   // Short sequences whose matches read copy A's same bank in one cycle. Each
   // has one literal and a 4-byte to 7-byte match, so no extension byte, and
-  // the parser takes two of them a cycle. Each source lies inside one
-  // 64-byte line at or above 16 KB with the line parity given, so both far
-  // reads of a cycle need the same bank of copy A. mode 0: even lines,
+  // the parser takes two of them a cycle. Each source starts in the first
+  // 49 bytes of a 64-byte line at or above 16 KB with the line parity given,
+  // so that even a 16-byte read stays in that line, and both far reads of a
+  // cycle need the same bank of copy A. mode 0: even lines,
   // 1: odd lines, 2: even then odd, 3: one at or above 16 KB and one below,
   // 4: both below 16 KB, 5: sources across the 16 KB line, 6: sources that
   // span two lines, 7: sources in the top 512 bytes of the page.
@@ -72,7 +73,7 @@ class test_page64_far extends test_page64_base;
     case (mode)
       5: start = 16384 - $urandom_range(length - 1, 1);
       6: start = 64 * line + 64 - $urandom_range(length - 1, 1);
-      default: start = 64 * line + $urandom_range(64 - length, 0);
+      default: start = 64 * line + $urandom_range(48, 0);
     endcase
     return start;
   endfunction
