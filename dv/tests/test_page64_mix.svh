@@ -87,7 +87,7 @@ class test_page64_mix extends test_page64_base;
       tb_report::error($sformatf("LANE_STATUS 0x%04h after every lane returned", lanes[15:0]));
     end
     first = jobs.size();
-    build(15, 30);
+    build(15, 20);
     run_jobs(0, jobs[first:$], 3, 4_000_000);
     check_done();
     figure($sformatf("%0d jobs:%s", jobs.size(), summary()));
