@@ -268,7 +268,8 @@ static int read_extension(const uint8_t *in, size_t length, size_t *ip, size_t *
 
 int tmc_decode(const uint8_t *in, size_t length, size_t page_size,
                uint8_t *page, struct tmc_decode_result *result) {
-  if ((!in && length) || !page || !result || !valid_page_size(page_size)) {
+  if ((!in && length) || !page || !result ||
+      !valid_page_size(page_size)) {
     return -1;
   }
   memset(result, 0, sizeof(*result));
@@ -491,6 +492,20 @@ size_t tmc_desc_read_length(const struct tmc_desc *desc) {
     return 0;
   }
   return desc->opcode == TMC_OP_COMPRESS ? tmc_desc_page_size(desc) : tmc_desc_length(desc);
+}
+
+/* bursts */
+
+size_t tmc_beats(uint64_t address, size_t length) {
+  return length ? (size_t)(((address + length - 1) >> 5) - (address >> 5) + 1) : 0;
+}
+
+size_t tmc_bursts(uint64_t address, size_t length) {
+  return length ? (size_t)(((address + length - 1) >> 8) - (address >> 8) + 1) : 0;
+}
+
+uint64_t tmc_burst_address(uint64_t address, size_t index) {
+  return index ? (address & ~(uint64_t)0xFF) + 256u * index : address & ~(uint64_t)0x1F;
 }
 
 /* completion record */
