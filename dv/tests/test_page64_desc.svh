@@ -1,4 +1,4 @@
-class test_page64_desc extends test_page64_base;
+class test_page64_desc extends page64_stream_base;
   int sizes[$];
 
   function new(tb_env env);

@@ -1,4 +1,4 @@
-class test_page64_far extends test_page64_base;
+class test_page64_far extends page64_stream_base;
   int library_offsets[$];
 
   function new(tb_env env);

@@ -1,4 +1,4 @@
-class test_page64_ratio extends test_page64_base;
+class test_page64_ratio extends page64_stream_base;
   function new(tb_env env);
     super.new(env, "page64_ratio");
   endfunction

@@ -1,4 +1,4 @@
-class test_page64_throughput extends test_page64_base;
+class test_page64_throughput extends page64_stream_base;
   function new(tb_env env);
     super.new(env, "page64_throughput");
   endfunction

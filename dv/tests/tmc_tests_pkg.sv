@@ -70,8 +70,16 @@ package tmc_tests_pkg;
   `include "test_pasid_share.svh"
   `include "test_pasid_walk.svh"
 
-  // 64 KB page mode
+  // 64 KB page faults, reset, reservation and watchdog
   `include "test_page64_base.svh"
+  `include "test_page64_faults.svh"
+  `include "test_page64_ecc.svh"
+  `include "test_page64_reset.svh"
+  `include "test_page64_reserve.svh"
+  `include "test_page64_wdog.svh"
+
+  // 64 KB page mode: streams, edges and measurements
+  `include "test_page64_stream_base.svh"
   `include "test_page64_mix.svh"
   `include "test_page64_far.svh"
   `include "test_page64_lengths.svh"
@@ -285,6 +293,26 @@ package tmc_tests_pkg;
       end
       "pasid_walk": begin
         test_pasid_walk test = new(env);
+        return test;
+      end
+      "page64_faults": begin
+        test_page64_faults test = new(env);
+        return test;
+      end
+      "page64_ecc": begin
+        test_page64_ecc test = new(env);
+        return test;
+      end
+      "page64_reset": begin
+        test_page64_reset test = new(env);
+        return test;
+      end
+      "page64_reserve": begin
+        test_page64_reserve test = new(env);
+        return test;
+      end
+      "page64_wdog": begin
+        test_page64_wdog test = new(env);
         return test;
       end
       "page64_mix": begin
