@@ -29,12 +29,15 @@ class Slots:
 
     JOB_SLOTS=FOLDER:COUNT makes each slot a lock file in FOLDER; a job holds one
     while it runs, and a killed job frees its own. Without it nothing is held.
+    Slot N belongs to the Nth CPU that this process may use, and a job started
+    while the slot is held runs on that CPU alone.
     """
 
     def __init__(self, spec):
         folder, _, count = spec.rpartition(':')
         self.folder = folder
         self.count = int(count) if spec else 0
+        self.cpus = sorted(os.sched_getaffinity(0))
         if self.count:
             os.makedirs(folder, exist_ok=True)
 
@@ -43,27 +46,35 @@ class Slots:
             handle = open(os.path.join(self.folder, str(index)), 'w')
             try:
                 fcntl.flock(handle, fcntl.LOCK_EX | fcntl.LOCK_NB)
-                return handle
+                return handle, self.cpus[index % len(self.cpus)]
             except OSError:
                 handle.close()
-        return None
+        return None, None
 
     # A long job looks for a free slot twenty times as often as a short one,
     # so that it takes a freed slot ahead of them. A thread that frees a slot
     # waits longer than one look before it can take one again, because it
     # would otherwise take its own slot back at once, and a step that has
     # many jobs would keep its slots until it ends.
+    # The holding thread is bound to the slot's CPU, and the processes that it
+    # starts inherit the binding. The simulator starts a thread for each CPU
+    # that it may use, and a second thread costs nearly a CPU more for the
+    # same run, which on a machine with every slot busy is taken from the
+    # other jobs.
     @contextlib.contextmanager
     def hold(self, long=False):
         handle = None
         try:
             while self.count and not handle:
-                handle = self.take()
+                handle, cpu = self.take()
                 if not handle:
                     time.sleep(0.01 if long else 0.2)
+            if handle:
+                os.sched_setaffinity(0, {cpu})
             yield
         finally:
             if handle:
+                os.sched_setaffinity(0, self.cpus)
                 handle.close()
                 time.sleep(0.3)
 
