@@ -29,6 +29,11 @@ VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fa
           '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user',
           '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_SLOW=-O0']
 
+# Every build compiles the same run-time library of Verilator, which is most
+# of the C++ of a unit testbench, so ccache keeps it from the first build.
+if shutil.which('ccache'):
+    VFLAGS += ['-MAKEFLAGS', 'OBJCACHE=ccache']
+
 print_lock = threading.Lock()
 
 
@@ -358,6 +363,7 @@ def main():
             sys.exit(f'coverage: {tool} is not on PATH')
     rules = read_rules()
     known = read_known()
+    os.environ.setdefault('CCACHE_DIR', os.path.join(build_root, 'ccache'))
     start = time.time()
 
     tests = select([os.path.join(ROOT, m) for m in MANIFESTS], args.only)
