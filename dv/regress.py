@@ -51,11 +51,14 @@ class Slots:
                 handle.close()
         return None, None
 
-    # A long job looks for a free slot twenty times as often as a short one,
-    # so that it takes a freed slot ahead of them. A thread that frees a slot
-    # waits longer than one look before it can take one again, because it
-    # would otherwise take its own slot back at once, and a step that has
-    # many jobs would keep its slots until it ends.
+    # Waiting jobs queue on one lock file for long jobs and one for short
+    # ones, and only the first of each queue looks for a free slot, because
+    # every job that looked on its own cost a share of a CPU while it waited.
+    # The long job looks twenty times as often as the short one, so that it
+    # takes a freed slot ahead of them. A thread that frees a slot waits
+    # longer than one look before it can take one again, because it would
+    # otherwise take its own slot back at once, and a step that has many jobs
+    # would keep its slots until it ends.
     # The holding thread is bound to the slot's CPU, and the processes that it
     # starts inherit the binding. The simulator starts a thread for each CPU
     # that it may use, and a second thread costs nearly a CPU more for the
@@ -65,11 +68,13 @@ class Slots:
     def hold(self, long=False):
         handle = None
         try:
-            while self.count and not handle:
-                handle, cpu = self.take()
-                if not handle:
-                    time.sleep(0.01 if long else 0.2)
-            if handle:
+            if self.count:
+                with open(os.path.join(self.folder, 'long' if long else 'short'), 'w') as queue:
+                    fcntl.flock(queue, fcntl.LOCK_EX)
+                    while not handle:
+                        handle, cpu = self.take()
+                        if not handle:
+                            time.sleep(0.01 if long else 0.2)
                 os.sched_setaffinity(0, {cpu})
             yield
         finally:
