@@ -26,8 +26,12 @@ BRANCH_GOAL = 90.0
 SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(pasid_)?(throughput|ratio)$'), 128)]
 
 VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fatal',
-          '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user',
-          '-MAKEFLAGS', 'OPT_FAST=-O1 OPT_SLOW=-O0']
+          '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user']
+
+# The build of the long rows is optimised, and every other build is not,
+# because its rows run for seconds and its C++ would take minutes at -O1.
+OPT_LONG = 'OPT_FAST=-O1 OPT_SLOW=-O0'
+OPT_SHORT = 'OPT_FAST=-O0 OPT_SLOW=-O0'
 
 # Every build compiles the same run-time library of Verilator, which is most
 # of the C++ of a unit testbench, so ccache keeps it from the first build.
@@ -74,10 +78,9 @@ class Build:
         self.seconds = 0.0
         self.first = False
 
-    # A build holds one job slot, although the top compiles on several threads,
-    # because waiting for several free slots would leave the ones it holds idle.
-    # The build of the long rows holds none and starts at once, because it and
-    # the longest run after it are the longest chain of the step.
+    # A build holds one job slot and compiles on that slot's CPU. The build of
+    # the long rows holds none, starts at once and compiles on every core,
+    # because it and the longest run after it are the longest chain of the step.
     def run(self, jobs, timeout):
         if self.first:
             return self.build(jobs, timeout)
@@ -99,7 +102,8 @@ class Build:
                 if subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT).returncode:
                     return self.finish(False, start)
                 libraries.append(shared)
-            command = ['verilator'] + VFLAGS + ['-j', str(jobs), CONFIG, '-f', self.filelist,
+            command = ['verilator'] + VFLAGS + ['-MAKEFLAGS', OPT_LONG if self.first else OPT_SHORT,
+                                                '-j', str(jobs), CONFIG, '-f', self.filelist,
                                                 '--top', self.top,
                                                 '-Mdir', os.path.join(self.directory, 'obj'),
                                                 '-o', '../vsim'] + libraries + \
@@ -415,14 +419,14 @@ def main():
             say(f'    {figure}')
 
     if not args.report_only:
-        # the top build takes every job, and the small builds and the runs fill in
+        # the build of the long rows takes every job, and the others and the runs fill in
         top_jobs = args.top_jobs or args.jobs
-        ordered = sorted(builds.values(), key=lambda b: not whole_top(b.filelist))
+        ordered = sorted(builds.values(), key=lambda b: (not b.first, not whole_top(b.filelist)))
         with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
 
             # rows queue once their binary exists, so that no worker waits on a build
             def build_then_queue(build):
-                build.run(top_jobs if whole_top(build.filelist) else 1, args.timeout)
+                build.run(top_jobs if build.first else 1, args.timeout)
                 return [pool.submit(run_test, test, build, run_dir, args.timeout)
                         for test, owner in simulated if owner is build]
 
