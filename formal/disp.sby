@@ -35,10 +35,7 @@ bmc: chformal -assert -remove n:l_*
 memory_map
 opt_clean
 idle: splitcells
-opt_clean
-select -set coi t:$check %ci*
-delete @coi %n
-opt_clean
+opt_clean -purge
 
 [files]
 ../rtl/tmc_pkg.sv
