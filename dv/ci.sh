@@ -26,10 +26,11 @@ step() {
 }
 
 # Every simulation, coverage build and run, proof task and mutant holds one of
-# the job slots, one per core, while it runs, so the steps share the cores
-# however many there are. The coverage build of the top level holds none and
-# starts at once on every core, because it and the coverage runs after it form
-# the longest chain. Lint and elab take under a minute and hold none either.
+# the job slots, one per core, while it runs, and starts on that slot's core,
+# so the steps share the cores however many there are. The coverage build of
+# the long rows holds none and starts at once on every core, because it and
+# the coverage runs after it form the longest chain. Lint and elab take under
+# a minute and hold none either.
 # The test inputs are built first because test, coverage and mutants all load
 # them.
 step inputs make test-inputs
