@@ -60,10 +60,9 @@ class Slots:
     # otherwise take its own slot back at once, and a step that has many jobs
     # would keep its slots until it ends.
     # The holding thread is bound to the slot's CPU, and the processes that it
-    # starts inherit the binding. The simulator starts a thread for each CPU
-    # that it may use, and a second thread costs nearly a CPU more for the
-    # same run, which on a machine with every slot busy is taken from the
-    # other jobs.
+    # starts inherit the binding, so the simulator, which starts a thread for
+    # each CPU that it may use, runs on one. A second thread added about half
+    # the CPU time again to the same run.
     @contextlib.contextmanager
     def hold(self, long=False):
         handle = None
@@ -75,13 +74,21 @@ class Slots:
                         handle, cpu = self.take()
                         if not handle:
                             time.sleep(0.01 if long else 0.2)
-                os.sched_setaffinity(0, {cpu})
+                bind(cpu)
             yield
         finally:
             if handle:
-                os.sched_setaffinity(0, self.cpus)
+                bind(*self.cpus)
                 handle.close()
                 time.sleep(0.3)
+
+
+def bind(*cpus):
+    """Bind the calling thread to some CPUs; a CPU taken away since leaves it as it is."""
+    try:
+        os.sched_setaffinity(0, cpus)
+    except OSError:
+        pass
 
 
 SLOTS = Slots(os.environ.get('JOB_SLOTS', ''))
