@@ -832,6 +832,16 @@ these, and the solvers the rest. The simulation testbench passes in ``make
 formal-sim`` on the same commit, and also with seeds 2 and 3 and in
 Verilator 5.052 (``--binary --assert``, seed 1).
 
+Most of the pruning time went to the selection of the cone of the checks
+(``select -set coi t:$check %ci*``). ``disp.sby`` now prunes with ``opt_clean
+-purge`` alone, because the harness has no outputs and the design has no
+kept cells, so the same cells remain (35,493 in the ``ids`` model, the same
+count of every type), and only the unused wires and one unused input port
+differ. Preparing the ``ids`` model took 43 CPU-s this way against 258 CPU-s
+with the selection. All three tasks passed with it, in 112 CPU-s
+(``ids``), 99 (``idle``) and 137 (``cover``) on the loaded machine, against
+250, 90 and 333 CPU-s in the reference run of the release 1.1 schedule.
+
 The proof covers the dispatcher, the fetcher, the job table and the RAS
 controller, and not the lanes, which are abstract, nor ``tmc_top``, whose
 report registers and lane wiring the harness copies. Two of

@@ -581,10 +581,14 @@ rows that run no RTL (``model_selftest``, ``model_dpi_smoke``) are listed as
 not run. ``verilator_coverage`` merges the data of every run, and
 ``dv/coverage.py`` reports each module and the total. ``COV_JOBS`` sets the
 number of builds and runs at once (the number of cores by default). The
-top-level build is started first and compiles with all of them, while the
-unit testbenches build on one job each. A row is queued only once its binary
-exists, so no job waits on a build. ``make coverage-report`` prints the
-figures again from the data of the last run.
+build of the long rows, which is the top-level testbench, is started first
+and compiles with all of them at ``OPT_FAST=-O1 OPT_SLOW=-O0``. Every other
+testbench runs its rows for seconds, so it is compiled at ``-O0`` on one job.
+All builds compile through ccache when it is installed (``.ci/run`` installs
+it), because each of them would otherwise compile the same run-time library
+of Verilator. A row is queued only once its binary exists, so no job waits on
+a build. ``make coverage-report`` prints the figures again from the data of
+the last run.
 
 The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
@@ -715,35 +719,155 @@ Continuous integration
 then runs the six steps side by side, each into its own log in ``build/ci``.
 The steps share one job slot per core, as ``nproc`` counts them. A slot is a
 lock file in the folder that ``JOB_SLOTS`` names, and every simulation of the
-test step, every coverage build and run, every proof task and simulation
-twin and every mutant copy holds one while it runs (``dv/regress.py --hold``
-runs a command of another step in a slot). The steps together therefore keep
-to one job a core on any machine, and none waits for another to end. The
-coverage build of the top level holds no slot. It starts at once and
+test step, every coverage build and run, every proof task and simulation twin
+and every mutant copy holds one while it runs (``dv/regress.py --hold`` runs a
+command of another step in a slot). Slot N belongs to the Nth CPU that the run
+may use, and a job starts bound to the CPU of its slot. The steps together
+therefore keep to one job a core on any machine, and none waits for another to
+end. The coverage build of the long rows holds no slot. It starts at once and
 compiles on every core, because it and the coverage runs after it form the
-longest chain of the run. Lint and elab take under a minute together and
-hold no slot either. The long rows (``throughput``, ``ratio``, the
-``detect`` rows, ``pasid_throughput`` and the ``pasid_random`` rows) and the
-longest proof tasks (``FORMAL_LONG`` in
-``formal/formal.mk``) look for a free slot twenty times as often as other
-jobs, so they take a freed slot first.
+longest chain of the run. Lint and elab take under a minute together and hold
+no slot either.
+
+A job that waits for a slot queues on a lock file, one for long jobs and one
+for short ones, and only the first job of each queue looks for a free slot.
+The long rows (``throughput``, ``ratio``, the ``detect`` rows,
+``pasid_throughput`` and the ``pasid_random`` rows) and the longest proof
+tasks (``FORMAL_LONG`` in ``formal/formal.mk``) look twenty times as often as
+other jobs, so they take a freed slot first. A job that frees a slot waits 0.3
+s before it can take one again.
 
 Each proof task is a make target of its own (``formal-ddecode.op``, for
-example) and runs in its own ``sby`` call on one process. ``make formal``
-runs them with one make job a core. A task's time limit therefore counts
-only its own run, and not a wait for a slot or for the other tasks of its
-file.
+example) and runs in its own ``sby`` call on one process. ``make formal`` runs
+them with one make job a core. A task's time limit therefore counts only its
+own run, and not a wait for a slot or for the other tasks of its file.
 
 Each step keeps its own exit code, wall time and CPU time (that of its
 processes once they have ended). Once all have ended, the logs are printed in
 step order, each followed by ``STEP PASS`` or ``STEP FAIL``. Lint, elab and
 formal count one each. Test, coverage and mutants add the counts of their own
-last line, and such a step fails when that line is missing. The run ends
-with its wall and CPU time and ``N passed, N failed``.
+last line, and such a step fails when that line is missing. The run ends with
+its wall and CPU time and ``N passed, N failed``.
 
-A CI machine may have two cores, and a run of ``.ci/run`` must end within 90
-minutes there. The run was timed in a clean clone with an empty ``HOME`` on
-two cores that nothing else used::
+CPU time
+~~~~~~~~
+
+A CI machine may have two cores, and a run of ``.ci/run`` must end within 75
+minutes there, so that a day on which the machine runs twice as slow still
+ends within the 120 minutes that CI allows. The run must also use at most 60%
+of the CPU time of the release 1.1 schedule, measured on the same machine on
+the same day, and on eight cores it stays near half an hour. Every step, row,
+proof task, mutant and target measurement of that schedule is kept, each row
+still runs in the simulator, and coverage is still taken over the whole CI
+test list. CPU time was saved in the places below. Each was measured in CPU
+seconds (user and system), because the wall time on the shared machine varied
+by a factor of three.
+
+- The simulator starts one thread for each CPU that it may use. With two or
+  more it compiles the design on a second thread while the first simulates,
+  and that thread stays busy for most of a run. Started on one CPU, it
+  compiles on the simulation thread. ``top_ratio`` took 61 to 69 CPU-s on one
+  CPU against 71 to 107 CPU-s on two (``tools/README.rst`` lists the runs). A
+  job now starts bound to the CPU of its slot, so every simulation runs on one
+  thread. Ten rows of the test step (``ratio``, ``random_2``,
+  ``pasid_random_2``, ``fill_mix``, ``corpus``, ``lz4_decomp``, ``irq``,
+  ``regs``, ``dlane_unit`` and ``cmf_unit``) were run both ways at the same
+  time on two slots each, on cores 2 to 7 at a load average of about 55. They
+  took 371 CPU-s bound and 453 CPU-s unbound (18% less). Their wall time was
+  11 minutes against 7, because on a machine shared with other work a job of
+  one thread gets a smaller share than a job of two. On a machine of its own
+  every slot keeps its core busy either way.
+- A waiting long job looked for a free slot every 10 ms on its own, which cost
+  0.05 CPU-s for each second that it waited, and up to six jobs waited at once
+  on two cores. Only the first job of each queue looks now.
+- Each of the 19 coverage builds compiled Verilator's run-time library, about
+  20 CPU-s, which is most of a unit testbench's build (``fifo`` took 25 CPU-s,
+  and 5 CPU-s with the library from ccache). The builds now go through ccache,
+  so the library is compiled once a run.
+- Every coverage build compiled at ``-O1``, although only the top-level
+  testbench runs rows of minutes. The unit testbenches, ``tb_env_check`` and
+  ``regs_header`` run for 0.3 to 4 s each, so they are compiled at ``-O0``,
+  each on the CPU of its slot. ``ctl_unit`` took 279 CPU-s to build and 3.1
+  CPU-s to run at ``-O1``, and 62 and 5.1 CPU-s at ``-O0``. The top-level
+  build keeps ``-O1`` and took 920 CPU-s with two jobs, the run-time library
+  taken from ccache. Verilator groups its C++ into as many files as the build
+  has jobs. A group of eight files took 66 CPU-s against 62 CPU-s for the same
+  files one by one, each of which also loads the 140 MB precompiled header
+  (1.3 CPU-s), so the grouping is left as it is.
+- In ``formal/disp.sby`` the selection of the cone of the checks took 153 and
+  204 CPU-s of the ``ids`` and ``cover`` tasks before any solver started.
+  ``opt_clean -purge`` now prunes the model instead and leaves the same cells
+  (``doc/formal.rst``). The three tasks took 112, 99 and 137 CPU-s (``ids``,
+  ``idle``, ``cover``) against 250, 90 and 333 CPU-s in the reference run
+  below, and each still proves the same properties at the same depth.
+
+Some places gave nothing to take. The simulator keeps no build of the
+top-level testbench in its cache folder, so every run builds it again. The
+model and DPI libraries are already built once, before the steps start, and
+each step only finds them up to date. Each proof task keeps its engine.
+``abc pdr`` had not proved ``once`` ``prove`` after 500 CPU-s, against 56
+CPU-s by k-induction with yices, and yices did not finish ``ddecode_time``
+``stall`` or ``cpl_once`` ``writer`` within their 1,800 s limit on the loaded
+machine, where bitwuzla needs about 130 and 80 CPU-s.
+
+Timing
+~~~~~~
+
+The reference is the release 1.1 schedule at commit 6aea93f, run in a clean
+clone with an empty ``HOME`` on two cores of the eight-core machine, while
+other work kept the other six busy (load average 5 to 60 over the run)::
+
+   env -i PATH="$PATH" HOME=$(mktemp -d) CI=true taskset -c 0,1 /usr/bin/time -v bash .ci/run
+
+It took 80 minutes 51 seconds and 158 CPU-minutes (9,506 CPU-s), with every
+step passing and ``215 passed, 1 failed`` (``ram_1r1w`` in Verilator). In its
+coverage step the top-level build took 1,148 s of wall time and the rows
+2,361 s in all, and its longest proof task, ``disp`` ``cover``, took 373 s,
+288 s of them in reading and pruning the design.
+
+A proof task in prove mode runs its base case and its induction as two
+solver processes, and both now start on the CPU of the task's slot, so the
+task's wall time is about the sum of theirs. The longest task of the
+reference took 373 s, well inside its limit of 1,800 s, and ``disp``
+``cover`` now takes about 140 CPU-s.
+
+The tables give the CPU time and the wall time of each step in seconds, as
+``dv/ci.sh`` records them in ``build/ci/*.status``, and of the whole run as
+``/usr/bin/time`` gives it. The steps run side by side, so their wall times
+overlap, and each includes the waits of its jobs for a slot. The trial ran
+the same command on cores 2 to 7 (``taskset -c 2-7``, six slots) beside the
+load of that day, which left it a fraction of those cores, so its wall
+times show the load and not the schedule. A two-core trial would not have
+ended within the day's session.
+
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+Reference                 6aea93f  2      22    2     1,845   3,029   4,431     172      9,506
+Trial, loaded machine     6e5bc80  6      27    1
+Clean clone, two cores             2
+Clean clone, eight cores           8
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+Wall time (s)             Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+Reference                 6aea93f  2      45    5     3,308   4,441   4,849     3,481    4,851
+Trial, loaded machine     6e5bc80  6      162   11
+Clean clone, two cores             2
+Clean clone, eight cores           8
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+
+The trial of commit 6e5bc80 started at 18:58 beside other work that kept the
+load average of the machine between 30 and 60. Its steps that had not
+ended when these figures were taken are left empty.
+
+Earlier runs
+~~~~~~~~~~~~
+
+These runs are those of the schedules before the one above, when a
+two-core run had to end within 90 minutes. The run was timed in a clean
+clone with an empty ``HOME`` on two cores that nothing else used::
 
    env -i PATH="$PATH" HOME=$(mktemp -d) CI=true taskset -c 0,1 bash .ci/run
 
