@@ -142,6 +142,21 @@ copies).
 Synthesis results
 -----------------
 
+The whole top with the 64 KB page mode was synthesized with ``make synth``
+on three threads, on the RTL of commit 58c66bb and with the setup margin of
+the constraint file, on a machine whose other cores were fully loaded. It
+misses the clock by 18 ps by the estimate, so it meets 2,353 ps with 32 ps to
+spare but not with the 50 ps margin held. Its latest path runs from a
+compression lane's registered error report (``cerr_r``) in the job table to
+a job slot's payload (``info_r``), the path on which ``tmc_sched`` alone
+meets the held margin with no time to spare. The top has 1,409,870 cells
+and 524,222 µm² (release 1.1: 1,368,573 cells and 345,782 µm²) and 1,068
+macros (release 1.1: 660): 996 ``fakeregfile_64x64``, 32
+``fakeram7_256x256``, 16 ``fakeram_256x64`` and 24 ``fakeregfile_32x46``.
+The macros grew from 156,084 µm² to 329,452 µm², because every lane keeps a
+whole 64 KB page. The fan-out slack of this run is -956 ps, from the copy
+engine's window to a history bank's write data.
+
 The whole top of release 1.1 was synthesized with ``make synth`` on three
 threads, on the RTL of commit a37d9c8 and with the setup margin of the
 constraint file. It meets the clock by the estimate with 3 ps to spare after
@@ -481,6 +496,33 @@ the worst hold slack is at a data pin of a page buffer macro. In that of
 commit 9522dc4 they were from ``i_job`` to ``job_r`` and at a hash bank
 macro. Each run took 25 to 29 minutes on three threads, with the machine's
 load average between 32 and 42.
+
+Other units with the 64 KB page mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The other children of ``tmc_top`` that the 64 KB page mode changed were laid
+out again with ``make pnr-UNIT`` (``PNR_CORES=3`` for the decompression lane
+and 2 for the others), the decompression lane from the RTL of commit 9669d9c
+and the others from that of commit 91c605d, with the machine heavily loaded.
+Each routed netlist was proved equal to its RTL with ``make equiv-UNIT``.
+``tmc_axi_rd`` was not laid out again, because its RTL did not change.
+
+==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ==========
+Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)    DRC  Unrouted  Equivalent
+==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ==========
+``tmc_axi_wr``    16,199       0       1,923               834            24                0         0  proved
+``tmc_sched``     82,694       0      10,325               197            26                0         0  proved
+``tmc_ctl``       52,244       4       7,244               270            30                0         0  proved
+``tmc_dlane``    265,124     184      70,591          33%            278            20      0         0  proved
+==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ==========
+
+The utilization of the three smaller units was not reported. The
+decompression lane's macros are the 144 ``fakeregfile_64x64`` of history
+copy A, the 36 of copy B and the 4 of the input buffer. Its die is 464 µm
+wide. After the clock tree the reset net into ``job_r`` missed by 457 ps
+until the repair step closed it, and 9,344 hold buffers were inserted, through
+which the worst setup path runs. The layout of the decompression lane took
+65 minutes on three threads.
 
 Register-file macros
 ~~~~~~~~~~~~~~~~~~~~

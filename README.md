@@ -1,8 +1,8 @@
 # Tellurite-MCE
 
 Tellurite-MCE is an in-memory page compression engine. It compresses and
-decompresses 4 KB and 16 KB pages in the LZ4 block format for a kernel that
-moves cold pages into a compressed memory tier. Software posts 32-byte
+decompresses 4 KB, 16 KB and 64 KB pages in the LZ4 block format for a kernel
+that moves cold pages into a compressed memory tier. Software posts 32-byte
 descriptors on 16 submission rings in host memory and rings doorbells over
 APB; the engine runs each job on one of four compression lanes or four
 decompression lanes, moves all data over one 256-bit AXI4 manager port, and
@@ -33,6 +33,10 @@ writes a 16-byte completion record per job.
   an output that is a fixed function of the page and the mode.
 - Decompression of any conforming LZ4 block, with every field checked before
   use and a decode cause reported for corrupt input.
+- Pages of 4 KB, 16 KB and 64 KB on every lane of both kinds, chosen per
+  descriptor. Each compression lane's page buffer and each decompression
+  lane's history hold a whole 64 KB page, so LZ4 offsets reach across the
+  page, and 4 KB and 16 KB jobs give the same bytes and statuses as before.
 - Zero and same-filled pages reported as a pattern with no data written.
 - CRC-32 of every page and of every compressed stream; optional verify mode.
 - SECDED on page buffers, parity on hash tables, per-job watchdog, error log.
@@ -46,27 +50,68 @@ writes a 16-byte completion record per job.
   IOMMU. `RD_ERR` and `WR_ERR` records carry the address of the job's first
   failed burst, and `STATUS.AXI_IDLE` shows when no AXI transaction is
   outstanding, so that the engine can be reset safely behind a shared IOMMU.
-- RAM arrays over 4,096 bits mapped onto the ASAP7 `fakeram7_128x64`,
-  `fakeregfile_64x64` and `fakeregfile_32x46` macros, with simulation models
-  of those macros in `rtl/macros`.
+- RAM arrays over 4,096 bits mapped onto the ASAP7 `fakeram7_256x256`,
+  `fakeram_256x64`, `fakeregfile_64x64` and `fakeregfile_32x46` macros, with
+  simulation models of those macros in `rtl/macros`.
 
 ## Release
 
-This is release 1.1. It contains every feature above, built and tested at
-the top level, and adds PASID-tagged queues to release 1.0.1. The whole top
-meets 2,353 ps in synthesis with a 50 ps setup margin held back on every
-path, and every child of `tmc_top` is laid out against the same constraints
-and its routed netlist is proved equal to its RTL. The three invariants of
-the design (every compressed page decodes to its original, decompression
-stays within its page, its input and a cycle bound, and every accepted
-descriptor gets exactly one completion) are checked by the tests, and the
-last two are proved at small sizes by the proofs listed below. The release
-RTL and constraints are those of commit a37d9c8, apart from one assertion of
-`tmc_top` that was corrected after it (commit f9b5938). The 64 KB page mode,
-preset dictionaries, batched packing and access counters are later work and
-are not part of this release.
+This is release 1.1 with the 64 KB page mode of the coming release 1.2
+added. Every feature above is built and tested at the top level. Release
+1.2 is not yet declared, because the whole top, synthesized with the mode,
+misses the clock by 18 ps with the 50 ps setup margin held back (it meets
+2,353 ps with 32 ps to spare without it), and the two-core CI time with the
+64 KB rows has not been measured; both are in the known issues. `VERSION`
+already reads 0x00010200. Every child of `tmc_top` that the mode changed
+(`tmc_clane`, `tmc_dlane`, `tmc_sched`, `tmc_ctl`, `tmc_axi_wr`) is laid out
+against the release constraints and its routed netlist is proved equal to
+its RTL, and the synthesized top passes `gate-reset`, `gate-smoke` and a
+64 KB decompression. The three invariants of the design (every compressed
+page decodes to its original, decompression stays within its page, its input
+and a cycle bound, and every accepted descriptor gets exactly one
+completion) are checked by the tests, and the last two are proved at small
+sizes by the proofs listed below. Preset dictionaries, batched packing and
+access counters are later work.
 
-Changes since release 1.0.1:
+Changes since release 1.1:
+
+- Descriptor bit 12 selects a 64 KB page (with page 16K it is a detail 3
+  error), the page address must be 64 KB aligned, and bit 48 is bit 16 of
+  the length with page 64K and reserved otherwise, so every descriptor of
+  release 1.1 gets the same status. The 64 KB bound is 65,809 bytes. Records
+  keep size bits 14:0 at [62:48] and put bits 16:15 at [47:46].
+  `CAPABILITY[25]` shows the mode, and `doc/interface.rst` states the
+  reservation order, the decompression cycle bound and how `WDOG_LIMIT`
+  must be set when 64 KB jobs are present.
+- Each compression lane's page buffer holds 64 KB in two banks of 512
+  lines, tiled from `fakeram7_256x256` and `fakeram_256x64`, whose read row
+  is a registered one-hot select. A 64 KB job, like a 16 KB one, waits for
+  an empty lane. The reservation for such a job now takes a lane with one
+  4 KB job, then one with two, and a lane with a 16 KB or 64 KB job only
+  when every lane in service holds one.
+- The hash table keeps 16-bit positions, and the encoder's count of
+  255-bytes has 9 bits and is exact up to the bound (a match length field of
+  65,299 or more needs 256 of them).
+- Each decompression lane keeps a history copy A of the whole 64 KB page and
+  a copy B of its first 16 KB. A far read at or above 16 KB uses copy A, and
+  two such reads in one cycle cost a cycle, so 4 KB and 16 KB jobs see the
+  history and timing of release 1.1. The history banks' read row is a
+  registered one-hot select.
+- Positions, sizes, lengths, read and write counters, fault indices and the
+  write engine's beat index (12 bits) are sized for 64 KB pages.
+- The testbench, the reference model and the corpus take 64 KB pages (16
+  consecutive corpus pages), and 15 top-level rows were added:
+  `page64_mix`, `page64_far`, `page64_lengths`, `page64_edges`,
+  `page64_desc`, `page64_faults`, `page64_ecc`, `page64_reset`,
+  `page64_reserve`, `page64_wdog`, two seeds of `random` with 64 KB jobs,
+  and the 64 KB throughput, latency and ratio measurements. Two unit rows run
+  the compression lane with 64 KB jobs.
+- CI binds each simulation to the core of its job slot, builds the
+  Verilator run-time library once, compiles the coverage builds of short
+  rows without optimisation and prunes the dispatcher proof's model, to cut
+  its CPU time (see `doc/verification.rst`).
+
+Release 1.1 (RTL of commit a37d9c8) changed these since release 1.0.1:
 
 - Each queue has a `PASID` register (PASID, enable and privileged bit),
   writable only while the queue is disabled and not busy. The fetcher and
@@ -158,8 +203,10 @@ coverage builds use ccache when it is installed.
 
 Targets are those of the requirements, and the CI times on two cores are the
 limits set for CI machines. The memory model runs at a fixed latency of 80
-cycles for the throughput and latency figures. Every figure was measured on
-the release RTL (commit a37d9c8, or a later commit with the same RTL).
+cycles for the throughput and latency figures. The test, coverage and
+gate-level figures were measured on the RTL with the 64 KB page mode
+(commit 58c66bb or a later commit with the same RTL), and the layout
+figures on the RTL of each unit's own final commit, which is the same.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -170,6 +217,9 @@ the release RTL (commit a37d9c8, or a later commit with the same RTL).
 | Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 666 (worst of 6 pages, each the same as untagged) | `make test`, test `top_pasid_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
+| Compression throughput, 4 lanes, 8 pages of 64 KB (each 16 consecutive corpus pages), word and byte mode | none of its own | 28.13 and 12.63 input bytes a cycle | `make test`, test `top_page64_throughput` |
+| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 5,018 cycles | `make test`, test `top_page64_latency` |
+| Byte-mode size against the lz4 library's default compressor, 16 pages of 64 KB | none of its own | 6.4% larger (515,658 against 484,831 bytes) | `make test`, test `top_page64_ratio` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
 | Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (925 of 932 points) | `make coverage` |
 | Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,211 of 1,222 points) | `make coverage` |
@@ -178,15 +228,15 @@ the release RTL (commit a37d9c8, or a later commit with the same RTL).
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
-| 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
+| 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst`, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 18 s at commit 7a076e5 with the release 1.1 schedule (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | 158 CPU-min for the reference run above; the current schedule's run is in `doc/verification.rst` | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met with 53 ps to spare (3 ps beyond the 50 ps margin held back) | `make synth` |
-| Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit with the 50 ps margin held back (least 1 ps beyond it, `tmc_dlane`) | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 144 ps beyond the margin, worst hold 14 ps) | `make pnr`, `make pnr-report` |
-| Routed units equal to their RTL | proof | proved for all six | `make equiv` |
-| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke`, `top_verify` and `top_pasid_spaces` pass; reset check passes | `make gate-smoke`, `make gate-top-verify`, `make gate-top-pasid_spaces`, `make gate-reset` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | missed by 18 ps with the margin (met with 32 ps to spare without it); 1,409,870 cells, 524,222 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
+| Clock, ASAP7 slow corner, each changed unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by `tmc_sched` (0 ps beyond the margin), `tmc_ctl` (15), `tmc_axi_wr` (320), `tmc_clane` (73) and `tmc_dlane` (11), each run on its own | `make synth-units` |
+| Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 197 ps beyond the margin, `tmc_sched`; worst hold 14 ps, `tmc_clane`) | `make pnr`, `make pnr-report` |
+| Routed units equal to their RTL | proof | proved for the five changed units | `make equiv` |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_page64_latency` pass; reset check passes | `make gate-smoke`, `make gate-top-page64_latency`, `make gate-reset` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
@@ -194,20 +244,58 @@ Details of the test plan are in `doc/verification.rst`, of the proofs in
 ## Known issues
 
 Each line is a missed target or a weakness found, with its reason. No
-feature of this release is unbuilt, and no data corruption or hang is known.
+feature is unbuilt, and no data corruption or hang is known.
 
-- Synthesis spends any time beyond its constraints on area, so the whole
-  top meets the held 50 ps margin by only 3 ps (`make synth`), and its
-  deepest paths (the output buffer's read row to the lane state, the
-  parser's window, the dispatcher's issue) sit within 10 ps of it. Builds of
-  small intermediate RTL changes in release 1.0.1 moved the figure without
-  the margin between -147 and +9 ps. The lanes' register-to-port segments
-  meet their port budgets by 3 to 4 ps only, and the decompression lane
-  synthesized alone meets the clock by 0.2 ps.
+- The whole top with the 64 KB page mode misses the clock by 18 ps by the
+  synthesis estimate with the 50 ps margin held back, so it meets 2,353 ps
+  with 32 ps to spare but not with the margin (`make synth`, RTL of commit
+  58c66bb, one attempt). The latest path runs from a compression lane's
+  registered error report to a job slot's payload in the job table, where
+  `tmc_sched` synthesized alone meets the held margin with no time to spare.
+  Release 1.1 met the held margin by 3 ps. Synthesis spends any time beyond
+  its constraints on area, so small RTL changes move the figure by tens of
+  picoseconds.
+- The two-core CI time with the 64 KB rows was not measured, and the
+  eight-core run with them was taken with other work on the machine (see
+  the CI rows above and `doc/verification.rst`).
+- Throughput on 64 KB pages is below the 4 KB figure of its mode: 12.63
+  input bytes a cycle in byte mode and 28.13 in word mode, against 13.44 and
+  29.17 (`top_page64_throughput`, 8 pages). A 16 KB or 64 KB job needs an
+  empty lane, so the read of the next page does not overlap the compression
+  of the current one as the two 4 KB slots do. The same bytes as 16 KB pages
+  give 11.78 and 25.50, so the 64 KB rate is above the 16 KB one. No target
+  applies to 64 KB pages.
+- The 64 KB latency (`top_page64_latency`) is measured on one page only.
+- Two far reads of history copy A in one cycle always cost a cycle, even
+  when their lines lie in different banks, because each far read takes a
+  line of both banks. 4 KB and 16 KB jobs never read copy A beyond 16 KB, so
+  their timing is unchanged.
+- The dispatcher tells a lane with one 4 KB job from one with two by the
+  lane's ready output, which relies on a compression lane being ready
+  whenever it has a free page slot. Only the other half of that rule (never
+  ready beside a 16 KB or 64 KB job) is asserted in the lane.
+- The proofs keep their small pages, so the copy A rule, its wait, the
+  64 KB slot rule of the page buffer and the page-size decode are checked in
+  simulation only.
+- A double-bit history error now reaches the lane's error report one cycle
+  later than in release 1.1, because the copy engine registers the ECC flags
+  of its gather stage. The order of an ECC error and a decode error of the
+  same cycle could differ from release 1.1, and no test makes them meet.
+- `page64_reserve` checks that a 16 KB head avoids the lane of a 64 KB job
+  and starts within 4,096 cycles of its descriptor's return, and
+  `page64_wdog` allows 1,280 cycles of memory wait beside the 524,288 cycles
+  of the `WDOG_LIMIT` rule. Both bounds are the tests' own, because the
+  specification gives the rule and not a figure. Neither row separates the
+  one-job and two-job preferences of the reservation, which `sched_unit`
+  and the dispatcher proof cover.
+- The random rows with 64 KB jobs draw 14 and 6 pages of 64 KB, and their
+  corrupted streams are all of 4 KB pages. A valid 64 KB page cannot hold an
+  offset above 65,524, because no match starts after `N - 12`, so offset
+  65,535 is tested only in broken streams.
 - The job slot keeps its own copy of the PASID (704 flip-flops in all),
   where a look-up of the queue's register would do, because the register
   cannot change while the queue holds a job. The write engine keeps the
-  beat index in its per-ID tag queues, 72 entries of 10 bits, which made it
+  beat index in its per-ID tag queues, 72 entries of 12 bits, which made it
   about 40% larger. A shared store of 32 entries would be smaller.
 - Where a read and a write of one job both fault, the status reported
   depends on which response arrives first, and the scoreboard accepts
