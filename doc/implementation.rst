@@ -335,17 +335,18 @@ macro, a page buffer bank of 512 lines has two rows, where
 ``fakeram7_128x64`` would need four rows of nine macros, and each address
 bit drives six macros where it would drive 36.
 
-===================  ============  =====================  ======  =====  ======
-Array                Words x bits  Macro                  Tiles   Count  Macros
-===================  ============  =====================  ======  =====  ======
-``tmc_cmf_pbuf``     512 x 576     ``fakeram7_256x256``   2 x 2   8      32
-                                  ``fakeram_256x64``     2 x 1   8      16
-``tmc_cmf_hash``     1,024 x 47    ``fakeregfile_64x64``  16 x 1  16     256
-``tmc_dobuf``        128 x 576     ``fakeregfile_64x64``  2 x 9   16     288
-``tmc_dibuf``        64 x 256      ``fakeregfile_64x64``  1 x 4   4      16
-``tmc_desc_fetch``   64 x 256      ``fakeregfile_64x64``  1 x 4   1      4
-``tmc_clane_fillq``  24 x 266      ``fakeregfile_32x46``  1 x 6   4      24
-===================  ============  =====================  ======  =====  ======
+======================  ============  =====================  ======  =====  ======
+Array                   Words x bits  Macro                  Tiles   Count  Macros
+======================  ============  =====================  ======  =====  ======
+``tmc_cmf_pbuf``        512 x 576     ``fakeram7_256x256``   2 x 2   8      32
+``tmc_cmf_pbuf``        512 x 576     ``fakeram_256x64``     2 x 1   8      16
+``tmc_cmf_hash``        1,024 x 49    ``fakeregfile_64x64``  16 x 1  16     256
+``tmc_dobuf`` copy A    512 x 576     ``fakeregfile_64x64``  8 x 9   8      576
+``tmc_dobuf`` copy B    128 x 576     ``fakeregfile_64x64``  2 x 9   8      144
+``tmc_dibuf``           64 x 256      ``fakeregfile_64x64``  1 x 4   4      16
+``tmc_desc_fetch``      64 x 256      ``fakeregfile_64x64``  1 x 4   1      4
+``tmc_clane_fillq``     24 x 268      ``fakeregfile_32x46``  1 x 6   4      24
+======================  ============  =====================  ======  =====  ======
 
 Tiles are rows by columns, and the count is of arrays in one ``tmc_top``.
 The page buffer banks take 48 macros of 99,068 µm², where the 16 KB buffer
