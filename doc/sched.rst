@@ -177,13 +177,16 @@ arrives while the job is in WR_WAIT changes a result that has no fault yet to
 The job table registers every lane's done and error reports, and the write
 responses of requesters 1 to 8, before it uses them. A slot therefore sees
 them one cycle after the lane or the write engine raises them. They share
-that delay, so their order and their same-cycle ties are kept. The watchdog
-expiry and the queue's aborting flag are used without delay. A lane fault
-that arrives one cycle before an expiry or an abort then meets it in the same
-cycle, and the lower status code wins. A job also stays in RUN for one cycle
-after its lane reports done, so a stop request can reach a lane one cycle
-after that lane's done. The lanes ignore a stop for a job they no longer
-hold.
+that delay, so their order and their same-cycle ties are kept. The order of
+every pair of lane error codes is registered along with the reports, and a
+slot then selects the one report that outranks every other report for it.
+Equal codes go to the lower lane, compression lanes before decompression
+lanes. The watchdog expiry and the queue's aborting flag are used without
+delay. A lane fault that arrives one cycle before an expiry or an abort then
+meets it in the same cycle, and the lower status code wins. A job also stays
+in RUN for one cycle after its lane reports done, so a stop request can reach
+a lane one cycle after that lane's done. The lanes ignore a stop for a job
+they no longer hold.
 
 During VRUN, error reports and the done status of the verify lane are the
 verify status, not job faults. The exception is ``RD_ERR`` as the first
@@ -197,12 +200,12 @@ keeps it in its result field, because neither status uses the lane result.
 For ``RD_ERR`` the lane computes the address and sends it in bits 47:0 of its
 done report, which the slot takes in RUN, and in VRUN only when the job's
 fault is ``RD_ERR``. For ``WR_ERR`` the job table forms
-``{dst_addr[47:5] + i_wr_b_beat_idx, 5'b0}`` from the slot's destination in
-the cycle the response arrives (the 12-bit beat index reaches 2,057 on a
-64 KB job), and the slot takes it with the fault. A lane done that follows
-a kept ``WR_ERR`` leaves the result field alone, and an error B that follows
-an ``RD_ERR`` changes nothing, so the address always belongs to the reported
-status.
+``{dst_addr[47:5] + i_wr_b_beat_idx, 5'b0}`` from the slot's destination,
+read in the cycle the response arrives (the 12-bit beat index reaches 2,057
+on a 64 KB job). The add is made after the register, and the slot takes the
+address with the fault. A lane done that follows a kept ``WR_ERR`` leaves the
+result field alone, and an error B that follows an ``RD_ERR`` changes
+nothing, so the address always belongs to the reported status.
 
 Completion record
 -----------------

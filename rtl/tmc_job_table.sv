@@ -71,8 +71,6 @@ module tmc_job_table
     output logic                  o_idle
 );
 
-  localparam int unsigned PICK_LEVELS = $clog2(NUM_LANES);
-
   slot_ctl_t                                 ctl_r            [  NUM_JOBS];
   slot_ctl_t                                 ctl_nxt          [  NUM_JOBS];
   slot_info_t                                info_r           [  NUM_JOBS];
@@ -94,9 +92,13 @@ module tmc_job_table
   job_err_t                                  derr_r           [NUM_DLANES];
   logic                                      wr_b_err_r;
   logic       [  NUM_JOBS-1:0]               wr_b_hit_r;
+  status_e                                   err_status       [ NUM_LANES];
+  logic       [ NUM_LANES-1:0]               err_beats        [ NUM_LANES];
+  logic       [ NUM_LANES-1:0]               err_beats_r      [ NUM_LANES];
   axi_resp_e                                 wr_b_resp_r;
+  logic       [    ADDR_W-6:0]               wr_b_base_r;
+  logic       [BEAT_IDX_W-1:0]               wr_b_beat_r;
   logic       [    ADDR_W-6:0]               wr_b_line;
-  logic       [    ADDR_W-6:0]               wr_b_line_r;
 
   // completion output register
   logic                                      cpl_valid_r;
@@ -110,6 +112,12 @@ module tmc_job_table
   logic       [     JOB_W-1:0]               cpl_slot;
   cpl_req_t                                  cpl_compose;
   logic       [           3:0]               cpl_compose_lane;
+
+  // lane error ranking per slot
+  logic       [ NUM_LANES-1:0][NUM_JOBS-1:0] err_hit;
+  job_fault_t                                err_report       [ NUM_LANES];
+  logic       [ NUM_LANES-1:0]               err_win          [  NUM_JOBS];
+  job_fault_t                                lane_err_pick    [  NUM_JOBS];
 
   always_comb begin
     for (int s = 0; s < NUM_JOBS; s++) begin
@@ -171,18 +179,63 @@ module tmc_job_table
     end
   end
 
-  // The write fault address is formed here, once for the response, so the
-  // slot keeps it in its result field and needs no per-slot adder.
-  assign wr_b_line = info_r[i_wr_b_job].dst_addr[ADDR_W-1:5] + (ADDR_W - 5)'(i_wr_b_beat_idx);
+  // Same-cycle lane errors are ranked by comparing every pair of lanes before
+  // the register, so the slot merge only selects. Lane a beats lane b on a
+  // lower code, or on an equal code when a comes first, which keeps the
+  // outcome of the chain in lane order.
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      err_status[l] = i_cerr[l].status;
+    end
+    for (int l = 0; l < NUM_DLANES; l++) begin
+      err_status[NUM_CLANES+l] = i_derr[l].status;
+    end
+    for (int a = 0; a < NUM_LANES; a++) begin
+      for (int b = 0; b < NUM_LANES; b++) begin
+        err_beats[a][b] = (a <= b) ? err_status[a] <= err_status[b] : err_status[a] < err_status[b];
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    wr_b_line_r <= wr_b_line;
+    wr_b_base_r <= info_r[i_wr_b_job].dst_addr[ADDR_W-1:5];
+    wr_b_beat_r <= i_wr_b_beat_idx;
     cdone_r     <= i_cdone;
     cerr_r      <= i_cerr;
     ddone_r     <= i_ddone;
     derr_r      <= i_derr;
+    err_beats_r <= err_beats;
     wr_b_hit_r  <= NUM_JOBS'(1) << i_wr_b_job;
     wr_b_resp_r <= i_wr_b_resp;
+  end
+
+  // The write fault address is formed once for the response, so the slot
+  // keeps it in its result field and needs no per-slot adder. The add follows
+  // the register because the slot select before it comes from a port.
+  assign wr_b_line = wr_b_base_r + (ADDR_W - 5)'(wr_b_beat_r);
+
+  // the winner of a slot is the hit lane that beats every other hit lane
+  assign err_hit   = {derr_hit_r, cerr_hit_r};
+
+  always_comb begin
+    for (int l = 0; l < NUM_CLANES; l++) begin
+      err_report[l] = {1'b1, cerr_r[l].status, cerr_r[l].detail};
+    end
+    for (int l = 0; l < NUM_DLANES; l++) begin
+      err_report[NUM_CLANES+l] = {1'b1, derr_r[l].status, derr_r[l].detail};
+    end
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      lane_err_pick[s] = '0;
+      for (int a = 0; a < NUM_LANES; a++) begin
+        err_win[s][a] = err_hit[a][s];
+        for (int b = 0; b < NUM_LANES; b++) begin
+          err_win[s][a] = err_win[s][a] && (!err_hit[b][s] || err_beats_r[a][b]);
+        end
+        if (err_win[s][a]) begin
+          lane_err_pick[s] = lane_err_pick[s] | err_report[a];
+        end
+      end
+    end
   end
 
   // per-slot state; the verify detail and the job field of a lane result are not kept
@@ -193,7 +246,6 @@ module tmc_job_table
     lane_done_t done_val;
     // verilator lint_on UNUSEDSIGNAL
     job_fault_t lane_fault;
-    job_fault_t lane_errors  [NUM_LANES];
     logic       done_hit;
     logic       stop_cause;
     logic       on_lane;
@@ -208,37 +260,20 @@ module tmc_job_table
       // lane reports for this job, one done at most
       done_hit = 1'b0;
       done_val = '0;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        lane_errors[l] = '0;
-      end
       for (int l = 0; l < NUM_CLANES; l++) begin
-        if (cerr_hit_r[l][s]) begin
-          lane_errors[l] = {1'b1, cerr_r[l].status, cerr_r[l].detail};
-        end
         if (cdone_hit_r[l][s]) begin
           done_hit = 1'b1;
           done_val = done_val | cdone_r[l];
         end
       end
       for (int l = 0; l < NUM_DLANES; l++) begin
-        if (derr_hit_r[l][s]) begin
-          lane_errors[NUM_CLANES+l] = {1'b1, derr_r[l].status, derr_r[l].detail};
-        end
         if (ddone_hit_r[l][s]) begin
           done_hit = 1'b1;
           done_val = done_val | ddone_r[l];
         end
       end
 
-      // Same-cycle lane errors are ranked in a tree of picks rather than a
-      // chain, to keep the merge short. A pick keeps the left one on equal
-      // codes, so the outcome is that of the chain in lane order.
-      for (int level = 0; level < PICK_LEVELS; level++) begin
-        for (int l = 0; l < (NUM_LANES >> (level + 1)); l++) begin
-          lane_errors[l] = fault_pick(lane_errors[2*l], lane_errors[2*l+1]);
-        end
-      end
-      lane_fault = lane_errors[0];
+      lane_fault = lane_err_pick[s];
       if (done_hit && is_fault(done_val.status)) begin
         lane_fault = fault_pick(lane_fault, {1'b1, done_val.status, done_val.detail});
       end
@@ -298,7 +333,7 @@ module tmc_job_table
       keep_wr_addr = ctl_r[s].fault_valid ? info_r[s].fault_status == ST_WR_ERR :
                                              fault_new && fault_seen.status == ST_WR_ERR;
       if (fault_new && fault_seen.status == ST_WR_ERR) begin
-        info_nxt[s].result = {(64 - ADDR_W)'(0), wr_b_line_r, 5'd0};
+        info_nxt[s].result = {(64 - ADDR_W)'(0), wr_b_line, 5'd0};
       end
 
       // stop the job once if it is on a lane or about to be
@@ -607,9 +642,26 @@ module tmc_job_table
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_stop_valid |-> ctl_r[o_stop_job].state == SLOT_RUN || ctl_r[o_stop_job].state == SLOT_VRUN);
 
-  initial begin
-    assert (NUM_LANES == (1 << PICK_LEVELS))
-    else $fatal(1, "the error pick tree needs a power-of-two lane count");
+  // the pairwise ranking against the chain of picks in lane order
+  job_fault_t lane_err_chain[NUM_JOBS];
+
+  always_comb begin
+    for (int s = 0; s < NUM_JOBS; s++) begin
+      lane_err_chain[s] = '0;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (err_hit[l][s]) begin
+          lane_err_chain[s] = fault_pick(lane_err_chain[s], err_report[l]);
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < NUM_JOBS; s++) begin : g_err_rank
+    a_err_one_winner :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(err_win[s]));
+
+    a_err_rank_chain :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) lane_err_pick[s] == lane_err_chain[s]);
   end
 
   logic    [NUM_LANES-1:0] done_lanes;
