@@ -142,6 +142,12 @@ copies).
 Synthesis results
 -----------------
 
+The whole top with the job table's pairwise ranking of lane errors (RTL of
+commit 29a6a08) meets the clock by the estimate with 17 ps to spare after the
+50 ps of margin, with 1,411,262 cells and 524,358 µm². Its latest path is the
+parser's window of a decompression lane. The run before that change is
+described next.
+
 The whole top with the 64 KB page mode was synthesized with ``make synth``
 on three threads, on the RTL of commit 58c66bb and with the setup margin of
 the constraint file, on a machine whose other cores were fully loaded. It
@@ -513,11 +519,14 @@ Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC h
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ==========
 ``tmc_axi_wr``    16,199       0       1,923               834            24                0         0  proved
 ``tmc_sched``     82,694       0      10,325               197            26                0         0  proved
+``tmc_sched``     79,212       0      10,152          49%            162            30      0         0  proved
 ``tmc_ctl``       52,244       4       7,244               270            30                0         0  proved
 ``tmc_dlane``    265,124     184      70,591          33%            278            20      0         0  proved
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ==========
 
-The utilization of the three smaller units was not reported. The
+The second ``tmc_sched`` row is the layout of commit 29a6a08, whose job
+table ranks lane errors in pairs before the register. The utilization of
+the other smaller units was not reported. The
 decompression lane's macros are the 144 ``fakeregfile_64x64`` of history
 copy A, the 36 of copy B and the 4 of the input buffer. Its die is 464 µm
 wide. After the clock tree the reset net into ``job_r`` missed by 457 ps

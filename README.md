@@ -57,12 +57,11 @@ writes a 16-byte completion record per job.
 ## Release
 
 This is release 1.1 with the 64 KB page mode of the coming release 1.2
-added. Every feature above is built and tested at the top level. Release
-1.2 is not yet declared, because the whole top, synthesized with the mode,
-misses the clock by 18 ps with the 50 ps setup margin held back (it meets
-2,353 ps with 32 ps to spare without it), and the two-core CI time with the
-64 KB rows has not been measured; both are in the known issues. `VERSION`
-already reads 0x00010200. Every child of `tmc_top` that the mode changed
+added. Every feature above is built and tested at the top level, and the
+whole top meets 2,353 ps in synthesis with the 50 ps setup margin held back
+on every path. Release 1.2 is not yet declared, because the two-core CI time
+with the 64 KB rows has not been measured (see the known issues), although
+`VERSION` already reads 0x00010200. Every child of `tmc_top` that the mode changed
 (`tmc_clane`, `tmc_dlane`, `tmc_sched`, `tmc_ctl`, `tmc_axi_wr`) is laid out
 against the release constraints and its routed netlist is proved equal to
 its RTL, and the synthesized top passes `gate-reset`, `gate-smoke` and a
@@ -232,9 +231,9 @@ figures on the RTL of each unit's own final commit, which is the same.
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 18 s at commit 7a076e5 with the release 1.1 schedule (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | 158 CPU-min for the reference run above; the current schedule's run is in `doc/verification.rst` | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | missed by 18 ps with the margin (met with 32 ps to spare without it); 1,409,870 cells, 524,222 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
-| Clock, ASAP7 slow corner, each changed unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by `tmc_sched` (0 ps beyond the margin), `tmc_ctl` (15), `tmc_axi_wr` (320), `tmc_clane` (73) and `tmc_dlane` (11), each run on its own | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 197 ps beyond the margin, `tmc_sched`; worst hold 14 ps, `tmc_clane`) | `make pnr`, `make pnr-report` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 17 ps beyond the margin (commit 29a6a08); 1,411,262 cells, 524,358 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
+| Clock, ASAP7 slow corner, each changed unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by `tmc_sched` (26 ps beyond the margin), `tmc_ctl` (15), `tmc_axi_wr` (320), `tmc_clane` (73) and `tmc_dlane` (11), each run on its own | `make synth-units` |
+| Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 162 ps beyond the margin, `tmc_sched`; worst hold 14 ps, `tmc_clane`) | `make pnr`, `make pnr-report` |
 | Routed units equal to their RTL | proof | proved for the five changed units | `make equiv` |
 | Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_page64_latency` pass; reset check passes | `make gate-smoke`, `make gate-top-page64_latency`, `make gate-reset` |
 
@@ -246,15 +245,13 @@ Details of the test plan are in `doc/verification.rst`, of the proofs in
 Each line is a missed target or a weakness found, with its reason. No
 feature is unbuilt, and no data corruption or hang is known.
 
-- The whole top with the 64 KB page mode misses the clock by 18 ps by the
-  synthesis estimate with the 50 ps margin held back, so it meets 2,353 ps
-  with 32 ps to spare but not with the margin (`make synth`, RTL of commit
-  58c66bb, one attempt). The latest path runs from a compression lane's
-  registered error report to a job slot's payload in the job table, where
-  `tmc_sched` synthesized alone meets the held margin with no time to spare.
-  Release 1.1 met the held margin by 3 ps. Synthesis spends any time beyond
-  its constraints on area, so small RTL changes move the figure by tens of
-  picoseconds.
+- Synthesis spends any time beyond its constraints on area, so the whole
+  top meets the held 50 ps margin by only 17 ps (`make synth`), and its
+  latest path is the parser's window of a decompression lane. The first
+  build with the 64 KB mode missed the margin by 18 ps on the job table's
+  ranking of lane errors, which now compares the lanes in pairs before the
+  register. `tmc_sched` alone meets the margin by 26 ps and the
+  decompression lane alone by 11 ps.
 - The two-core CI time with the 64 KB rows was not measured, and the
   eight-core run with them was taken with other work on the machine (see
   the CI rows above and `doc/verification.rst`).
