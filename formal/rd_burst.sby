@@ -17,7 +17,7 @@ cover: smtbmc bitwuzla
 bmc: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top tmc_rd_burst_fv --blackboxed-module tmc_ctl --blackboxed-module tmc_sched --blackboxed-module tmc_clane --blackboxed-module tmc_dlane --blackboxed-module tmc_axi_wr fakeram7_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv tmc_pkg.sv tmc_ram_pkg.sv tmc_secded_pkg.sv tmc_cmf_pkg.sv tmc_dlane_pkg.sv tmc_sched_pkg.sv tmc_fifo.sv tmc_ram_1r1w.sv tmc_ram_sp.sv tmc_reg_slice.sv tmc_rr_arb.sv tmc_secded_dec.sv tmc_secded_enc.sv tmc_axi_rd.sv tmc_axi_wr.sv tmc_cenc.sv tmc_clane.sv tmc_clane_crc.sv tmc_clane_fillq.sv tmc_clane_pack.sv tmc_classify.sv tmc_cmf.sv tmc_cmf_extend.sv tmc_cmf_hash.sv tmc_cmf_measure.sv tmc_cmf_pbuf.sv tmc_cmf_scan.sv tmc_cmf_select.sv tmc_cpl_writer.sv tmc_crc32.sv tmc_ctl.sv tmc_dcopy.sv tmc_dcrc.sv tmc_desc_fetch.sv tmc_dibuf.sv tmc_dispatch.sv tmc_dlane.sv tmc_dobuf.sv tmc_dparse.sv tmc_dsegq.sv tmc_dwrite.sv tmc_job_table.sv tmc_qm_coalesce.sv tmc_queue_mgr.sv tmc_ras.sv tmc_regs.sv tmc_sched.sv tmc_top.sv tmc_rd_burst_fv.sv
+read_slang -D SYNTHESIS -D FORMAL --top tmc_rd_burst_fv --blackboxed-module tmc_ctl --blackboxed-module tmc_sched --blackboxed-module tmc_clane --blackboxed-module tmc_dlane --blackboxed-module tmc_axi_wr fakeram7_128x64.sv fakeram7_256x256.sv fakeram_256x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv tmc_pkg.sv tmc_ram_pkg.sv tmc_secded_pkg.sv tmc_cmf_pkg.sv tmc_dlane_pkg.sv tmc_sched_pkg.sv tmc_fifo.sv tmc_ram_1r1w.sv tmc_ram_sp.sv tmc_reg_slice.sv tmc_rr_arb.sv tmc_secded_dec.sv tmc_secded_enc.sv tmc_axi_rd.sv tmc_axi_wr.sv tmc_cenc.sv tmc_clane.sv tmc_clane_crc.sv tmc_clane_fillq.sv tmc_clane_pack.sv tmc_classify.sv tmc_cmf.sv tmc_cmf_extend.sv tmc_cmf_hash.sv tmc_cmf_measure.sv tmc_cmf_pbuf.sv tmc_cmf_scan.sv tmc_cmf_select.sv tmc_cpl_writer.sv tmc_crc32.sv tmc_ctl.sv tmc_dcopy.sv tmc_dcrc.sv tmc_desc_fetch.sv tmc_dibuf.sv tmc_dispatch.sv tmc_dlane.sv tmc_dobuf.sv tmc_dparse.sv tmc_dsegq.sv tmc_dwrite.sv tmc_job_table.sv tmc_qm_coalesce.sv tmc_queue_mgr.sv tmc_ras.sv tmc_regs.sv tmc_sched.sv tmc_top.sv tmc_rd_burst_fv.sv
 prep -top tmc_rd_burst_fv
 cutpoint -blackbox
 prove: select -set keep n:a_* n:l_* n:*.l_*
@@ -36,6 +36,8 @@ opt_clean
 
 [files]
 ../rtl/macros/fakeram7_128x64.sv
+../rtl/macros/fakeram7_256x256.sv
+../rtl/macros/fakeram_256x64.sv
 ../rtl/macros/fakeregfile_64x64.sv
 ../rtl/macros/fakeregfile_32x46.sv
 ../rtl/tmc_pkg.sv

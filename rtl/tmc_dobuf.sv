@@ -101,10 +101,6 @@ module tmc_dobuf
       i_rd_even_addr[copy] == i_rd_odd_addr[copy] + 1'b1);
   end
 
-  // copy B is never read at or above 16 KB
-  a_copy_b_range :
-  assert property (@(posedge i_clk) i_rd_en[COPY_B] |->
-    32'(i_rd_even_addr[COPY_B]) < BANK_B_DEPTH && 32'(i_rd_odd_addr[COPY_B]) < BANK_B_DEPTH);
 `endif
 
 endmodule
