@@ -894,23 +894,37 @@ ended within the day's session.
 CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Reference                 6aea93f  2      22    2     1,845   3,029   4,431     172      9,506
-Trial, loaded machine     6e5bc80  6      27    1
-Clean clone, two cores             2
-Clean clone, eight cores           8
+With 64 KB rows, loaded   7f3f96a  6      27    2     1,305   2,792   4,654     262      9,048
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Wall time (s)             Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Reference                 6aea93f  2      45    5     3,308   4,441   4,849     3,481    4,851
-Trial, loaded machine     6e5bc80  6      162   11
-Clean clone, two cores             2
-Clean clone, eight cores           8
+With 64 KB rows, loaded   7f3f96a  6      55    5     2,642   2,993   3,150     2,721    3,159
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 
-The trial of commit 6e5bc80 started at 18:58 beside other work that kept the
-load average of the machine between 30 and 60. Its steps that had not
-ended when these figures were taken are left empty.
+The second row is a clean clone of commit 7f3f96a, which holds this schedule
+and the 64 KB page mode with its 15 top-level and 2 unit rows, run with an
+empty ``HOME`` under ``taskset -c 2-7`` (six slots) while other work used the
+machine. It is not a measure of the schedule alone, because its test list
+is longer than the reference's. Two steps failed in it, both on faults of
+the integration that were then fixed (commit f843b19): the read path proof
+did not read the models of the two new page buffer macros, and
+``top_rand_init`` stopped in Verilator at its first cycle on a history range
+assertion that had no reset term, whose check the copy engine already makes
+outside reset. Every other check passed: ``104 passed, 0 failed`` in the test
+step, 961 of 975 line points (98.6%), 1,221 of 1,232 branch points (99.1%)
+and 225 bins with 73 empty, each with its reason, in the coverage step, and
+``54 passed, 0 failed`` in the mutants step.
+
+A clean-clone run of this schedule on two cores (commit 7c09888, without
+the 64 KB rows) was started beside the work above and stopped, because a
+script that kept other work off its two cores had also moved some of its
+simulations to the other cores, so its figures would not have been those
+of two cores. No clean two-core or eight-core run of this schedule alone
+has been taken, so the 60% and 75-minute limits are not yet shown to be
+met.
 
 Earlier runs
 ~~~~~~~~~~~~

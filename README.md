@@ -220,17 +220,17 @@ figures on the RTL of each unit's own final commit, which is the same.
 | Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 5,018 cycles | `make test`, test `top_page64_latency` |
 | Byte-mode size against the lz4 library's default compressor, 16 pages of 64 KB | none of its own | 6.4% larger (515,658 against 484,831 bytes) | `make test`, test `top_page64_ratio` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (925 of 932 points) | `make coverage` |
-| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,211 of 1,222 points) | `make coverage` |
-| Cover points of the test plan | every bin hit or given a reason | 136 of 209 hit, 73 empty, each with a reason | `make coverage` |
+| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 98.6% (961 of 975 points) | `make coverage` |
+| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,221 of 1,232 points) | `make coverage` |
+| Cover points of the test plan | every bin hit or given a reason | 152 of 225 hit, 73 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst`, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 18 s at commit 7a076e5 with the release 1.1 schedule (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
-| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | 158 CPU-min for the reference run above; the current schedule's run is in `doc/verification.rst` | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | not measured with the current schedule; 52 min 38 s on six cores of a loaded machine with the 64 KB rows (commit 7f3f96a, two steps failing on faults fixed since) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | not measured with the current schedule; 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy | `make ci` |
+| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | not measured on two cores; 158 CPU-min for the reference run above, and 151 CPU-min for the six-core run above, whose test list has 17 rows more | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 17 ps beyond the margin (commit 29a6a08); 1,411,262 cells, 524,358 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
 | Clock, ASAP7 slow corner, each changed unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by `tmc_sched` (26 ps beyond the margin), `tmc_ctl` (15), `tmc_axi_wr` (320), `tmc_clane` (73) and `tmc_dlane` (11), each run on its own | `make synth-units` |
 | Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 162 ps beyond the margin, `tmc_sched`; worst hold 14 ps, `tmc_clane`) | `make pnr`, `make pnr-report` |
@@ -252,9 +252,12 @@ feature is unbuilt, and no data corruption or hang is known.
   ranking of lane errors, which now compares the lanes in pairs before the
   register. `tmc_sched` alone meets the margin by 26 ps and the
   decompression lane alone by 11 ps.
-- The two-core CI time with the 64 KB rows was not measured, and the
-  eight-core run with them was taken with other work on the machine (see
-  the CI rows above and `doc/verification.rst`).
+- The CI schedule that binds each job to the core of its slot and cuts
+  repeated builds has not been timed in a clean clone on two or on eight
+  cores, so its 60% CPU-time and 75-minute two-core limits are not shown to
+  be met. Its one run, on six cores of a loaded machine with the 64 KB rows,
+  took 52 min 38 s and 151 CPU-min against 158 CPU-min for the release 1.1
+  schedule without those rows (`doc/verification.rst`).
 - Throughput on 64 KB pages is below the 4 KB figure of its mode: 12.63
   input bytes a cycle in byte mode and 28.13 in word mode, against 13.44 and
   29.17 (`top_page64_throughput`, 8 pages). A 16 KB or 64 KB job needs an
