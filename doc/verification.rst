@@ -834,17 +834,15 @@ reference took 373 s, well inside its limit of 1,800 s, and ``disp``
 The tables give the CPU time and the wall time of each step in seconds, as
 ``dv/ci.sh`` records them in ``build/ci/*.status``, and of the whole run as
 ``/usr/bin/time`` gives it. The steps run side by side, so their wall times
-overlap, and each includes the waits of its jobs for a slot. The trial ran
-the same command on cores 2 to 7 (``taskset -c 2-7``, six slots) beside the
-load of that day, which left it a fraction of those cores, so its wall
-times show the load and not the schedule. A two-core trial would not have
-ended within the day's session.
+overlap, and each includes the waits of its jobs for a slot. The clean-clone
+rows are for runs of this schedule on the same machine and day as a run of
+the reference.
 
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Reference                 6aea93f  2      22    2     1,845   3,029   4,431     172      9,506
-Trial, loaded machine     6e5bc80  6      27    1
+Trial, two slots          7c09888  2      17    1     1,170   1,687   2,650     109      5,639
 Clean clone, two cores             2
 Clean clone, eight cores           8
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
@@ -853,14 +851,24 @@ Clean clone, eight cores           8
 Wall time (s)             Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Reference                 6aea93f  2      45    5     3,308   4,441   4,849     3,481    4,851
-Trial, loaded machine     6e5bc80  6      162   11
+Trial, two slots          7c09888  2      33    2     2,091   2,821   2,954     2,072    2,956
 Clean clone, two cores             2
 Clean clone, eight cores           8
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 
-The trial of commit 6e5bc80 started at 18:58 beside other work that kept the
-load average of the machine between 30 and 60. Its steps that had not
-ended when these figures were taken are left empty.
+The trial ran the reference's command on commit 7c09888 in a clean clone
+with ``taskset -c 2,3``, from 19:57, while other work on cores 2 to 7 kept
+the load average between 0.4 and 28. The machine let each of its processes
+onto all six of those cores a few seconds after it started, but with two
+slots the run kept 1.9 cores busy on average, so its wall time is close to
+that of two cores. It ended after 49 minutes 16 seconds with every step
+passing and ``215 passed, 1 failed`` (``ram_1r1w`` in Verilator), and used
+5,639 CPU-s, 59% of the reference. Coverage reached the figures of the
+release, 925 of 932 line points, 1,211 of 1,222 branch points and 136 of the
+209 bins. The reference met loads of up to 60 and the trial of up to 28,
+which gives the trial's CPU time an advantage of unknown size, because a
+process that shares its core with more others loses more time to refilling
+its caches.
 
 Earlier runs
 ~~~~~~~~~~~~

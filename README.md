@@ -179,9 +179,9 @@ the release RTL (commit a37d9c8, or a later commit with the same RTL).
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB compression jobs offered only to idle lanes, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 18 s at commit 7a076e5 with the release 1.1 schedule (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy (215 passed, 1 known failure); the current schedule's run is in `doc/verification.rst` | `make ci` |
-| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | 158 CPU-min for the reference run above; the current schedule's run is in `doc/verification.rst` | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 22 min 18 s at commit 7a076e5 with the release 1.1 schedule (215 passed, 1 known failure); the current schedule has not been timed on 8 cores | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 2,3`) | at most 75 minutes | 49 min 16 s at commit 7c09888, a trial on a machine shared with other work (215 passed, 1 known failure), against 80 min 51 s for the release 1.1 schedule at commit 6aea93f on the same machine and day (`taskset -c 0,1`) | `make ci` |
+| CI CPU time, the same runs | at most 60% of the release 1.1 schedule's, on the same machine and day | 94 CPU-min against 158 CPU-min (59%) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps | met with 53 ps to spare (3 ps beyond the 50 ps margin held back) | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps | met by every unit with the 50 ps margin held back (least 1 ps beyond it, `tmc_dlane`) | `make synth-units` |
 | Layout at 2,353 ps of each child of `tmc_top` (`tmc_axi_rd`, `tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by all six (worst setup 144 ps beyond the margin, worst hold 14 ps) | `make pnr`, `make pnr-report` |
