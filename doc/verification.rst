@@ -894,6 +894,7 @@ ended within the day's session.
 CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Reference                 6aea93f  2      22    2     1,845   3,029   4,431     172      9,506
+Trial, two slots          7c09888  2      17    1     1,170   1,687   2,650     109      5,639
 With 64 KB rows, loaded   7f3f96a  6      27    2     1,305   2,792   4,654     262      9,048
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 
@@ -901,10 +902,24 @@ With 64 KB rows, loaded   7f3f96a  6      27    2     1,305   2,792   4,654     
 Wall time (s)             Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 Reference                 6aea93f  2      45    5     3,308   4,441   4,849     3,481    4,851
+Trial, two slots          7c09888  2      33    2     2,091   2,821   2,954     2,072    2,956
 With 64 KB rows, loaded   7f3f96a  6      55    5     2,642   2,993   3,150     2,721    3,159
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 
-The second row is a clean clone of commit 7f3f96a, which holds this schedule
+The trial ran the reference's command on commit 7c09888 in a clean clone
+with ``taskset -c 2,3``, from 19:57, while other work on cores 2 to 7 kept
+the load average between 0.4 and 28. A script that kept other work off cores
+0 and 1 moved each of its processes onto all six of cores 2 to 7 a few
+seconds after it started, but with two slots the run kept 1.9 cores busy on
+average, so its wall time is close to that of two cores. It ended after 49
+minutes 16 seconds with every step passing and ``215 passed, 1 failed``
+(``ram_1r1w`` in Verilator), and used 5,639 CPU-s, 59% of the reference.
+Coverage reached the figures of the release, 925 of 932 line points, 1,211
+of 1,222 branch points and 136 of the 209 bins. The reference met loads of
+up to 60 and the trial of up to 28, which gives the trial's CPU time an
+advantage of unknown size.
+
+The third row is a clean clone of commit 7f3f96a, which holds this schedule
 and the 64 KB page mode with its 15 top-level and 2 unit rows, run with an
 empty ``HOME`` under ``taskset -c 2-7`` (six slots) while other work used the
 machine. It is not a measure of the schedule alone, because its test list
@@ -923,8 +938,9 @@ the 64 KB rows) was started beside the work above and stopped, because a
 script that kept other work off its two cores had also moved some of its
 simulations to the other cores, so its figures would not have been those
 of two cores. No clean two-core or eight-core run of this schedule alone
-has been taken, so the 60% and 75-minute limits are not yet shown to be
-met.
+has been taken. The trial used 59% of the reference's CPU time, but it was
+not held to two cores and ran at a lighter load, so the 60% and 75-minute
+limits are not yet shown to be met.
 
 Earlier runs
 ~~~~~~~~~~~~

@@ -230,7 +230,7 @@ figures on the RTL of each unit's own final commit, which is the same.
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst`, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | not measured with the current schedule; 52 min 38 s on six cores of a loaded machine with the 64 KB rows (commit 7f3f96a, two steps failing on faults fixed since) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | not measured with the current schedule; 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy | `make ci` |
-| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | not measured on two cores; 158 CPU-min for the reference run above, and 151 CPU-min for the six-core run above, whose test list has 17 rows more | `make ci` |
+| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | not shown: 94 CPU-min (59%) in a two-slot trial at commit 7c09888 that was not held to two cores and ran at a lighter load, against 158 CPU-min for the reference run above; 151 CPU-min for the six-core run above, whose test list has 17 rows more | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 17 ps beyond the margin (commit 29a6a08); 1,411,262 cells, 524,358 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
 | Clock, ASAP7 slow corner, each changed unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by `tmc_sched` (26 ps beyond the margin), `tmc_ctl` (15), `tmc_axi_wr` (320), `tmc_clane` (73) and `tmc_dlane` (11), each run on its own | `make synth-units` |
 | Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 162 ps beyond the margin, `tmc_sched`; worst hold 14 ps, `tmc_clane`) | `make pnr`, `make pnr-report` |
@@ -255,9 +255,11 @@ feature is unbuilt, and no data corruption or hang is known.
 - The CI schedule that binds each job to the core of its slot and cuts
   repeated builds has not been timed in a clean clone on two or on eight
   cores, so its 60% CPU-time and 75-minute two-core limits are not shown to
-  be met. Its one run, on six cores of a loaded machine with the 64 KB rows,
-  took 52 min 38 s and 151 CPU-min against 158 CPU-min for the release 1.1
-  schedule without those rows (`doc/verification.rst`).
+  be met. A two-slot trial without the 64 KB rows used 94 CPU-min
+  (59% of the release 1.1 schedule's 158) and took 49 min 16 s, but it was
+  not held to two cores and ran at a lighter load than the reference. The
+  run with the 64 KB rows, on six cores of a loaded machine, took 52 min 38 s
+  and 151 CPU-min (`doc/verification.rst`).
 - Throughput on 64 KB pages is below the 4 KB figure of its mode: 12.63
   input bytes a cycle in byte mode and 28.13 in word mode, against 13.44 and
   29.17 (`top_page64_throughput`, 8 pages). A 16 KB or 64 KB job needs an
