@@ -306,6 +306,17 @@ estimate after the margin. The least slack after the margin is 1 ps
 (``tmc_cmf``) and 8 ps (``tmc_job_table``). Builds for speed were not made on
 that RTL.
 
+With the 64 KB page mode, ``make -j2 synth-units`` was run on the RTL of
+commit c905e1a, which holds the job table's pairwise ranking of lane errors.
+Every one of the 30 units meets the clock by the estimate after the margin.
+The least slack after the margin is 5 ps (``tmc_dwrite``), then 6 ps
+(``tmc_dibuf``), 7 ps (``tmc_queue_mgr``), 8 ps (``tmc_dparse``), 10 ps
+(``tmc_dobuf``) and 11 ps (``tmc_dlane``). The compression lane meets it by
+73 ps, ``tmc_sched`` by 148 ps and ``tmc_ctl`` by 15 ps. The lanes grew to
+157,546 cells and 62,974 µm² (compression) and 161,186 cells and 63,239 µm²
+(decompression), most of it in the page buffer and history macros. Builds
+for speed were not made on that RTL.
+
 RAM macros
 ----------
 
@@ -718,6 +729,7 @@ RTL that each run used.
 =========================================================  =======  =======  ========  ========  =========================================
 Target                                                     RTL      Threads  Run time  Load      Result
 =========================================================  =======  =======  ========  ========  =========================================
+``make -j2 synth-units``                                   c905e1a  2 x 1    1.2 min   3 to 12   every unit met
 ``make -j3 synth-units SYNTH_GOAL=speed``                  4dc2279  3 x 1    12.2 min  30 to 58  least period of every unit
 ``make -j3 synth-units``                                   4dc2279  3 x 1    5.1 min   30 to 58  every unit met
 ``make gate-reset``                                        4dc2279  1        20 s      27 to 33  passed
