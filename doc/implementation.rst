@@ -720,7 +720,7 @@ wherever its cache did not already hold it.
 Run record
 ----------
 
-Every run below was made on a shared machine of eight cores, at a lowered
+Every run below was made on a shared machine of eight cores, most at a lowered
 priority. The load is the one-minute load average at the start and at the
 end of the run, or the nearest readings where one was not logged. Run times
 are wall times of the make target. The RTL column names the commit of the
