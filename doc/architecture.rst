@@ -117,8 +117,9 @@ page: LZ4 offsets reach 65,535 bytes. Its history is two copies, so that each
 of a cycle's two far matches reads its own copy. Copy A holds the whole page
 and copy B only the first 16 KB, so 4 KB and 16 KB jobs see the history of
 release 1.1. In a 64 KB job a far read of a line at or above 16 KB uses copy A,
-and when both far reads of a cycle need the same bank of copy A the second
-waits one cycle. Such reads are a small share of a 64 KB page's copies.
+and when both far reads of a cycle need copy A the second waits one cycle.
+Each far read takes a line of both banks, so two reads of copy A always meet
+on a bank. Such reads are a small share of a 64 KB page's copies.
 
 Counters and fields that count page bytes, beats or bursts are sized for
 64 KB pages: byte positions have 16 bits, sizes and lengths 17 bits (up to the
