@@ -36,7 +36,7 @@ again when the whole top is synthesized.
 
 There is one timing exception. The paths from ``i_rst_n`` are false before
 clock tree synthesis, because the synchronous reset reaches every register
-(about 220,000 in the full top) over one net that has no buffer tree until the
+(about 228,000 in the full top) over one net that has no buffer tree until the
 resizer builds one after placement. Timed earlier, that net would set the
 worst slack of each unit and hide the real paths. The layout flow removes
 the exception at the start of clock tree synthesis (``syn/time_reset.tcl``),
@@ -368,12 +368,14 @@ platform folder. Synthesis takes the same list.
 
 The platform's larger register file, ``fakeregfile_128x64``, is not used,
 because the router cannot reach its pins without spacing faults (see Layout
-below). It would hold the hash banks and the output buffers in half as many
-macros. Without it these two arrays take 544 macros of 124,752 µm² in one
-``tmc_top`` instead of 272 of 74,851 µm², which adds 272 macros and
-49,901 µm² (about 17% of the top). The hash bank has 16 rows instead of 8,
-so its read data passes one more level of row select, and the output buffer
-has two rows instead of one.
+below). It would hold the hash banks and both history copies in half as
+many macros. Without it these arrays take 976 macros of 223,820 µm² in one
+``tmc_top`` instead of 488 of 134,292 µm², by the Liberty areas of the two
+macros, which adds 488 macros and 89,528 µm² (about 17% of the top). The
+hash bank has 16 rows instead of 8, so its read data passes one more level of
+row select. A bank of history copy A has eight rows instead of four, and one
+of copy B two instead of one. With 16 KB pages the cost was 272 macros and
+49,901 µm².
 
 The project's own simulation models of the five macros are in
 ``rtl/macros`` (``rtl/macros/macros.f``, read by every file list that holds
@@ -393,7 +395,7 @@ assertion turned off.
 Layout
 ------
 
-The full top holds about 1.3 million cells, so it is laid out unit by unit.
+The full top holds about 1.4 million cells, so it is laid out unit by unit.
 ``make pnr`` takes each child of ``tmc_top`` in turn (``tmc_axi_rd``,
 ``tmc_axi_wr``, ``tmc_sched``, ``tmc_ctl``, ``tmc_clane`` and ``tmc_dlane``),
 synthesizes it alone with its units kept, and places and routes the netlist
@@ -830,7 +832,8 @@ The following steps were not run, and no figure above depends on them:
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
-- top-level tests other than ``top_smoke`` and ``top_verify`` on the netlist;
+- top-level tests other than ``top_smoke``, ``top_verify`` and
+  ``top_pasid_spaces`` on the netlist;
 - an equivalence check of the whole top;
 - DRC beyond the router's own checks, and LVS;
 - the LVT and SLVT libraries.
