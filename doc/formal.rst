@@ -188,7 +188,7 @@ Results
 -------
 
 Unbounded results come from ``abc pdr`` or from k-induction (``smtbmc
-yices``, or ``smtbmc bitwuzla`` for the push, queue, page, line, stall and
+yices``, or ``smtbmc bitwuzla`` for the push, queue, op, lines, stall and
 cycle tasks of the decompression proofs, for the completion writer and for
 the read engine's induction tasks, ``mode prove``). Bounded results come from ``abc bmc3`` and hold for
 the stated number of cycles after reset. Induction proofs carry lemmas
@@ -351,7 +351,7 @@ layout's clipped sums to four links of the chain at once. Two lemmas close
 the gap. ``l_head_ends`` states the ends of the segments in the four head
 registers that the layout reads, and ``l_layout_ends`` states that the new
 output position, plus the remainder of a partly copied segment, equals the
-end of the last segment taken. With them the page task passes at depth 2.
+end of the last segment taken. With them the ``op`` task passes at depth 2.
 At depth 1 its induction step fails on ``l_issue_in_page``. Proved in one
 task, the same lemmas took about 400 s, so the queue's own lemmas form a
 task of their own. Simulation checks the concurrent forms of all of these
@@ -371,18 +371,18 @@ whole-buffer flag to the page size of slot 0 and keeps slot 1 to 4 KB jobs.
 The cover task reaches a 64 KB job taken by the lane, a line of the second
 slot, an odd beat pushed after its job stopped, a dropped even beat, an odd
 beat held back after its job halted, and reset with an even beat staged. The
-proof takes 64 KB jobs like any other, but its depth of three and the cover's
-24 steps never see more than the first lines of a page, so the fill of the
-lines above 16 KB is checked in simulation only.
+proof takes 64 KB jobs like any other. Its base case and the cover's 24 steps
+reach only the first lines of a page, but the induction holds in every
+reachable state, so the fill of the lines above 16 KB is proved as well.
 
 Run times on the shared eight-core machine, one target at a time, from
 when the tasks of one ``.sby`` file ran side by side in one ``sby`` call. A
 time limit counts from the start of its task, front end included, and a task
 then also waited within its limit for make's job slots. In a CI run with
-formal on four make jobs beside the test and coverage steps, the page and
-line tasks waited about twelve minutes and ran past a 900 s limit. The
+formal on four make jobs beside the test and coverage steps, the ``op`` and
+``lines`` tasks waited about twelve minutes and ran past a 900 s limit. The
 induction tasks of both decompression proof files and of the completion
-writer therefore have 1,800 s, although the page task's induction step alone
+writer therefore have 1,800 s, although the ``op`` task's induction step alone
 took 128 s. Each task now runs in its own ``sby`` call on one process, so a
 wait for a job slot no longer counts against its limit. Its time in CI on two
 cores is given under Continuous integration in ``doc/verification.rst``.
@@ -391,7 +391,7 @@ cores is given under Continuous integration in ``doc/verification.rst``.
 Target                      Time
 ==========================  ==============================================
 ``formal-ddecode``          the six tasks passed in 261 s with ``make -j2``,
-                            the page task last at 260 s
+                            the ``op`` task last at 260 s
 ``formal-ddecode_time``     188 s for both tasks, 187 s for ``stall`` and
                             36 s for ``cycle``, with the machine's load
                             average near 19
@@ -409,15 +409,23 @@ Target                      Time
 Before these three targets were added, the full ``make formal`` took four
 and a half minutes with ``make -j2`` on two cores.
 
-On the RTL of the 64 KB mode (commit 91c605d, with the widened package of
-the commits before it), every task of ``formal-once``, ``formal-cpl_once``,
-``formal-job_table``, ``formal-axi_rd``, ``formal-axi_wr`` and
-``formal-rd_burst`` passed again with its depth and bound unchanged, one
-task at a time on the shared machine at a load average near 50. The longest
-were ``once.cover`` (361 s), ``job_table.cover`` (272 s) and
-``cpl_once.jobs`` (271 s). ``formal-disp`` is described under Dispatch to
-Compression Lanes. ``formal-ddecode``, ``formal-ddecode_time`` and
-``formal-fill`` were not run with these changes.
+On the RTL of the 64 KB mode (commit 91c605d, with the widened package of the
+commits before it and the page buffer still tiled from ``fakeram7_128x64``),
+every task of ``formal-once``, ``formal-cpl_once``, ``formal-job_table``,
+``formal-axi_rd``, ``formal-axi_wr`` and ``formal-rd_burst`` passed again
+with its depth and bound unchanged, one task at a time on the shared machine
+at a load average near 50. The longest were ``once.cover`` (361 s),
+``job_table.cover`` (272 s) and ``cpl_once.jobs`` (271 s). ``formal-disp`` is
+described under Dispatch to Compression Lanes. ``formal-fill`` was run with
+the 64 KB page as given in the table above. In the CI run of commit 7f3f96a
+(Continuous integration in ``doc/verification.rst``) the formal step failed
+only on ``formal-rd_burst``, whose script did not yet read the models of the
+two new page buffer macros (commit f843b19 adds them). On commit c905e1a,
+which holds the job table's pairwise ranking of lane errors (commit 29a6a08)
+and that script, the ``prove`` tasks of ``formal-rd_burst`` (15 s),
+``formal-job_table`` (95 s) and ``formal-once`` (125 s) were run again one at
+a time on one core and passed at the depths stated above. No other proof task
+was run on that commit.
 
 Assumptions
 -----------
