@@ -282,12 +282,12 @@ interface documents.
        fan-out on the history read path into the lane state, which met the
        held margin by 3 ps in release 1.1.
      - medium
-     - The 1R1W and single-port wrappers keep the read row as a registered
-       one-hot select, and the copy engine registers the ECC flags of its
-       gather stage. No register after the row mux was needed, so no cycle
-       was added to a job.
-     - ``make synth-units``, ``make pnr``, ``top_latency`` (666 cycles, as
-       in release 1.1)
+     - The history's 1R1W wrappers and the single-port wrapper keep the read
+       row as a registered one-hot select, and the copy engine registers the
+       ECC flags of its gather stage. No register after the row mux was
+       needed, so no cycle was added to a job.
+     - ``make synth-units`` (the lane's line), ``make pnr-tmc_dlane``,
+       ``top_latency`` (666 cycles, as in release 1.1)
    * - KR-5
      - A 4 KB descriptor with reserved bit 48 set ended ``DESC_ERR`` detail 2,
        and with a 17-bit length field it would end detail 5.
