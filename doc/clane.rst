@@ -158,7 +158,7 @@ output            registered chunk of 1 to 32 bytes
 The number of 255 bytes, ``x / 255`` for a length field ``x + 15``, is
 ``(y + (y >> 8) + (y >> 16)) >> 8`` with ``y = x + 1``, taken in 17 bits. It
 needs no divider and is exact up to 130,559, past the 64 KB bound. The count
-reaches 258 on a 64 KB page, so it and the header and tail lengths are 9 bits.
+reaches 256 on a 64 KB page, so it and the header and tail lengths are 9 bits.
 The last extension byte is the low byte of ``x`` plus the low byte of the
 count.
 
@@ -225,7 +225,7 @@ job's first output beat (the beat that holds ``dst_addr``) to the burst's
 first beat. The packer counts the beats of the bursts it has handed over in
 ``aw_offset_r``, which also forms the burst address, and copies the count
 into a register of its own when it offers the burst, so that register drives
-the port alone. A job's output is at most 65,809 bytes, 2,058 beats or 2,059
+the port alone. A job's output is at most 65,809 bytes, 2,057 beats or 2,058
 with an unaligned destination, so the index fits its 12 bits.
 
 A job that ends ``RD_ERR`` reports the address of its first read burst whose
@@ -311,7 +311,7 @@ to the encoder is checked against the model's. The write responder pulls W
 only for a burst whose AW it has accepted, as the write engine does, and
 fails the run if the lane leaves a pulled cycle without a beat.
 
-It covers both modes and both page sizes, pages of the team's synthetic
+It covers both modes, 4 KB and 16 KB pages, pages of the team's synthetic
 corpus, random pages and pages of pointers, small integers and text, literal
 lengths 14, 15, 270 and 271 and match lengths 18, 19, 274 and 275, zero and
 same-filled pages, a pattern-like page whose last byte differs, output on the
