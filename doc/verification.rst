@@ -404,12 +404,16 @@ response of its output, and the verified job took 8,901 cycles. On the RTL
 before the 64 KB mode, which kept the earlier reservation rule,
 ``page64_reserve`` failed with the 16 KB page on the lane of the 64 KB page.
 
-``random_64k_5`` fails and is marked as a known failure in the test list. The
-assertion ``a_cycle_bound`` of decompression lane 0 in instance 0 fires at
-about cycle 10,645, at the end of a 64 KB decompression of a 27,984-byte
-stream (queue 0, SQ index 2) whose record and page are correct. The job read
-its stream from cycle 2,143 to 8,928 at a memory latency of 80 to 284 cycles
-with R valid in 77% of the cycles.
+``random_64k_5`` failed on that commit. The assertion ``a_cycle_bound`` of
+decompression lane 0 in instance 0 fired at about cycle 10,645, at the end of
+a 64 KB decompression of a 27,984-byte stream (queue 0, SQ index 2) whose
+record and page were correct. The job read its stream from cycle 2,143 to
+8,928 at a memory latency of 80 to 284 cycles with R valid in 77% of the
+cycles. The fault was the assertion's. In the first cycle of a job it still
+compared the count of the job before with the bound of the new one, and
+commit 58c66bb checks it only after that cycle. The row is no longer marked
+as known (commit 6aaaf26), and it passed in the test step of the CI run of
+commit 7f3f96a, in which all 104 rows passed.
 
 Injected RAM errors
 ~~~~~~~~~~~~~~~~~~~
@@ -501,7 +505,11 @@ Cover point               Bins
 ========================  ===================================================
 record status             every code 0 to 12, crossed with the opcode
 record detail             0 to 6, crossed with the status
-job kind                  byte or word mode crossed with 4 KB or 16 KB, verify
+page size                 4 KB, 16 KB or 64 KB, crossed with byte or word
+                          mode and with compress or decompress; verify
+page rules                bit 48 without page 64K, both page flags, a 64 KB
+                          page off 64 KB, a 64 KB length above the bound, and
+                          bit 48 taken as a length bit
 burst                     length 1 to 8 beats for reads and for writes, every
                           requester ID
 outstanding               1, 2 to 8, 9 to 16, 17 to 31 and 32, for reads and
@@ -558,6 +566,10 @@ detection          ``detect``              20,000 corrupted streams of 64 corpus
                                            miss is printed. At least 99.9% must be
                                            flagged.
 =================  ======================  ============================================
+
+``page64_throughput``, ``page64_latency`` and ``page64_ratio`` measure the
+same quantities on 64 KB pages (8 pages, one page and 16 pages) and print
+them with no target. Their figures are given in ``dv/tests/README.rst``.
 
 Completion writer rate
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -688,10 +700,9 @@ Empty bins
 ~~~~~~~~~~
 
 The report lists every bin with its count. An empty bin is either hit by a
-test or named in ``dv/coverage_exclude.txt`` with its reason. All but four of
-the empty bins are crossings that the specification rules out. The other four
-are ``ECC_ERR``, which needs an uncorrectable page-buffer error that no port
-can inject. The unit tests of the match finder and the copy engine inject it.
+test or named in ``dv/coverage_exclude.txt`` with its reason. Every empty bin
+is a crossing that the specification rules out. The ``ECC_ERR`` bins are hit
+by the RAM fault hooks of ``ras_pbuf``, ``ras_dobuf`` and ``page64_ecc``.
 
 =====================================  =====  =======================================
 Empty bins                             Count  Reason
@@ -713,15 +724,15 @@ compression with status 9, 10, 11      3      decode and CRC results belong to
                                               decompression
 decompression with status 1, 2, 12     3      pattern, output limit and verify
                                               results belong to compression
-``ECC_ERR`` alone, with either         4      no port can inject an uncorrectable
-opcode and with detail 0                      page-buffer error
 =====================================  =====  =======================================
 
 Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures are from ``make coverage`` on the RTL and tests as they stood
-when this section was written, with ``COV_JOBS=4``. Every one of the 44 rows
+when this section was written, with ``COV_JOBS=4``. The latest figures, 961
+of 975 line points, 1,221 of 1,232 branch points and 152 of 225 bins, come
+from the CI run of commit 7f3f96a (see Timing). Every one of the 44 rows
 that run RTL was built and run. 43 passed and ``regs_header`` failed in
 Verilator only, for the reason given below. From an empty build folder the run took 40 minutes
 on a machine shared with other work (load average 33 to 46 on 8 cores), of
@@ -782,7 +793,8 @@ no slot either.
 A job that waits for a slot queues on a lock file, one for long jobs and one
 for short ones, and only the first job of each queue looks for a free slot.
 The long rows (``throughput``, ``ratio``, the ``detect`` rows,
-``pasid_throughput`` and the ``pasid_random`` rows) and the longest proof
+``pasid_throughput``, the ``pasid_random`` rows, the ``page64_`` rows and the
+two ``random`` rows with 64 KB jobs) and the longest proof
 tasks (``FORMAL_LONG`` in ``formal/formal.mk``) look twenty times as often as
 other jobs, so they take a freed slot first. A job that frees a slot waits 0.3
 s before it can take one again.
@@ -888,7 +900,7 @@ overlap, and each includes the waits of its jobs for a slot. The trial ran
 the same command on cores 2 to 7 (``taskset -c 2-7``, six slots) beside the
 load of that day, which left it a fraction of those cores, so its wall
 times show the load and not the schedule. A two-core trial would not have
-ended within the day's session.
+ended in the time that was left that day.
 
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
@@ -1067,8 +1079,8 @@ Every test that compresses fails on the write engine's own assertion
 the records and data of those runs match the model. In the simulator the
 ``abort`` and ``lanes`` runs also fire ``a_seq_known`` in a compression lane,
 which Verilator, having no unknown values, cannot show. The runs therefore exit
-non-zero, and the targets of ``throughput`` and ``ratio`` count as not yet
-met.
+non-zero, and the targets of ``throughput`` and ``ratio`` counted as not yet
+met. The later runs below pass every row, the target rows among them.
 
 Completion writer, random traffic and seed sweeps
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1438,3 +1450,10 @@ and each passed. The twelve mutant rows M31 to M42 were drawn with
 the lines changed for this feature, and ``python3 dv/mutants.py follow``
 moved the earlier rows to the lines that now hold their text. All twelve are
 killed by their unit tests.
+
+The twelve rows M43 to M54 were drawn with ``python3 dv/mutants.py draw
+--since a37d9c8 --count 12 --seed page64`` over the lines changed for the
+64 KB page mode (commit 1fc4cd6), six in control logic and six in data, in
+``tmc_dcopy``, ``tmc_cmf_pbuf``, ``tmc_cmf_scan``, ``tmc_dispatch`` and
+``tmc_ram_sp``. The mutants step of the CI run of commit 7f3f96a passed all
+54 rows, so each of the twelve is killed by its unit test.
