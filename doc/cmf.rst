@@ -359,6 +359,9 @@ one 16-byte record repeated    both   a match from 16 to ``E_max``, 65,515 bytes
 tail repeated at offset 1,000  both   a match that ends at ``E_max``
 copy 65,000 bytes back         both   a hit at offset 65,000, with zeros between the
                                       copies so that no insert takes its entry
+first 12 bytes at ``N - 12``   both   the largest offset of a valid page, 65,524, from
+                                      the last hit position to position 0, with zeros
+                                      between the copies
 match at 65,524                both   the only hit in the last group, still in the
                                       table stages when the rest is idle
 =============================  =====  ================================================

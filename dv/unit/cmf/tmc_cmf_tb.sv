@@ -1370,6 +1370,78 @@ module tmc_cmf_tb;
     fill_gap_pct = 0;
   endtask
 
+  // The largest offset of a valid 64 KB page, 65,524, from the last hit
+  // position back to position 0. The 12 bytes at the page start are copied to
+  // N - 12, with zeros between. They are drawn nonzero, so the zero run ends
+  // at N - 12, and so that no word around either copy takes the table entry
+  // of the first word or, in word mode, its bank in the last group.
+  function automatic logic [31:0] head_word(input logic [7:0] head[MFLIMIT], input int position);
+    logic [31:0] word;
+    for (int i = 0; i < 4; i++) begin
+      word[8*i+:8] = (position + i >= 0 && position + i < int'(MFLIMIT)) ? head[position+i] : 8'h00;
+    end
+    return word;
+  endfunction
+
+  task automatic test_64k_largest_offset();
+    localparam int START = PAGE_64K - int'(MFLIMIT);
+    longint cycles;
+    logic [7:0] head[MFLIMIT];
+    logic [HASH_W-1:0] wanted;
+    bit usable;
+    bit found;
+    int want_match;
+    big_page = PG_64K;
+    enc_on = 1'b1;
+    lit_pct = 0;
+    ready_pct = 100;
+    for (int mode = 0; mode < 2; mode++) begin
+      usable = 1'b0;
+      for (int draw = 0; draw < 1000 && !usable; draw++) begin
+        foreach (head[i]) begin
+          head[i] = 8'($urandom_range(255, 1));
+        end
+        wanted = hash_fold(head_word(head, 0));
+        usable = wanted != hash_fold('0) && (mode == 0 || wanted[HASH_BANK_W-1:0] != '0);
+        for (int position = -3; position < int'(MFLIMIT); position++) begin
+          if (position != 0 && hash_fold(head_word(head, position)) == wanted) begin
+            usable = 1'b0;
+          end
+        end
+      end
+      checks++;
+      if (!usable) begin
+        $error("largest offset mode %0d: no usable head drawn", mode);
+        errors++;
+        continue;
+      end
+      cmf_make_page(SEED + 34 + mode, 0, KIND_ZERO, PAGE_64K);
+      foreach (head[i]) begin
+        cmf_set_page_byte(i, int'(head[i]));
+        cmf_set_page_byte(START + i, int'(head[i]));
+      end
+      fill_gap_pct = 10;
+      chunk_ready_pct = 80;
+      run_page($sformatf("largest offset mode %0d", mode), 0, 0, KIND_KEEP, 1'(mode), 1'b1, 0,
+               1'b0, cycles);
+      want_match = (mode != 0) ? 4 : int'(MFLIMIT - LAST_LITERALS);
+      found = 1'b0;
+      foreach (got[i]) begin
+        found |= !got[i].last && got[i].offset == POS_W'(START) &&
+                 int'(got[i].match_len) == want_match;
+      end
+      checks++;
+      if (!found) begin
+        $error("largest offset mode %0d: no match of %0d at offset %0d", mode, want_match, START);
+        errors++;
+      end
+    end
+    enc_on = 1'b0;
+    big_page = PG_16K;
+    chunk_ready_pct = 100;
+    fill_gap_pct = 0;
+  endtask
+
   // abort of a 64 KB page in mid-page, with the encoder flushed in the same
   // cycle, then pages of every size that must come out right
   task automatic test_64k_abort();
@@ -1498,6 +1570,7 @@ module tmc_cmf_tb;
     test_encoder(8);
     test_64k_edges();
     test_64k_far_offset();
+    test_64k_largest_offset();
     test_64k(6);
     test_64k_abort();
 
