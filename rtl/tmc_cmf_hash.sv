@@ -354,12 +354,22 @@ module tmc_cmf_hash
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     push |-> (hit_group.hit[0] -> hit_group.cand[0] < c_base_r));
 
-  // every offset of a hit is 1 to 65,535, so it fits the 16-bit offset field
+  // The position of a hit is rebuilt from the group base in 17 bits, so a
+  // position or an offset that wrapped in the 16-bit hit compare fails here.
+  logic [GROUP_POS-1:0][POS_W:0] check_pos;
+
+  always_comb begin
+    for (int position = 0; position < GROUP_POS; position++) begin
+      check_pos[position] = {1'b0, c_base_r} + (POS_W + 1)'(position * (i_word_mode ? 4 : 1));
+    end
+  end
+
   for (genvar position = 0; position < GROUP_POS; position++) begin : g_assert_position
     a_offset_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c_valid_r && hit[position] |->
-      hit_group.cand[position] < c_pos[position] && hit_group.offset[position] != '0);
+      check_pos[position] <= (POS_W + 1)'(i_last_hit) && hit_group.offset[position] != '0 &&
+      {1'b0, hit_group.cand[position]} + {1'b0, hit_group.offset[position]} == check_pos[position]);
   end
 
   a_no_hit_past_limit :
