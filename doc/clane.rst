@@ -158,7 +158,8 @@ output            registered chunk of 1 to 32 bytes
 The number of 255 bytes, ``x / 255`` for a length field ``x + 15``, is
 ``(y + (y >> 8) + (y >> 16)) >> 8`` with ``y = x + 1``, taken in 17 bits. It
 needs no divider and is exact up to 130,559, past the 64 KB bound. The count
-reaches 258 on a 64 KB page, so it and the header and tail lengths are 9 bits.
+reaches 256 on a 64 KB page (65,536 literals, or a match of 65,530 bytes), so
+it and the header and tail lengths are 9 bits.
 The last extension byte is the low byte of ``x`` plus the low byte of the
 count.
 

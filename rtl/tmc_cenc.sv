@@ -161,7 +161,7 @@ module tmc_cenc
   assign dec1_advance = !dec1_valid_r || dec2_advance;
   assign o_seq_ready = dec1_advance && !i_flush;
 
-  // a 64 KB page needs up to 258 bytes of 255 in one extension
+  // a 64 KB page needs up to 256 bytes of 255 in one extension
   assign seq_lit_over = i_seq.lit_len - NIBBLE_MAX;
   assign seq_match_over = i_seq.match_len - SIZE_W'(MIN_MATCH) - NIBBLE_MAX;
 
