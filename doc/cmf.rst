@@ -359,6 +359,9 @@ one 16-byte record repeated    both   a match from 16 to ``E_max``, 65,515 bytes
 tail repeated at offset 1,000  both   a match that ends at ``E_max``
 copy 65,000 bytes back         both   a hit at offset 65,000, with zeros between the
                                       copies so that no insert takes its entry
+first 12 bytes at ``N - 12``   both   the largest offset of a valid page, 65,524, from
+                                      the last hit position to position 0, with zeros
+                                      between the copies
 match at 65,524                both   the only hit in the last group, still in the
                                       table stages when the rest is idle
 =============================  =====  ================================================
@@ -373,11 +376,10 @@ last extension byte that the encoder forms from the low bytes of the value
 and the count. Two assertions in the encoder check every count and last byte
 of a run against ``runs * 255 + rest``.
 
-The reference model of this release rejects 64 KB pages. A 64 KB page is then
-checked by the lz4 decode and, for the planted pages, by the expected first
-sequence, and the testbench prints how many 64 KB pages it compared with the
-model. Once the model takes 64 KB pages, their sequences and streams are
-compared with it as for the smaller pages.
+Every 64 KB page is also compared with the reference model, sequence by
+sequence and byte by byte, as the smaller pages are. A page that the model
+refused would be checked by the lz4 decode alone, and the testbench prints
+how many 64 KB pages went each way (24 and 0 in the run of ``cmf_unit``).
 
 One case is not reached by the testbench: an extension read held back by the
 fill register, because the extension checks the fill count a cycle late.
