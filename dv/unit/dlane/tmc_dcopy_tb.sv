@@ -254,6 +254,8 @@ module tmc_dcopy_tb;
           endcase
         end
         if (offset > at) offset = at;
+        // a draw of at minus at leaves no valid offset
+        if (offset == 0) offset = 1;
         case ($urandom_range(
             3
         ))
