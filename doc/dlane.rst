@@ -405,7 +405,9 @@ Testbench          Checks
                    offsets, offsets around 16 and 128 and far ones up to 65,535, write
                    stalls, single-bit and double-bit history errors in both copies, and
                    64 KB pages of short far pairs beyond 20 KB in every mix of reads above
-                   and below 16 KB, which must both wait for copy A and swap copies
+                   and below 16 KB, which must both wait for copy A and swap copies, and a
+                   64 KB page of far pairs whose line pairs end within 12 bytes of 16 KB,
+                   which must reach every one of those mixes at that edge
 ``tmc_dlane_tb``   library streams of six page kinds, hand-made length and offset edges,
                    every cause at its boundary, causes on the second sequence of a pair,
                    bit flips, truncations and splices against the model, a decode error

@@ -87,6 +87,11 @@ module tmc_dcopy_tb;
   int unsigned  chains;
   int unsigned  copy_waits;
   int unsigned  swaps;
+  bit           edge_run;
+  int unsigned  edge_low;
+  int unsigned  edge_carry;
+  int unsigned  edge_waits;
+  int unsigned  edge_swaps;
 
   byte unsigned ref_page   [PAGE_64K];
   dseg_t        queue      [       $];
@@ -147,6 +152,44 @@ module tmc_dcopy_tb;
             && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
           swaps++;
         end
+      end
+    end
+  end
+
+  // Far reads whose line pair ends next to 16 KB, where copy B stops. The
+  // layout forms op + 64 - offset first and adds the slot's place in the
+  // cycle as a carry, so a pair that crosses 16 KB only by that place is
+  // counted on its own.
+  always @(posedge clk) begin
+    if (rst_n && edge_run && u_dut.issue) begin
+      int unsigned pair_end;
+      int unsigned far_seen;
+      bit          first_edge;
+      far_seen   = 0;
+      first_edge = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dut.lay[s].valid && u_dut.lay[s].far_match) begin
+          pair_end = int'(u_dut.op_r) + int'(u_dut.lay[s].kstart) + LINE_BYTES
+                   - int'(u_dut.lay[s].offset);
+          if (pair_end >= PAGE_16K - 8 && pair_end < PAGE_16K
+              && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
+            edge_low++;
+          end
+          if (pair_end >= PAGE_16K && pair_end - int'(u_dut.lay[s].kstart) < PAGE_16K) begin
+            edge_carry++;
+          end
+          if (far_seen == 0 && pair_end >= PAGE_16K - 16 && pair_end < PAGE_16K
+              && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
+            edge_swaps++;
+          end
+          if (far_seen == 0 && pair_end >= PAGE_16K && pair_end < PAGE_16K + 16) begin
+            first_edge = 1'b1;
+          end
+          far_seen++;
+        end
+      end
+      if (u_dut.copy_wait && first_edge) begin
+        edge_waits++;
       end
     end
   end
@@ -407,6 +450,57 @@ module tmc_dcopy_tb;
     end
   endtask
 
+  // A 64 KB page of short far pairs whose line pairs end within 12 bytes of
+  // 16 KB, from 16.5 KB of output on, so every mix of reads just below and
+  // just above the end of copy B meets in one cycle.
+  task automatic edge_page();
+    int unsigned at;
+    int unsigned wait_cycles;
+    queue.delete();
+    at = 0;
+    while (at < 16512) begin
+      queue.push_back(lit(16, at));
+      at += 16;
+    end
+    for (int group = 0; group < 600; group++) begin
+      for (int half = 0; half < 2; half++) begin
+        int unsigned pair_end;
+        queue.push_back(lit($urandom_range(1, (half == 0) ? 4 : 2), at));
+        at += queue[$].len;
+        pair_end = PAGE_16K - 12 + $urandom_range(24);
+        queue.push_back(match(at + LINE_BYTES - pair_end, $urandom_range(4, 5), at));
+        at += queue[$].len;
+      end
+    end
+    while (at < PAGE_64K) begin
+      queue.push_back(lit((PAGE_64K - at > 16) ? 16 : PAGE_64K - at, at));
+      at += queue[$].len;
+    end
+    page_size  = SIZE_W'(PAGE_64K);
+    lines_seen = 0;
+    edge_run   = 1'b1;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    wait_cycles = 0;
+    while (!(queue.size() == 0 && idle && op == SIZE_W'(PAGE_64K))) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 4 * PAGE_64K) begin
+        errors++;
+        $error("edge page did not finish, op %0d", op);
+        break;
+      end
+    end
+    edge_run = 1'b0;
+    checks++;
+    if (lines_seen != PAGE_64K / LINE_BYTES) begin
+      errors++;
+      $error("%0d lines for the edge page", lines_seen);
+    end
+  endtask
+
   // copy A damaged above 16 KB, read back from a 64 KB page
   task automatic ecc_page_64k(input int unsigned flips);
     int unsigned fill;
@@ -500,6 +594,11 @@ module tmc_dcopy_tb;
     corr_count = 0;
     copy_waits = 0;
     swaps = 0;
+    edge_run = 1'b0;
+    edge_low = 0;
+    edge_carry = 0;
+    edge_waits = 0;
+    edge_swaps = 0;
     for (int n = 0; n < 6; n++) begin
       drain_pct = (n % 3 == 2) ? 15 : 100;
       run_page(PAGE_64K, (n < 3) ? n : 3);
@@ -510,6 +609,15 @@ module tmc_dcopy_tb;
     pair_page();
     drain_pct = 100;
     $display("64 KB pages: %0d waits for copy A, %0d first far reads on copy B", copy_waits, swaps);
+    edge_page();
+    $display("16 KB edge: %0d reads of copy B ending below it, %0d reaching it by placement",
+             edge_low, edge_carry);
+    $display("16 KB edge: %0d waits and %0d swaps next to it", edge_waits, edge_swaps);
+    checks++;
+    if (edge_low == 0 || edge_carry == 0 || edge_waits == 0 || edge_swaps == 0) begin
+      errors++;
+      $error("the edge page missed a case at 16 KB");
+    end
     checks++;
     if (copy_waits == 0 || swaps == 0) begin
       errors++;
