@@ -719,6 +719,14 @@ passed on the netlists of commits 4dc2279 and 1ebbc60. Times are wall times
 of the make target, and include the build of the netlist in the simulator
 wherever its cache did not already hold it.
 
+The netlist of the 64 KB page mode (``make synth`` on two threads at commit
+c905e1a, whose RTL is that of commit 29a6a08 with one assertion fewer) meets
+the clock with 17 ps to spare after the margin, with the same 1,411,262 cells
+and 524,358 µm² as at commit 29a6a08. On it ``make gate-reset`` passed in
+7 s, ``make gate-smoke`` in 40 s and ``make gate-top-page64_latency`` in
+52 s. The last decompresses the model's stream of one 64 KB page (32,053
+bytes) and reports 5,018 cycles, as on the RTL. Each took up to 3.6 GB.
+
 Run record
 ----------
 
@@ -795,6 +803,10 @@ five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 
 ``make synth``                                             a37d9c8  3        2 min     12 to 7   met with 3 ps (estimate)
 ``make gate-reset``                                        a37d9c8  1        13 s      7         passed
 ``make gate-smoke``                                        a37d9c8  1        55 s      7         passed
+``make synth SYNTH_THREADS=2``                             c905e1a  2        56 s      12        met with 17 ps (estimate)
+``make gate-reset``                                        c905e1a  1        7 s       12        passed
+``make gate-smoke``                                        c905e1a  1        40 s      12        passed
+``make gate-top-page64_latency``                           c905e1a  1        52 s      12 to 10  passed, 5,018 cycles
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
