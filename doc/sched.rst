@@ -381,6 +381,10 @@ Test                         Checks
                              service holds one (lane 0 reserved, head started on the first
                              lane to empty), lanes out of service left out of the rule, and
                              each rule taken at least once
+``reservation_moves``        every lane holds a big job and a 16 KB head reserves lane 0 (a
+                             64 KB job of 20,000 cycles); a 4 KB stream then takes lane 1 when
+                             its 16 KB job ends, and the head must start on lane 1 within
+                             2,000 cycles of reaching the head, not after the 64 KB job
 ``watchdog``                 stop 100 to 102 cycles after dispatch with a limit of 100, no
                              expiry inside the limit or with a limit of 0
 ``verify``                   success, failure detail, a 64 KB job with a size of 65,000

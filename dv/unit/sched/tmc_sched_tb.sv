@@ -1656,6 +1656,49 @@ module tmc_sched_tb;
     end
   endtask
 
+  // A lane reserved while every lane held a big job must not keep the head
+  // waiting for its 64 KB job once another lane turns over 4 KB jobs.
+  task automatic test_reservation_moves();
+    desc_t d;
+    int counts[NUM_CLANES];
+    reset_dut();
+    release_max = 3;
+    cpl_ready_mode = 1;
+
+    // every lane holds a big job, lane 1 the shortest
+    d = make_desc_64k(4600, OP_COMPRESS, 0);
+    push(3, make_plan(3, d, 20000));
+    d = make_desc(4601, OP_COMPRESS, 1, 0);
+    push(3, make_plan(3, d, 1000));
+    d = make_desc_64k(4602, OP_COMPRESS, 0);
+    push(3, make_plan(3, d, 20000));
+    d = make_desc_64k(4603, OP_COMPRESS, 0);
+    push(3, make_plan(3, d, 20000));
+    counts = '{1, 1, 1, 1};
+    wait_lanes(counts, 40, "every lane big");
+    check(accept_lane[4601] == 1, "16 KB job of the set-up not on lane 1");
+
+    // The round-robin pointer now stands past queue 3, so when lane 1 empties
+    // the 4 KB stream of queue 5 takes it ahead of the 16 KB head of queue 1.
+    d = make_desc(4610, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(0, "every lane big, before any 4 KB job");
+    for (int i = 0; i < 40; i++) begin
+      d = make_desc(4620 + i, OP_COMPRESS, 0, 0);
+      push(5, make_plan(5, d, (i == 0) ? 300 : 600));
+    end
+    wait_start(4610, 25000, "16 KB head beside a 4 KB lane", 2000);
+    check(accept_lane.exists(4620) && accept_lane[4620] == 1,
+          "the 4 KB stream did not take lane 1 first");
+    if (accept_edge.exists(4610)) begin
+      check(accept_lane[4610] == 1, "16 KB head not on the lane of the 4 KB jobs");
+    end
+    lane_delay(0, 5);
+    lane_delay(2, 5);
+    lane_delay(3, 5);
+    drain(20000, "reservation moves");
+  endtask
+
   task automatic test_watchdog();
     desc_t d;
     plan_t p;
@@ -2209,6 +2252,7 @@ module tmc_sched_tb;
     test_abort_three_lanes();
     test_reservation();
     test_reservation_64k();
+    test_reservation_moves();
     test_watchdog();
     test_verify();
     test_pasid();
