@@ -264,9 +264,11 @@ interface documents.
      - A lane with one 4 KB job is reserved first, then one with two 4 KB
        jobs, and a lane with a 16 KB or 64 KB job only when every lane in
        service holds one. The dispatcher keeps a flag a lane for a 16 KB or
-       64 KB job.
-     - ``sched_unit`` (``reservation_64k``), ``top_page64_reserve``,
-       ``make formal-disp`` (``a_resv_order``)
+       64 KB job. A reservation of the last kind is given up once another
+       lane holds 4 KB jobs, because a lane that empties after it is made can
+       be taken by a 4 KB stream and never empty again.
+     - ``sched_unit`` (``reservation_64k``, ``reservation_moves``),
+       ``top_page64_reserve``, ``make formal-disp`` (``a_resv_order``)
    * - KR-3
      - The plan had the history as single-port banks, which brings the 4 KB
        latency of a page with two far matches a cycle to about 828 cycles,

@@ -325,7 +325,8 @@ and takes no new job until it empties. One reservation is held at a time.
 The lane is chosen in this order, the lowest lane number first within a
 rule: a lane that holds one 4 KB job, then a lane that holds two 4 KB jobs,
 and a lane that holds a 16 KB or 64 KB job only when every lane in service
-holds one.
+holds one. A lane reserved by the last rule is given up as soon as a lane in
+service holds a 4 KB job, and a lane is then reserved again in this order.
 
 A decompression job leaves its lane within ``L + N + 96`` cycles not spent
 waiting on memory, where ``L`` is the stated length and ``N`` the page size,

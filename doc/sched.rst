@@ -104,18 +104,27 @@ the assertion ``a_big_lane_not_ready`` checks the second half of it.
 The reserved lane takes no new 4 KB job, and no 16 KB or 64 KB job of another
 queue. The reservation is released in the cycle its queue's head is popped,
 for any reason (dispatch or abort flush), and in the cycle its lane is taken
-out of service. A new reservation can be made from the next cycle. A 4 KB
-job picked in the cycle the reservation is made may still land on that lane.
+out of service. A reservation on a lane that holds a 16 KB or 64 KB job is
+also released in the cycle after a lane in service is seen holding 4 KB jobs
+(``small_held_r``). A lane that empties while the reservation sits on a big
+job can otherwise be taken by a 4 KB stream that wins the round-robin, and
+that lane may then never empty while the head waits out the big job. A new
+reservation can be made from the next cycle, by the same order, so it goes to
+a lane that holds 4 KB jobs, and it can go to another blocked head that comes
+first from the round-robin pointer. A 4 KB job picked in the cycle the
+reservation is made may still land on that lane.
 
 Start bound. A 16 KB or 64 KB head that finds no empty lane starts once its
 reserved lane has finished the jobs it held when the reservation was made.
 These are at most two 4 KB jobs (counting one picked in the cycle of the
 reservation), or one 16 KB or 64 KB job when every lane in service holds
-one. The reservation holds from the second cycle after the head is first
-seen blocked. Once the lane is idle, the head is picked at its queue's next
-turn of the round-robin and offered to the lane in the cycle after. It can
-start earlier on another lane that becomes idle first. A 16 KB head
-therefore never waits behind a 64 KB job while a lane holds 4 KB jobs.
+one and no lane takes a 4 KB job before it ends. The reservation holds from
+the second cycle after the head is first seen blocked. Once the lane is idle,
+the head is picked at its queue's next turn of the round-robin and offered to
+the lane in the cycle after. It can start earlier on another lane that
+becomes idle first. A 16 KB head therefore never waits behind a 64 KB job
+while a lane holds 4 KB jobs, apart from the few cycles that the reservation
+takes to move.
 
 Job slots
 ---------
@@ -446,3 +455,9 @@ with the earlier reservation rule (a lane with a free page slot, else the
 lowest lane in service) fails with seed 3: in ``reservation_64k`` neither
 head beside the 64 KB job starts within 400 cycles, the reservation monitor
 reports 35 wrong lanes, and ``a_resv_order`` fires.
+
+With the release of a reservation held on a big job once a lane holds 4 KB
+jobs, the testbench passes with seeds 1 to 24 in the simulator. Before that
+change ``reservation_moves`` failed with seed 3, its head starting 13,017
+cycles after it reached the head of its queue, when the 4 KB stream on lane 1
+ran out. Verilator and its coverage were not run on this change.

@@ -97,6 +97,7 @@ module tmc_dispatch
   logic        [NUM_QUEUES-1:0] blocked_big_r;
   logic                         resv_pick_found_r;
   logic        [   CLANE_W-1:0] resv_pick_r;
+  logic                         small_held_r;
   logic                         popped_r;
   queue_id_t                    popped_queue_r;
 
@@ -503,20 +504,26 @@ module tmc_dispatch
       blocked_big_r     <= '0;
       resv_pick_found_r <= 1'b0;
       resv_pick_r       <= '0;
+      small_held_r      <= 1'b0;
       popped_r          <= 1'b0;
       popped_queue_r    <= '0;
     end else begin
       blocked_big_r     <= blocked_big;
       resv_pick_found_r <= resv_pick_found;
       resv_pick_r       <= resv_pick;
+      small_held_r      <= (hold_one | hold_two) != '0;
       popped_r          <= pop_go;
       popped_queue_r    <= grant;
     end
   end
 
-  // the reservation ends when its head leaves the slot or its lane leaves service
+  // The reservation ends when its head leaves the slot or its lane leaves
+  // service. A lane held for its 16 KB or 64 KB job is also given up once
+  // another lane holds 4 KB jobs, so that the order is taken again and the
+  // head does not wait out the big job while that lane turns over.
   assign resv_release = resv_valid_r &&
-      ((popped_r && popped_queue_r == resv_queue_r) || oos_c[resv_lane_r]);
+      ((popped_r && popped_queue_r == resv_queue_r) || oos_c[resv_lane_r] ||
+       (hold_big[resv_lane_r] && small_held_r));
 
   always_comb begin
     resv_valid_nxt = resv_valid_r;
@@ -620,6 +627,10 @@ module tmc_dispatch
   a_resv_oos_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     resv_valid_r && oos_c[resv_lane_r] |=> !resv_valid_r);
+
+  a_resv_big_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    resv_valid_r && hold_big[resv_lane_r] && small_held_r |=> !resv_valid_r);
 
   a_resv_pop_released :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -87,7 +87,8 @@ Changes since release 1.1:
   is a registered one-hot select. A 64 KB job, like a 16 KB one, waits for
   an empty lane. The reservation for such a job now takes a lane with one
   4 KB job, then one with two, and a lane with a 16 KB or 64 KB job only
-  when every lane in service holds one.
+  when every lane in service holds one. A reservation of the last kind is
+  given up once another lane holds 4 KB jobs, and made again in that order.
 - The hash table keeps 16-bit positions, and the encoder's count of
   255-bytes has 9 bits and is exact up to the bound (a match length field of
   65,299 or more needs 256 of them).
