@@ -89,7 +89,7 @@ enum tmc_opcode {
 #define TMC_DESC_PAGE_64K      (1u << 12)
 
 struct tmc_desc {
-  uint32_t control;      /* opcode [3:0], flags [11:8], tag [31:16] */
+  uint32_t control;      /* opcode [3:0], flags [12:8], tag [31:16] */
   uint32_t length;       /* [15:0], [16] with TMC_DESC_PAGE_64K */
   uint64_t src_addr;     /* [47:0] */
   uint64_t dst_addr;     /* [47:0] */
