@@ -692,12 +692,17 @@ reserved:
   only when every lane in service held a 16 KB or 64 KB job, the lowest of
   those. The harness computes this from its own lanes' slots, not from the
   dispatcher's signals.
+- ``a_resv_leaves_big``: when a reservation sits on a lane that holds a
+  16 KB or 64 KB job, and a lane in service held one or two 4 KB jobs in the
+  cycle before, the reservation is gone in the next cycle. The harness again
+  takes both from its own lanes. A new reservation is then made by the order
+  of ``a_resv_order``.
 
 The first two are checked in every cycle after the first, reset cycles
 included, because a lane can take a job in the first cycle of a reset.
 Neither depends on the lane's ready, so both are stronger than the
 assumptions of ``tmc_fill_fv``, which apply only while the lane is ready.
-``a_resv_order`` is checked outside reset.
+``a_resv_order`` and ``a_resv_leaves_big`` are checked outside reset.
 
 In ``tmc_top`` the lanes' ``o_idle`` and ``o_job_ready`` reach the
 dispatcher as wires, and the offer comes from the dispatcher's issue stage
@@ -774,14 +779,16 @@ model returns as X.
 ``disp.sby`` has four tasks. ``formal-disp`` runs ``idle``, ``ids`` and
 ``cover``, and ``bmc`` is run on faulty copies only.
 
-- ``idle`` proves ``a_offer_big_idle`` and ``a_resv_order`` by k-induction
-  with three lemmas. ``l_ram_class``: the page size bits in every row of the
-  prefetch RAM agree with the class kept beside it. ``l_lane_big``: a lane
-  that holds a job holds a 16 KB or 64 KB job exactly when the dispatcher's
-  ``lane_big_r`` of that lane is set, and then holds no other. ``l_resv_pick``:
-  the dispatcher's registered reservation pick equals the harness's registered
-  expectation. The job table's free slot and the RAS
-  controller's verify request are replaced by free values (``cutpoint``),
+- ``idle`` proves ``a_offer_big_idle``, ``a_resv_order`` and
+  ``a_resv_leaves_big`` by k-induction with four lemmas. ``l_ram_class``:
+  the page size bits in every row of the prefetch RAM agree with the class
+  kept beside it. ``l_lane_big``: a lane that holds a job holds a 16 KB or
+  64 KB job exactly when the dispatcher's ``lane_big_r`` of that lane is
+  set, and then holds no other. ``l_resv_pick``: the dispatcher's registered
+  reservation pick equals the harness's registered expectation.
+  ``l_small_held``: the dispatcher's registered flag of a lane with 4 KB
+  jobs (``small_held_r``) equals the harness's own. The job table's free
+  slot and the RAS controller's verify request are replaced by free values (``cutpoint``),
   and the two seam rules that refer to the job table are dropped, so any
   slot allocation and any verify traffic is covered. The prefetch RAM is
   kept with its macro model.
@@ -808,6 +815,7 @@ Property                                  Task     Engine                       
 ========================================  =======  ===========================  ==========  ======
 ``a_offer_big_idle``, four lanes          idle     k-induction, smtbmc yices    unbounded   pass
 ``a_resv_order``, four lanes              idle     k-induction, smtbmc yices    unbounded   pass
+``a_resv_leaves_big``, four lanes         idle     k-induction, smtbmc yices    unbounded   pass
 ``a_offer_id_free``, four lanes           ids      k-induction, smtbmc          unbounded   pass
                                                    bitwuzla
 16 KB or 64 KB job taken by the reserved  cover    smtbmc yices                 24 cycles   step 13
@@ -862,6 +870,11 @@ checking that every lane in service holds one (``resv_pick_found = hold_big
 ``idle`` task. Its induction fails on ``l_resv_pick``, so the task ends
 without a proof and ``formal-disp`` fails.
 
+The dispatcher of commit c905e1a kept a reservation on a lane that holds a
+16 KB or 64 KB job until the head was popped or the lane left service. With
+its release term put back in place of the current one, the ``idle`` task
+fails its induction on ``a_resv_leaves_big``, so ``formal-disp`` fails.
+
 The simulation testbench ``tmc_fv_disp_tb`` drives the harness for 40,000
 cycles with two queues of mostly compression descriptors, a third of them
 16 KB and a sixth of them 64 KB, and some decompression and malformed ones. Lanes stall and finish
@@ -879,8 +892,19 @@ Before the 64 KB mode the same seed gave 1,410 16 KB jobs and 2,185 jobs
 beside another, when the abstract lane still took a 4 KB job beside a 16 KB
 one.
 
-The results in the table are those of ``make formal-disp`` on the RTL of
-the 64 KB mode (the dispatcher of commit 91c605d), each task run alone with
+With ``a_resv_leaves_big`` and ``l_small_held`` added, ``make formal-disp``
+passes on the dispatcher that releases a reservation held on a big job. The
+three tasks ran one after the other on one core of the shared machine, at a
+load average near 10: ``idle`` took 119 s, ``ids`` 131 s and ``cover`` 177 s,
+and the covers were reached at the same steps as before. The simulation
+twin ``tmc_fv_disp_tb`` passes with seeds 1 to 3, and with seed 1 the
+dispatcher makes 1,416 reservations (947 of a lane with one 4 KB job, 264 of
+a lane with two and 205 of a lane with a 16 KB or 64 KB job). It was not run
+in Verilator.
+
+Before that change, the results in the table were those of ``make
+formal-disp`` on the RTL of the 64 KB mode (the dispatcher of commit
+91c605d), each task run alone with
 ``make formal-disp.TASK`` on the shared machine at a load average between
 17 and 51. The ``idle`` task took 212 s, ``ids`` 427 s and ``cover`` 879 s.
 The figures that follow are those of the RTL of commit 3255d6f, with the

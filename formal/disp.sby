@@ -30,7 +30,7 @@ idle: cutpoint w:u_sched.slot_free_valid w:u_sched.slot_free w:u_sched.verify_re
 idle: chformal -assume -remove n:*m_restart_jobs* n:*m_release_handed*
 idle: chformal -assert -remove n:*a_offer_id_free* n:*l_owners_* n:*l_stage*
 ids: cutpoint w:u_desc_fetch.pf_rd_data
-ids: chformal -assert -remove n:*a_offer_big_idle* n:*l_ram_class* n:*l_lane_big* n:a_resv_order n:l_resv_pick
+ids: chformal -assert -remove n:*a_offer_big_idle* n:*l_ram_class* n:*l_lane_big* n:a_resv_order n:l_resv_pick n:a_resv_leaves_big n:l_small_held
 bmc: chformal -assert -remove n:l_*
 memory_map
 opt_clean

@@ -600,6 +600,26 @@ module tmc_disp_fv
 
   assign resv_made = !u_sched.u_dispatch.resv_valid_r && u_sched.u_dispatch.resv_valid_nxt;
 
+  // A reservation on a lane that holds a big job is given up in the cycle
+  // after a lane in service is seen holding 4 KB jobs, so it is gone one
+  // cycle after both are seen here.
+  logic small_r;
+  logic leave_due;
+  logic leave_due_r;
+
+  assign leave_due = u_sched.u_dispatch.resv_valid_r && small_r &&
+                     hold_big[u_sched.u_dispatch.resv_lane_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      small_r     <= 1'b0;
+      leave_due_r <= 1'b0;
+    end else begin
+      small_r     <= (hold_one | hold_two) != '0;
+      leave_due_r <= leave_due;
+    end
+  end
+
 `ifdef FORMAL
   logic init_r = 1'b1;
 
@@ -668,6 +688,13 @@ module tmc_disp_fv
   assert property (@(posedge i_clk)
     init_r || !i_rst_n || (u_sched.u_dispatch.resv_pick_found_r == expect_found_r &&
                            (!expect_found_r || u_sched.u_dispatch.resv_pick_r == expect_lane_r)));
+
+  a_resv_leaves_big :
+  assert property (@(posedge i_clk)
+    init_r || !i_rst_n || !leave_due_r || !u_sched.u_dispatch.resv_valid_r);
+
+  l_small_held :
+  assert property (@(posedge i_clk) init_r || u_sched.u_dispatch.small_held_r == small_r);
 
   // Reach a 16 KB job on the reserved lane, a 4 KB job beside another, and a
   // 16 KB job taken while the report of the lane's last job is still
@@ -823,6 +850,10 @@ module tmc_disp_fv
   assert property (@(posedge i_clk)
     started_r && i_rst_n && resv_made |-> expect_found_r &&
                                           u_sched.u_dispatch.resv_lane_nxt == expect_lane_r);
+
+  a_resv_leaves_big :
+  assert property (@(posedge i_clk)
+    started_r && i_rst_n && leave_due |=> !i_rst_n || !u_sched.u_dispatch.resv_valid_r);
 `endif
 
 endmodule

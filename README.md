@@ -228,7 +228,7 @@ figures on the RTL of each unit's own final commit, which is the same.
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
-| 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst`, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
+| 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst` and leaves a lane of a big job once another lane holds 4 KB jobs, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | not measured with the current schedule; 52 min 38 s on six cores of a loaded machine with the 64 KB rows (commit 7f3f96a, two steps failing on faults fixed since) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | not measured with the current schedule; 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | not shown: 94 CPU-min (59%) in a two-slot trial at commit 7c09888 that was not held to two cores and ran at a lighter load, against 158 CPU-min for the reference run above; 151 CPU-min for the six-core run above, whose test list has 17 rows more | `make ci` |
