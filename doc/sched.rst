@@ -394,6 +394,9 @@ Test                         Checks
                              64 KB job of 20,000 cycles); a 4 KB stream then takes lane 1 when
                              its 16 KB job ends, and the head must start on lane 1 within
                              2,000 cycles of reaching the head, not after the 64 KB job
+``reservation_other_queue``  lane 0 reserved for a 16 KB head of queue 1, and lanes 0 and 2
+                             empty together while a 64 KB head of queue 6 leads the
+                             round-robin; the 64 KB job takes lane 2 and the 16 KB job lane 0
 ``watchdog``                 stop 100 to 102 cycles after dispatch with a limit of 100, no
                              expiry inside the limit or with a limit of 0
 ``verify``                   success, failure detail, a 64 KB job with a size of 65,000
@@ -460,4 +463,9 @@ With the release of a reservation held on a big job once a lane holds 4 KB
 jobs, the testbench passes with seeds 1 to 24 in the simulator. Before that
 change ``reservation_moves`` failed with seed 3, its head starting 13,017
 cycles after it reached the head of its queue, when the 4 KB stream on lane 1
-ran out. Verilator and its coverage were not run on this change.
+ran out. Verilator and its coverage were not run on this change. The assertion
+``a_pick_big_not_reserved`` and ``reservation_other_queue`` were added with
+it, because no test gave a 16 KB or 64 KB job of another queue a choice
+between the reserved lane and another idle lane. A copy of the dispatcher
+that lets such a job take the reserved lane (``big_grant = big_ok;``) fails
+both with seed 3.

@@ -590,6 +590,10 @@ module tmc_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_comp && !pick_big_job && resv_valid_r |-> CLANE_W'(iss_lane_nxt) != resv_lane_r);
 
+  a_pick_big_not_reserved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pick_big_job && resv_valid_r && resv_queue_r != grant |-> CLANE_W'(iss_lane_nxt) != resv_lane_r);
+
   a_pick_decomp_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_d_lane |-> i_dlane_idle[DLANE_W'(iss_lane_nxt - LANE_W'(NUM_CLANES))] &&

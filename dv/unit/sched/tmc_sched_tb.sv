@@ -1699,6 +1699,47 @@ module tmc_sched_tb;
     drain(20000, "reservation moves");
   endtask
 
+  // a big head of another queue that wins the round-robin while the reserved
+  // lane and another lane empty together must take the other lane
+  task automatic test_reservation_other_queue();
+    desc_t d;
+    int counts[NUM_CLANES];
+    reset_dut();
+    release_max = 3;
+    cpl_ready_mode = 1;
+
+    d = make_desc(4700, OP_COMPRESS, 0, 0);
+    push(5, make_plan(5, d, 5000));
+    d = make_desc_64k(4701, OP_COMPRESS, 0);
+    push(5, make_plan(5, d, 20000));
+    d = make_desc(4702, OP_COMPRESS, 0, 0);
+    push(5, make_plan(5, d, 5000));
+    d = make_desc_64k(4703, OP_COMPRESS, 0);
+    push(5, make_plan(5, d, 20000));
+    counts = '{1, 1, 1, 1};
+    wait_lanes(counts, 40, "4 KB on lanes 0 and 2");
+
+    // queue 1 reserves lane 0, queue 6 waits behind the reservation
+    d = make_desc(4710, OP_COMPRESS, 1, 0);
+    push(1, make_plan(1, d, 100));
+    expect_reserved(0, "one 4 KB job on lanes 0 and 2");
+    d = make_desc_64k(4711, OP_COMPRESS, 0);
+    push(6, make_plan(6, d, 100));
+    step(20);
+    lane_delay(0, 50);
+    lane_delay(2, 50);
+    wait_start(4711, 200, "other queue beside the reserved lane", 200);
+    wait_start(4710, 200, "reserved head", 200);
+    if (accept_edge.exists(4710) && accept_edge.exists(4711)) begin
+      check(accept_edge[4711] < accept_edge[4710], "the other queue did not win the round-robin");
+      check(accept_lane[4711] == 2, "a big job of another queue took the reserved lane");
+      check(accept_lane[4710] == 0, "the reserved head did not get its lane");
+    end
+    lane_delay(1, 5);
+    lane_delay(3, 5);
+    drain(20000, "reservation and another queue");
+  endtask
+
   task automatic test_watchdog();
     desc_t d;
     plan_t p;
@@ -2253,6 +2294,7 @@ module tmc_sched_tb;
     test_reservation();
     test_reservation_64k();
     test_reservation_moves();
+    test_reservation_other_queue();
     test_watchdog();
     test_verify();
     test_pasid();
