@@ -104,18 +104,27 @@ the assertion ``a_big_lane_not_ready`` checks the second half of it.
 The reserved lane takes no new 4 KB job, and no 16 KB or 64 KB job of another
 queue. The reservation is released in the cycle its queue's head is popped,
 for any reason (dispatch or abort flush), and in the cycle its lane is taken
-out of service. A new reservation can be made from the next cycle. A 4 KB
-job picked in the cycle the reservation is made may still land on that lane.
+out of service. A reservation on a lane that holds a 16 KB or 64 KB job is
+also released in the cycle after a lane in service is seen holding 4 KB jobs
+(``small_held_r``). A lane that empties while the reservation sits on a big
+job can otherwise be taken by a 4 KB stream that wins the round-robin, and
+that lane may then never empty while the head waits out the big job. A new
+reservation can be made from the next cycle, by the same order, so it goes to
+a lane that holds 4 KB jobs, and it can go to another blocked head that comes
+first from the round-robin pointer. A 4 KB job picked in the cycle the
+reservation is made may still land on that lane.
 
 Start bound. A 16 KB or 64 KB head that finds no empty lane starts once its
 reserved lane has finished the jobs it held when the reservation was made.
 These are at most two 4 KB jobs (counting one picked in the cycle of the
 reservation), or one 16 KB or 64 KB job when every lane in service holds
-one. The reservation holds from the second cycle after the head is first
-seen blocked. Once the lane is idle, the head is picked at its queue's next
-turn of the round-robin and offered to the lane in the cycle after. It can
-start earlier on another lane that becomes idle first. A 16 KB head
-therefore never waits behind a 64 KB job while a lane holds 4 KB jobs.
+one and no lane takes a 4 KB job before it ends. The reservation holds from
+the second cycle after the head is first seen blocked. Once the lane is idle,
+the head is picked at its queue's next turn of the round-robin and offered to
+the lane in the cycle after. It can start earlier on another lane that
+becomes idle first. A 16 KB head therefore never waits behind a 64 KB job
+while a lane holds 4 KB jobs, apart from the few cycles that the reservation
+takes to move.
 
 Job slots
 ---------
@@ -381,6 +390,13 @@ Test                         Checks
                              service holds one (lane 0 reserved, head started on the first
                              lane to empty), lanes out of service left out of the rule, and
                              each rule taken at least once
+``reservation_moves``        every lane holds a big job and a 16 KB head reserves lane 0 (a
+                             64 KB job of 20,000 cycles); a 4 KB stream then takes lane 1 when
+                             its 16 KB job ends, and the head must start on lane 1 within
+                             2,000 cycles of reaching the head, not after the 64 KB job
+``reservation_other_queue``  lane 0 reserved for a 16 KB head of queue 1, and lanes 0 and 2
+                             empty together while a 64 KB head of queue 6 leads the
+                             round-robin; the 64 KB job takes lane 2 and the 16 KB job lane 0
 ``watchdog``                 stop 100 to 102 cycles after dispatch with a limit of 100, no
                              expiry inside the limit or with a limit of 0
 ``verify``                   success, failure detail, a 64 KB job with a size of 65,000
@@ -442,3 +458,14 @@ with the earlier reservation rule (a lane with a free page slot, else the
 lowest lane in service) fails with seed 3: in ``reservation_64k`` neither
 head beside the 64 KB job starts within 400 cycles, the reservation monitor
 reports 35 wrong lanes, and ``a_resv_order`` fires.
+
+With the release of a reservation held on a big job once a lane holds 4 KB
+jobs, the testbench passes with seeds 1 to 24 in the simulator. Before that
+change ``reservation_moves`` failed with seed 3, its head starting 13,017
+cycles after it reached the head of its queue, when the 4 KB stream on lane 1
+ran out. Verilator and its coverage were not run on this change. The assertion
+``a_pick_big_not_reserved`` and ``reservation_other_queue`` were added with
+it, because no test gave a 16 KB or 64 KB job of another queue a choice
+between the reserved lane and another idle lane. A copy of the dispatcher
+that lets such a job take the reserved lane (``big_grant = big_ok;``) fails
+both with seed 3.
