@@ -333,8 +333,8 @@ waiting on memory, where ``L`` is the stated length and ``N`` the page size,
 so within 131,441 such cycles for a 64 KB page. A compression job of a 64 KB
 page takes about 16,400 cycles in byte mode and 4,100 in word mode when it
 does not wait on memory. ``WDOG_LIMIT`` counts from the hand-off to the
-first lane until the lane result, which includes a verify job's wait for a
-decompression lane and its verify pass. Where 64 KB jobs are present, it
+first lane until the job's last write is answered, which includes a verify
+job's wait for a decompression lane and its verify pass. Where 64 KB jobs are present, it
 must cover a 64 KB compression, a 64 KB decompression ahead of its verify
 pass and the verify pass itself, with the memory waits of all three. A limit
 of 524,288 cycles plus that memory wait does so.
