@@ -312,7 +312,10 @@ Every one of the 30 units meets the clock by the estimate after the margin.
 The least slack after the margin is 5 ps (``tmc_dwrite``), then 6 ps
 (``tmc_dibuf``), 7 ps (``tmc_queue_mgr``), 8 ps (``tmc_dparse``), 10 ps
 (``tmc_dobuf``) and 11 ps (``tmc_dlane``). The compression lane meets it by
-73 ps, ``tmc_sched`` by 148 ps and ``tmc_ctl`` by 15 ps. The lanes grew to
+73 ps, ``tmc_sched`` by 148 ps and ``tmc_ctl`` by 15 ps. After the
+dispatcher's change to its reservation (commit c648e08), ``tmc_sched`` alone
+meets it by 6 ps, on the watchdog limit into a deadline register of
+``tmc_ras``, and ``tmc_dispatch`` alone by 55 ps. The lanes grew to
 157,546 cells and 62,974 µm² (compression) and 161,186 cells and 63,239 µm²
 (decompression), most of it in the page buffer and history macros. Builds
 for speed were not made on that RTL.
@@ -533,12 +536,16 @@ Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  BC h
 ``tmc_axi_wr``    16,199       0       1,923               834            24                0         0  proved
 ``tmc_sched``     82,694       0      10,325               197            26                0         0  proved
 ``tmc_sched``     79,212       0      10,152          49%            162            30      0         0  proved
+``tmc_sched``     80,249       0      10,213          49%             95            30      0         0  proved
 ``tmc_ctl``       52,244       4       7,244               270            30                0         0  proved
 ``tmc_dlane``    265,124     184      70,591          33%            278            20      0         0  proved
 ==============  ========  ======  ==========  ===========  =============  ============  =====  ========  ==========
 
 The second ``tmc_sched`` row is the layout of commit 29a6a08, whose job
-table ranks lane errors in pairs before the register. The utilization of
+table ranks lane errors in pairs before the register. The third is the layout
+of commit c648e08, whose dispatcher gives up a reservation on a lane with a
+16 KB or 64 KB job once another lane holds 4 KB jobs. It took 161 s on two
+threads, and ``make equiv-tmc_sched`` proved it equal to its RTL in 59 s. The utilization of
 the other smaller units was not reported. The
 decompression lane's macros are the 144 ``fakeregfile_64x64`` of history
 copy A, the 36 of copy B and the 4 of the input buffer. Its die is 464 µm
@@ -727,6 +734,13 @@ and 524,358 µm² as at commit 29a6a08. On it ``make gate-reset`` passed in
 52 s. The last decompresses the model's stream of one 64 KB page (32,053
 bytes) and reports 5,018 cycles, as on the RTL. Each took up to 3.6 GB.
 
+The top of commit c648e08, with the dispatcher's change to its reservation,
+meets the clock with 6 ps to spare after the margin (``make synth``), with
+1,410,898 cells and 524,361 µm². Its latest path runs from the APB strobe
+input to the queue manager's access check register. On its netlist
+``make gate-reset``, ``make gate-smoke`` and ``make gate-top-page64_latency``
+passed again (5,018 cycles).
+
 Run record
 ----------
 
@@ -807,6 +821,13 @@ five units of ``make synth-units``, ``make -j2``           1ebbc60  2 x 1    40 
 ``make gate-reset``                                        c905e1a  1        7 s       12        passed
 ``make gate-smoke``                                        c905e1a  1        40 s      12        passed
 ``make gate-top-page64_latency``                           c905e1a  1        52 s      12 to 10  passed, 5,018 cycles
+two units of ``make synth-units``, ``make -j2``            c648e08  2 x 1    10 s      8         every unit met
+``make synth SYNTH_THREADS=2``                             c648e08  2        60 s      8 to 9    met with 6 ps (estimate)
+``make gate-reset``                                        c648e08  1        7 s       9         passed
+``make gate-smoke``                                        c648e08  1        36 s      9         passed
+``make gate-top-page64_latency``                           c648e08  1        45 s      10        passed, 5,018 cycles
+``make pnr-tmc_sched PNR_CORES=2``                         c648e08  2        161 s     10 to 8   met
+``make equiv-tmc_sched PNR_CORES=2``                       c648e08  2        59 s      8 to 9    equivalent
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
