@@ -263,7 +263,7 @@ interface documents.
      - medium
      - A lane with one 4 KB job is reserved first, then one with two 4 KB
        jobs, and a lane with a 16 KB or 64 KB job only when every lane in
-       service holds one. The dispatcher keeps a flag a lane for a 16 KB or
+       service holds one. The dispatcher keeps a flag on each lane that holds a 16 KB or
        64 KB job. A reservation of the last kind is given up once another
        lane holds 4 KB jobs, because a lane that empties after it is made can
        be taken by a 4 KB stream and never empty again.
