@@ -63,7 +63,6 @@ class test_page64_wdog extends test_page64_base;
     env.host[0].wait_done(1_000_000);
 
     // the verify pass waited for a lane and took the first one that freed
-    later_track = watch.of_job(later[0]);
     written = verify_track.last_answer;
     first_free = '1;
     foreach (held[i]) begin
@@ -78,10 +77,16 @@ class test_page64_wdog extends test_page64_base;
         tb_report::error($sformatf("%s: verify read %0d cycles after the last write response of its output, so it did not wait",
                                    verified.label, verify_track.first_verify_read - written));
       end
-      if (later_track.read_bursts > 0 && later_track.first_read < verify_track.first_verify_read) begin
-        tb_report::error($sformatf("%s: a later decompression read at cycle %0d, before the verify pass at %0d",
-                                   verified.label, later_track.first_read,
-                                   verify_track.first_verify_read));
+      foreach (later[i]) begin
+        later_track = watch.of_job(later[i]);
+        if (later_track.read_bursts == 0) begin
+          tb_report::error($sformatf("%s: later decompression %0d never read its stream",
+                                     verified.label, i));
+        end else if (later_track.first_read < verify_track.first_verify_read) begin
+          tb_report::error($sformatf("%s: later decompression %0d read at cycle %0d, before the verify pass at %0d",
+                                     verified.label, i, later_track.first_read,
+                                     verify_track.first_verify_read));
+        end
       end
     end
     figure($sformatf("WDOG_LIMIT %0d: the verified job took %0d cycles from its doorbell to its record, its verify pass started %0d cycles after the last write response of its output, and the first held decompression's record came %0d cycles after that response",
