@@ -1,5 +1,13 @@
 class test_page64_far extends page64_stream_base;
+  // margin for the stream's head and tail in the timing compare
+  localparam int TIMING_SLACK = 32;
+
   int library_offsets[$];
+  // match lengths shared by the bank streams, so that streams with the same
+  // start hold the same sequences and differ only in their offsets
+  int bank_lengths[$];
+  int bank_counts[$];
+  longint unsigned bank_cycles[$];
 
   function new(tb_env env);
     super.new(env, "page64_far");
@@ -94,7 +102,10 @@ class test_page64_far extends page64_stream_base;
     put_sequence(out, literals, 1000, 4);
     position = literals.size() + 4;
     while (position + 1 + 7 <= PAGE_64K - 16) begin
-      length = 4 + $urandom_range(3, 0);
+      if (count == bank_lengths.size()) begin
+        bank_lengths.push_back(4 + $urandom_range(3, 0));
+      end
+      length = bank_lengths[count];
       source = far_source(mode, count, position + 1, length);
       random_literals(literals, 1);
       put_sequence(out, literals, position + 1 - source, length);
@@ -103,7 +114,41 @@ class test_page64_far extends page64_stream_base;
     end
     random_literals(literals, PAGE_64K - position);
     put_last(out, literals);
+    bank_counts.push_back(count);
     add_stream(out, PAGE_64K, $sformatf("far matches, %s (%0d)", names[mode], count));
+  endfunction
+
+  // Against the stream with both reads below 16 KB (mode 4), a stream whose
+  // every far read reaches copy A (modes 0, 1, 2, 5 and 6) must take longer,
+  // by at most one cycle for each pair of its far matches, and the stream with
+  // one read of a pair above 16 KB (mode 3) swaps copies and keeps the timing.
+  function void check_bank_timing();
+    int copy_a_modes[5] = '{0, 1, 2, 5, 6};
+    int mode;
+    int pairs;
+    longint signed added;
+    for (int m = 0; m < 7; m++) begin
+      if (bank_counts[m] != bank_counts[4]) begin
+        tb_report::error($sformatf("%s: %0d sequences against %0d in the stream below 16 KB",
+                                   jobs[m].label, bank_counts[m], bank_counts[4]));
+        return;
+      end
+    end
+    foreach (copy_a_modes[i]) begin
+      mode = copy_a_modes[i];
+      pairs = (bank_counts[mode] + 1) / 2;
+      added = longint'(bank_cycles[mode]) - longint'(bank_cycles[4]);
+      if (added <= 0 || added > longint'(pairs + TIMING_SLACK)) begin
+        tb_report::error($sformatf("%s: %0d cycles more than both reads below 16 KB, expected 1 to %0d (%0d pairs of far reads in copy A and %0d of slack)",
+                                   jobs[mode].label, added, pairs + TIMING_SLACK, pairs,
+                                   TIMING_SLACK));
+      end
+    end
+    added = longint'(bank_cycles[3]) - longint'(bank_cycles[4]);
+    if (added > TIMING_SLACK || added < -TIMING_SLACK) begin
+      tb_report::error($sformatf("%s: %0d cycles more than both reads below 16 KB, expected at most %0d either way",
+                                 jobs[3].label, added, TIMING_SLACK));
+    end
   endfunction
 
   virtual task run();
@@ -152,9 +197,11 @@ class test_page64_far extends page64_stream_base;
       start = env.host[0].cycle();
       env.host[0].submit(0, jobs[i]);
       env.host[0].wait_done(400_000);
+      bank_cycles.push_back(jobs[i].done_cycle - start);
       figure($sformatf("%s: %0d cycles from the doorbell to the record",
                        jobs[i].label, jobs[i].done_cycle - start));
     end
     check_done();
+    check_bank_timing();
   endtask
 endclass
