@@ -465,18 +465,29 @@ Test               Fault and checks
                    a hand-built stream). One bit: the page equals the original and the
                    model's. Two bits: ``ECC_ERR``. The lane then decodes four pages
                    alone, one of them with the same far match.
-``page64_ecc``     The faults of ``ras_pbuf`` in lines 700 (two bits, word mode) and 900
-                   (one bit, byte mode) of a 64 KB compression page, and those of
-                   ``ras_dobuf`` in the history line at byte 40,000 of a hand-built
-                   64 KB stream, which the page's only far match (offset 20,032) reads
-                   from copy A. The lane that took each fault then runs 64 KB and 4 KB
-                   jobs of its kind alone.
+``page64_ecc``     The faults of ``ras_pbuf`` (two bits in word mode, then one in byte
+                   mode) in a random line of a 64 KB compression page, and those of
+                   ``ras_dobuf`` in the first word of a history line of a hand-built
+                   64 KB stream, which the page's only far match (64 bytes) reads from
+                   copy A. The seed places each fault. A page buffer line is drawn
+                   from lines 256 to 1023 with its parity, and so its bank, drawn
+                   first. The history line is drawn the same way from lines 256 to
+                   956, and the far match copies it to a line at least 64 lines
+                   later and no later than line 1020. The test prints the line, the
+                   bank and the hook that fired. The checks of ``ras_pbuf`` apply,
+                   with ``ERR_STATUS`` and ``o_irq_err`` set after two bits, clear
+                   after one, and ``o_irq_err`` low once ``ERR_STATUS`` is cleared.
+                   The lane that took each fault then runs 64 KB and 4 KB jobs of
+                   its kind alone.
 =================  =====================================================================
 
-Every fault is injected under traffic on all eight lanes. A background of
-corpus jobs in both directions and both modes runs on three other queues, and
-the test fails if ``LANE_STATUS`` has not shown every lane busy during the
-run.
+The faults of ``ras_parity``, ``ras_pbuf`` and ``ras_dobuf`` are injected
+under traffic on all eight lanes. A background of corpus jobs in both
+directions and both modes runs on three other queues, and the test fails if
+``LANE_STATUS`` has not shown every lane busy during the run. ``page64_ecc``
+runs no background traffic. Each faulted job runs alone on an idle instance,
+so the seed moves the fault between banks and along the page, but the lane
+that takes it is the one the dispatcher picks first for a lone job.
 
 The three tests pass in the simulator on the seeds of their rows (17, 18 and
 19) and on seeds 21 and 22, and in Verilator 5.052 on the seeds of their rows.
