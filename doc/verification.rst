@@ -1468,3 +1468,65 @@ The twelve rows M43 to M54 were drawn with ``python3 dv/mutants.py draw
 ``tmc_dcopy``, ``tmc_cmf_pbuf``, ``tmc_cmf_scan``, ``tmc_dispatch`` and
 ``tmc_ram_sp``. The mutants step of the CI run of commit 7f3f96a passed all
 54 rows, so each of the twelve is killed by its unit test.
+
+Closing the 64 KB page mode
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Before release 1.2 the RTL of both lanes and of the control path was read
+again for faults at the 64 KB edges, the directed 64 KB rows ran on new
+seeds, and the rows' checks were read against what the test plan says they
+check. One fault of the RTL was found and fixed, in the dispatcher.
+
+When every lane in service held a 16 KB or 64 KB job, a 16 KB head reserved
+one of them, and the reservation stayed on that lane even after another lane
+had emptied and been taken by a 4 KB stream. In ``reservation_moves`` of
+``sched_unit`` (lanes 0, 2 and 3 holding 64 KB jobs of 20,000 cycles, lane 1
+a 16 KB job of 1,000 cycles, and a 4 KB stream of a queue ahead in the
+round-robin) the head started 13,017 cycles after it reached the head of its
+queue, when the stream ran out, and it could otherwise have waited out the
+whole 64 KB job. The reservation is now given up once another lane holds
+4 KB jobs and made again in the order of ``doc/interface.rst`` (commit
+c0e3091), and ``a_resv_big_released`` and the proof's ``a_resv_leaves_big``
+check it. ``reservation_other_queue`` and ``a_pick_big_not_reserved`` check
+that a 16 KB or 64 KB job of another queue never takes the reserved lane, a
+case that no test reached before (a dispatcher that ignored the reservation
+for such jobs passed ``sched_unit``).
+
+The other changes strengthen checks and add no RTL function:
+
+- ``a_offset_fits`` of the hash table rebuilds each hit's position from the
+  group base in 17 bits, where it repeated the 16-bit compare, and the match
+  finder test ``test_64k_largest_offset`` makes the largest offset a valid
+  64 KB page can hold (65,524).
+- The copy engine testbench drew a zero offset on seed 13, which the parser
+  never sends, and now tests line pairs that end within 12 bytes of 16 KB,
+  where only the assertions can tell copy B from copy A.
+- ``page64_wdog`` compares both later decompressions with the start of the
+  verify pass, ``page64_ecc`` lets the seed place its faults in either bank
+  above 16 KB and checks ``ERR_STATUS`` and ``o_irq_err``, and
+  ``page64_far`` compares the time of its copy A streams with that of the
+  stream whose far reads lie below 16 KB.
+- ``doc/interface.rst`` now says that ``WDOG_LIMIT`` runs until the job's
+  last write is answered, as the job table has always counted it.
+
+The directed rows ran on the RTL of commit c905e1a, before these changes,
+one seed at a time with ``make seeds``. Each passed on every seed.
+
+==================  ===========  ======  =================================
+Test                Seeds        Failed  Time per seed (s)
+==================  ===========  ======  =================================
+``page64_faults``   201 to 205   none    34 to 100
+``page64_reset``    201 to 205   none    18 to 83
+``page64_ecc``      201 to 205   none    28 to 86
+``page64_far``      301 to 305   none    27 to 59
+``page64_mix``      301 to 305   none    39 to 99
+``page64_lengths``  301 to 305   none    43 to 79
+``page64_edges``    301 to 305   none    38 to 74
+``page64_desc``     301 to 305   none    20 to 46
+``page64_reserve``  201 to 205   none    17 to 22
+``page64_wdog``     201 to 205   none    10
+==================  ===========  ======  =================================
+
+The changed rows then passed on their CI seeds and on seeds 201 and 202, and
+each new check was seen to fail once against a wrong expected value in a
+copy of the testbench that was not kept.
