@@ -192,7 +192,7 @@ some), `make coverage` runs the coverage step alone, and `make seeds
 TEST=abort FIRST=1 COUNT=20` runs one top-level test over a range of seeds.
 `make synth` and `make synth-units` synthesize the top and each unit. Outside
 CI, `make pnr` lays out each child of `tmc_top` alone (the whole top, about
-1.3 million cells, is not laid out), `make pnr-report` prints their figures,
+1.4 million cells, is not laid out), `make pnr-report` prints their figures,
 `make equiv` proves each routed unit equal to its RTL, and `make gate-smoke`
 and `make gate-reset` run the synthesized top in the simulator. Which tool
 runs each step is listed in `tools/README.rst`. The build needs the lz4
@@ -247,12 +247,13 @@ Each line is a missed target or a weakness found, with its reason. No
 feature is unbuilt, and no data corruption or hang is known.
 
 - Synthesis spends any time beyond its constraints on area, so the whole
-  top meets the held 50 ps margin by only 17 ps (`make synth`), and its
-  latest path is the parser's window of a decompression lane. The first
-  build with the 64 KB mode missed the margin by 18 ps on the job table's
-  ranking of lane errors, which now compares the lanes in pairs before the
-  register. `tmc_sched` alone meets the margin by 26 ps and the
-  decompression lane alone by 11 ps.
+  top meets the held 50 ps margin by only 6 ps (`make synth`, commit
+  c648e08), on the APB strobe into the queue manager's access check, and the
+  worst segment of its estimate, a decompression lane's done report to its
+  port, by 0 ps. Alone, `tmc_dwrite` meets it by 5 ps, `tmc_sched` by 6 ps
+  and the decompression lane by 11 ps (`make synth-units`). The first build
+  with the 64 KB mode missed the margin by 18 ps on the job table's ranking
+  of lane errors, which now compares the lanes in pairs before the register.
 - The CI schedule that binds each job to the core of its slot and cuts
   repeated builds has not been timed in a clean clone on two or on eight
   cores, so its 60% CPU-time and 75-minute two-core limits are not shown to
@@ -276,10 +277,12 @@ feature is unbuilt, and no data corruption or hang is known.
 - The dispatcher tells a lane with one 4 KB job from one with two by the
   lane's ready output, which relies on a compression lane being ready
   whenever it has a free page slot. Only the other half of that rule (never
-  ready beside a 16 KB or 64 KB job) is asserted in the lane.
-- The proofs keep their small pages, so the copy A rule, its wait, the
-  64 KB slot rule of the page buffer and the page-size decode are checked in
-  simulation only.
+  ready beside a 16 KB or 64 KB job) is asserted, in the dispatcher
+  (`a_big_lane_not_ready`).
+- The decompression proofs keep their 256-byte page, so the copy A rule,
+  its wait and the page-size decode are checked in simulation only. The fill
+  proof takes 64 KB jobs at the compression lane's own sizes, and
+  `formal-disp` gives 16 KB and 64 KB jobs only to idle lanes.
 - A double-bit history error now reaches the lane's error report one cycle
   later than in release 1.1, because the copy engine registers the ECC flags
   of its gather stage. The order of an ECC error and a decode error of the
@@ -291,7 +294,32 @@ feature is unbuilt, and no data corruption or hang is known.
   specification gives the rule and not a figure. Neither row separates the
   one-job and two-job preferences of the reservation, which `sched_unit`
   and the dispatcher proof cover.
-- The random rows with 64 KB jobs draw 14 and 6 pages of 64 KB, and their
+- `page64_far` allows its copy A streams one cycle a pair of sequences
+  beyond the stream whose far reads lie below 16 KB, plus 32 cycles of the
+  test's own, and asks no least cost of a wait. The timing of its stream at
+  the top of the page is printed only.
+- `page64_ecc` places its faults in either bank by the seed, but always on
+  the lane that takes a lone job (compression lane 0, decompression lane 4),
+  with no other traffic. `page64_reset` does not check that the jobs after
+  each reset run on the lanes it names, and at its resets the other
+  instance held only one open job on the seeds looked at. `page64_mix`
+  checks `LANE_STATUS` but not which lanes its first jobs took.
+- Which blocked queue gets the reservation (the first at or after the
+  round-robin pointer) is checked by no assertion, test or proof, and the
+  dispatcher's own `a_resv_order` checks the pick against the vectors it
+  was made from. The proof harness and the unit testbench check the order
+  itself.
+- No assertion checks that the two far reads of a cycle use different
+  copies of the history, which the copy engine's logic keeps and the data
+  checks would catch. The write engine's `a_aw_in_page` checks against
+  64 KB rather than the job's page, which the lane's `a_write_in_page`
+  covers, and the RAM wrapper's unit test never sets the one-hot read row,
+  which the copy engine and lane tests use.
+- The compression lane's 64 KB jobs on the output limit use compressible
+  pages, so the limit compare above 65,535 is reached only at the top level
+  (`page64_edges`).
+- The random rows with 64 KB jobs draw 14 and 6 pages of 64 KB (their
+  figure lines in `make test`), and their
   corrupted streams are all of 4 KB pages. A valid 64 KB page cannot hold an
   offset above 65,524, because no match starts after `N - 12`, so offset
   65,535 is tested only in broken streams.
@@ -321,14 +349,15 @@ feature is unbuilt, and no data corruption or hang is known.
   in mid-traffic.
 - The keep attribute that holds the compression lane's report copies apart
   also keeps about 28 constant flip-flops in each compression lane.
-- The hash banks and output buffers use `fakeregfile_64x64` tiles, because a
-  lone `fakeregfile_128x64` already gives router spacing faults at its pins.
-  This costs 272 more macros and about 49,900 µm² (17% of the top).
+- The hash banks and the history copies use `fakeregfile_64x64` tiles,
+  because a lone `fakeregfile_128x64` already gives router spacing faults at
+  its pins. This costs 488 more macros and about 89,500 µm² (17% of the top).
 - The macros' Liberty files give one operating point, so their timing is the
   same at the slow and the fast corner.
 - The decompression bounds are proved on a 256-byte page only, where literal
   runs of 270 bytes or more always overrun the page, so the second literal
-  extension byte is checked in simulation on 4 KB pages only. The proved
+  extension byte is checked in simulation only, on 4 KB pages (`parse_pairs`,
+  `parse_bounds`) and on 64 KB pages (`page64_lengths`). The proved
   cycle bound counts only cycles that do not wait on memory, and the job
   watchdog covers memory that never answers.
 - Exactly one completion per accepted descriptor is proved in two parts that
@@ -342,10 +371,11 @@ feature is unbuilt, and no data corruption or hang is known.
 - A page-buffer fill assertion of the match finder fired once in a top-level
   drain run and has not been reproduced since. The sweeps of release 1.0
   (over 350 seeded runs of the drain, random, abort, reset, lane and
-  fill-path tests and of the lane unit tests) and the 102 seeded runs of this
-  release are listed in `doc/verification.rst` with the earlier ones. `make formal-fill` proves it unreachable from the compression
-  lane's ports, `make formal-disp` proves the dispatcher's rules that proof
-  assumes (16 KB jobs only to idle lanes, job IDs not held by the lane), and
+  fill-path tests and of the lane unit tests) and the 102 seeded runs of
+  release 1.0.1 are listed in `doc/verification.rst` with the earlier ones.
+  `make formal-fill` proves it unreachable from the compression lane's
+  ports, `make formal-disp` proves the dispatcher's rules that proof assumes
+  (16 KB and 64 KB jobs only to idle lanes, job IDs not held by the lane), and
   `make formal-rd_burst` proves its read rule for any memory that keeps the
   AXI4 burst rules. A memory model that returns one beat too many was seen to
   fire this assertion, and the testbench's burst checker now reports such a
