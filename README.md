@@ -314,7 +314,9 @@ feature is unbuilt, and no data corruption or hang is known.
   checks would catch. The write engine's `a_aw_in_page` checks against
   64 KB rather than the job's page, which the lane's `a_write_in_page`
   covers, and the RAM wrapper's unit test never sets the one-hot read row,
-  which the copy engine and lane tests use.
+  which the copy engine and lane tests use. The lane's `a_cycle_bound`
+  counts the cycles in which the lane waits on writes after its segment
+  queue has emptied, which makes it looser than the stated bound.
 - The compression lane's 64 KB jobs on the output limit use compressible
   pages, so the limit compare above 65,535 is reached only at the top level
   (`page64_edges`).
