@@ -316,7 +316,8 @@ feature is unbuilt, and no data corruption or hang is known.
   covers, and the RAM wrapper's unit test never sets the one-hot read row,
   which the copy engine and lane tests use. The lane's `a_cycle_bound`
   counts the cycles in which the lane waits on writes after its segment
-  queue has emptied, which makes it looser than the stated bound.
+  queue has emptied, which the stated bound leaves out as memory wait, so
+  it is stricter than the bound. It has not fired on such a wait.
 - The compression lane's 64 KB jobs on the output limit use compressible
   pages, so the limit compare above 65,535 is reached only at the top level
   (`page64_edges`).
