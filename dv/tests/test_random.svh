@@ -348,6 +348,35 @@ class test_random extends tb_test;
     end
   endtask
 
+  // The host takes a record by its phase bit, which can be before its write
+  // response publishes it, so the interrupt check waits for CQ_TAIL and then
+  // for the longest time interval and the latest raise the sink allows.
+  task wait_published();
+    bit [31:0] tail;
+    int longest;
+    for (int inst = 0; inst < 2; inst++) begin
+      while (env.port[inst].b_hold[0]) begin
+        @(negedge env.ctl[inst].clk);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        forever begin
+          env.host[inst].read_reg(queue_reg(q, Q_CQ_TAIL), tail);
+          if (int'(tail[11:0]) == env.host[inst].cq_head[q]) begin
+            break;
+          end
+          repeat (8) @(negedge env.ctl[inst].clk);
+        end
+      end
+    end
+    longest = 0;
+    foreach (irq_time[inst, q]) begin
+      if (irq_time[inst][q] > longest) begin
+        longest = irq_time[inst][q];
+      end
+    end
+    repeat (longest + 16) @(negedge env.ctl[0].clk);
+  endtask
+
   virtual task run();
     tb_job jobs[2][$];
     longint unsigned start;
@@ -424,6 +453,7 @@ class test_random extends tb_test;
     if (page64) begin
       figure($sformatf("64 KB pages drawn: %0d", pages_64k));
     end
+    wait_published();
     check_interrupts();
   endtask
 
