@@ -56,21 +56,21 @@ writes a 16-byte completion record per job.
 
 ## Release
 
-This is release 1.1 with the 64 KB page mode of the coming release 1.2
-added. Every feature above is built and tested at the top level, and the
-whole top meets 2,353 ps in synthesis with the 50 ps setup margin held back
-on every path. Release 1.2 is not yet declared, because the two-core CI time
-with the 64 KB rows has not been measured (see the known issues), although
-`VERSION` already reads 0x00010200. Every child of `tmc_top` that the mode changed
-(`tmc_clane`, `tmc_dlane`, `tmc_sched`, `tmc_ctl`, `tmc_axi_wr`) is laid out
-against the release constraints and its routed netlist is proved equal to
-its RTL, and the synthesized top passes `gate-reset`, `gate-smoke` and a
-64 KB decompression. The three invariants of the design (every compressed
-page decodes to its original, decompression stays within its page, its input
-and a cycle bound, and every accepted descriptor gets exactly one
-completion) are checked by the tests, and the last two are proved at small
-sizes by the proofs listed below. Preset dictionaries, batched packing and
-access counters are later work.
+This is release 1.2 (RTL of commit c648e08), which adds the 64 KB page mode
+to release 1.1. Every feature above is built and tested at the top level,
+and the whole top meets 2,353 ps in synthesis with the 50 ps setup margin
+held back on every path. `VERSION` reads 0x00010200. Every child of
+`tmc_top` that the mode changed (`tmc_clane`, `tmc_dlane`, `tmc_sched`,
+`tmc_ctl`, `tmc_axi_wr`) is laid out against the release constraints and
+its routed netlist is proved equal to its RTL, and the synthesized top
+passes `gate-reset`, `gate-smoke` and a 64 KB decompression. The three
+invariants of the design (every compressed page decodes to its original,
+decompression stays within its page, its input and a cycle bound, and
+every accepted descriptor gets exactly one completion) are checked by the
+tests, and the last two are proved at small sizes by the proofs listed
+below. The CI schedule of this release misses its CPU-time limit (see the
+known issues). Preset dictionaries, batched packing and access counters are
+later work.
 
 Changes since release 1.1:
 
@@ -100,16 +100,23 @@ Changes since release 1.1:
 - Positions, sizes, lengths, read and write counters, fault indices and the
   write engine's beat index (12 bits) are sized for 64 KB pages.
 - The testbench, the reference model and the corpus take 64 KB pages (16
-  consecutive corpus pages), and 15 top-level rows were added:
+  consecutive corpus pages), and 17 top-level rows were added:
   `page64_mix`, `page64_far`, `page64_lengths`, `page64_edges`,
   `page64_desc`, `page64_faults`, `page64_ecc`, `page64_reset`,
-  `page64_reserve`, `page64_wdog`, two seeds of `random` with 64 KB jobs,
+  `page64_reserve`, `page64_wdog`, four seeds of `random` with 64 KB jobs,
   and the 64 KB throughput, latency and ratio measurements. Two unit rows run
   the compression lane with 64 KB jobs.
+- The interface states that `WDOG_LIMIT` runs until the job's last write
+  is answered, as the job table has always counted it.
 - CI binds each simulation to the core of its job slot, builds the
   Verilator run-time library once, compiles the coverage builds of short
   rows without optimisation and prunes the dispatcher proof's model, to cut
-  its CPU time (see `doc/verification.rst`).
+  its CPU time. Held to two cores, the new schedule used 80% of the CPU time
+  of the release 1.1 schedule on the same test list, and the whole run with
+  the 64 KB rows took 52 minutes (`doc/verification.rst`).
+- The random test waits for the last records to be published before it
+  checks the interrupts. Its check ran before a record's write response on
+  seeds 125 and 129 with 64 KB jobs, which are now rows.
 
 Release 1.1 (RTL of commit a37d9c8) changed these since release 1.0.1:
 
@@ -203,10 +210,12 @@ coverage builds use ccache when it is installed.
 
 Targets are those of the requirements, and the CI times on two cores are the
 limits set for CI machines. The memory model runs at a fixed latency of 80
-cycles for the throughput and latency figures. The test, coverage and
-gate-level figures were measured on the RTL with the 64 KB page mode
-(commit 58c66bb or a later commit with the same RTL), and the layout
-figures on the RTL of each unit's own final commit, which is the same.
+cycles for the throughput and latency figures. The test and coverage
+figures are those of the eight-core CI run of commit 7420e95, which holds
+the release RTL, and every test figure is the same in the two-core run of
+commit c905e1a. The synthesis and gate-level figures are those of commit
+c648e08 where a row names it, and the layout figures those of each unit's
+last RTL change.
 
 | Figure | Target | Measured | Measured by |
 |---|---|---|---|
@@ -230,13 +239,13 @@ figures on the RTL of each unit's own final commit, which is the same.
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst` and leaves a lane of a big job once another lane holds 4 KB jobs, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | not measured with the current schedule; 52 min 38 s on six cores of a loaded machine with the 64 KB rows (commit 7f3f96a, two steps failing on faults fixed since) | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | not measured with the current schedule; 80 min 51 s at commit 6aea93f with the release 1.1 schedule, the reference run, on a machine whose other six cores were busy | `make ci` |
-| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | not shown: 94 CPU-min (59%) in a two-slot trial at commit 7c09888 that was not held to two cores and ran at a lighter load, against 158 CPU-min for the reference run above; 151 CPU-min for the six-core run above, whose test list has 17 rows more | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 17 ps beyond the margin (commit 29a6a08); 1,411,262 cells, 524,358 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
-| Clock, ASAP7 slow corner, each changed unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by `tmc_sched` (26 ps beyond the margin), `tmc_ctl` (15), `tmc_axi_wr` (320), `tmc_clane` (73) and `tmc_dlane` (11), each run on its own | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 162 ps beyond the margin, `tmc_sched`; worst hold 14 ps, `tmc_clane`) | `make pnr`, `make pnr-report` |
-| Routed units equal to their RTL | proof | proved for the five changed units | `make equiv` |
-| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_page64_latency` pass; reset check passes | `make gate-smoke`, `make gate-top-page64_latency`, `make gate-reset` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 52 min 5 s with the 64 KB rows (commit c905e1a); 33 min 42 s for the release 1.1 rows (commit 7c09888) against 42 min 5 s for the release 1.1 schedule beside it | `make ci` |
+| CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 6 ps beyond the margin (commit c648e08); 1,410,898 cells, 524,361 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
+| Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
+| Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 95 ps beyond the margin, `tmc_sched` at commit c648e08; worst hold 14 ps, `tmc_clane`) | `make pnr-UNIT` for each unit, `make pnr-report` |
+| Routed units equal to their RTL | proof | proved for the five changed units | `make equiv-UNIT` for each unit |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_page64_latency` pass and the reset check passes, on the netlists of commits c905e1a and c648e08 | `make gate-smoke`, `make gate-top-page64_latency`, `make gate-reset` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
@@ -254,14 +263,17 @@ feature is unbuilt, and no data corruption or hang is known.
   and the decompression lane by 11 ps (`make synth-units`). The first build
   with the 64 KB mode missed the margin by 18 ps on the job table's ranking
   of lane errors, which now compares the lanes in pairs before the register.
-- The CI schedule that binds each job to the core of its slot and cuts
-  repeated builds has not been timed in a clean clone on two or on eight
-  cores, so its 60% CPU-time and 75-minute two-core limits are not shown to
-  be met. A two-slot trial without the 64 KB rows used 94 CPU-min
-  (59% of the release 1.1 schedule's 158) and took 49 min 16 s, but it was
-  not held to two cores and ran at a lighter load than the reference. The
-  run with the 64 KB rows, on six cores of a loaded machine, took 52 min 38 s
-  and 151 CPU-min (`doc/verification.rst`).
+- The CI schedule misses its CPU-time limit of 60% of the release 1.1
+  schedule. Held to two cores in clean clones on one day, it used 3,991
+  CPU-s on the release 1.1 test list (commit 7c09888) against 5,016 for the
+  release 1.1 schedule run beside it (commit 6aea93f), 80%. An earlier
+  trial gave 59%, against a reference that ran on a fully loaded machine
+  and took 9,506 CPU-s, which did not hold on a quieter one. With the
+  64 KB rows the run used 6,171 CPU-s, 120% of the reference beside it, and
+  took 52 min 5 s, within the 75 minutes allowed (commit c905e1a). The
+  largest part left is the top-level coverage build in Verilator (603 s of
+  wall time on two jobs), then the long rows in both simulators
+  (`doc/verification.rst`).
 - Throughput on 64 KB pages is below the 4 KB figure of its mode: 12.63
   input bytes a cycle in byte mode and 28.13 in word mode, against 13.44 and
   29.17 (`top_page64_throughput`, 8 pages). A 16 KB or 64 KB job needs an
@@ -400,6 +412,11 @@ feature is unbuilt, and no data corruption or hang is known.
   runs the check.
 - The random mixed-traffic test rarely places a record in the cycle of a
   time-coalescing raise, so `top_irq` checks that rule directly.
+- The random test checked its interrupts before the last records were
+  published, which failed seeds 125 and 129 with 64 KB jobs and short runs
+  without them, and now waits for `CQ_TAIL`. `irq`, `cpl_rate` and
+  `cpl_err`, which also check interrupts at the end, were not examined for
+  the same race.
 - The testbench's AXI burst checker cannot tell two bursts of one ID answered
   out of order when their lengths are equal, because R carries no address,
   and a response that never arrives is caught only by the test's watchdog.
