@@ -886,32 +886,94 @@ machine, where bitwuzla needs about 130 and 80 CPU-s.
 Timing
 ~~~~~~
 
-The reference is the release 1.1 schedule at commit 6aea93f, run in a clean
-clone with an empty ``HOME`` on two cores of the eight-core machine, while
-other work kept the other six busy (load average 5 to 60 over the run)::
+The runs below were made on one day on the eight-core machine, each in a
+clean clone with an empty ``HOME`` and held to two cores::
 
    env -i PATH="$PATH" HOME=$(mktemp -d) CI=true taskset -c 0,1 /usr/bin/time -v bash .ci/run
 
-It took 80 minutes 51 seconds and 158 CPU-minutes (9,506 CPU-s), with every
-step passing and ``215 passed, 1 failed`` (``ram_1r1w`` in Verilator). In its
-coverage step the top-level build took 1,148 s of wall time and the rows
-2,361 s in all, and its longest proof task, ``disp`` ``cover``, took 373 s,
-288 s of them in reading and pruning the design.
-
-A proof task in prove mode runs its base case and its induction as two
-solver processes, and both now start on the CPU of the task's slot, so the
-task's wall time is about the sum of theirs. The longest task of the
-reference took 373 s, well inside its limit of 1,800 s, and ``disp``
-``cover`` now takes about 140 CPU-s.
+They ran in two pairs, each pair started together on cores of its own, so
+that the runs compared share the machine, the day and the load. The first
+pair is the release 1.1 schedule (commit 6aea93f, the reference, cores 2
+and 3) beside this release's commit c905e1a (cores 0 and 1), which holds
+the new schedule and the 64 KB rows. The second pair is commit 6aea93f
+again (cores 4 and 5) beside commit 7c09888 (cores 2 and 3), which holds
+the new schedule with the test list of release 1.1. The other cores ran
+synthesis, layout, lint and single simulations of other work, at a load
+average of 2 to 13 over the four runs. Every step of every run passed. The
+release 1.1 test list gave ``215 passed, 1 failed`` and the list of commit
+c905e1a ``261 passed, 1 failed``, the one failure being ``ram_1r1w`` in
+Verilator, a known failure.
 
 The tables give the CPU time and the wall time of each step in seconds, as
 ``dv/ci.sh`` records them in ``build/ci/*.status``, and of the whole run as
 ``/usr/bin/time`` gives it. The steps run side by side, so their wall times
-overlap, and each includes the waits of its jobs for a slot. The trial ran
-the same command on cores 2 to 7 (``taskset -c 2-7``, six slots) beside the
-load of that day, which left it a fraction of those cores, so its wall
-times show the load and not the schedule. A two-core trial would not have
-ended in the time that was left that day.
+overlap, and each includes the waits of its jobs for a slot.
+
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+Reference, first pair     6aea93f  2      15    1     1,003   1,595   2,451     94       5,164
+Release 1.2               c905e1a  2      17    1     813     2,024   3,149     163      6,171
+Reference, second pair    6aea93f  2      14    1     992     1,555   2,359     90       5,016
+New schedule, 1.1 rows    7c09888  2      15    1     787     1,142   1,971     72       3,991
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+Wall time (s)             Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+Reference, first pair     6aea93f  2      32    5     1,889   2,400   2,600     1,928    2,601
+Release 1.2               c905e1a  2      35    4     2,229   2,977   3,123     2,400    3,126
+Reference, second pair    6aea93f  2      30    4     1,794   2,416   2,523     1,783    2,525
+New schedule, 1.1 rows    7c09888  2      31    3     1,399   1,877   2,021     1,392    2,022
+========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
+
+With the test list of release 1.1, the new schedule used 3,991 CPU-s
+against 5,016 for the reference beside it, 80% of it, where the limit is
+60%. It ended after 33 minutes 42 seconds against 42 minutes 5 seconds. With
+the 64 KB rows (15 top-level and 2 unit rows more) this release used 6,171
+CPU-s, 120% of the reference beside it, and ended after 52 minutes 5
+seconds, within the 75 minutes allowed on two cores. Its coverage step
+reached 973 of 986 line points (98.7%), 1,223 of 1,234 branch points
+(99.1%) and 225 bins with 73 empty, each with its reason.
+
+The earlier record of the same two commits, on another day, gave 9,506
+CPU-s for the reference and 5,639 CPU-s for the new schedule (59%), the
+reference with the other six cores fully loaded (load average up to 60) and
+the trial at a load of up to 28. Today the reference took 5,016 and 5,164
+CPU-s and the new schedule 3,991, so most of what the release 1.1 schedule
+spent beyond the new one on that day came with the load, and on a quiet
+machine the schedule saves a fifth of the CPU time. The largest single
+part left is the top-level coverage build, 603 s of wall time on two jobs
+(93 s of it in Verilator itself and the rest compiling 533 C++ files at
+``-O1``), then the coverage and simulator runs of the long rows. The 64 KB
+rows run for 56 to 117 s each in Verilator.
+
+``.ci/run`` was also run on all eight cores (``taskset -c 0-7``) at commit
+7420e95, which holds the release RTL, in a clean clone with an empty
+``HOME``, with nothing else running after its first minute. It ended after
+13 minutes 47 seconds and used 6,225 CPU-s, with every step passing and
+``265 passed, 1 failed`` (again ``ram_1r1w`` in Verilator). Coverage reached
+975 of 988 line points (98.7%), 1,223 of 1,234 branch points (99.1%) and 225
+bins with 73 empty, each with its reason, and every figure of the test step
+was that of the two-core run of commit c905e1a.
+
+========  =========  ========
+Step      Wall time  CPU time
+========  =========  ========
+lint      32 s       16 s
+elab      4 s        1 s
+formal    581 s      809 s
+test      747 s      2,020 s
+coverage  825 s      3,212 s
+mutants   582 s      162 s
+========  =========  ========
+
+Earlier record
+^^^^^^^^^^^^^^
+
+These runs were made on earlier days, before the runs above, with the
+command above (``taskset -c 0,1`` for the reference, ``taskset -c 2,3`` for
+the trial and ``taskset -c 2-7`` for the six-core run).
 
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 CPU time (s)              Commit   Cores  Lint  Elab  Formal  Test    Coverage  Mutants  Whole run
@@ -929,41 +991,15 @@ Trial, two slots          7c09888  2      33    2     2,091   2,821   2,954     
 With 64 KB rows, loaded   7f3f96a  6      55    5     2,642   2,993   3,150     2,721    3,159
 ========================  =======  =====  ====  ====  ======  ======  ========  =======  =========
 
-The trial ran the reference's command on commit 7c09888 in a clean clone
-with ``taskset -c 2,3``, from 19:57, while other work on cores 2 to 7 kept
-the load average between 0.4 and 28. A script that kept other work off cores
-0 and 1 moved each of its processes onto all six of cores 2 to 7 a few
-seconds after it started, but with two slots the run kept 1.9 cores busy on
-average, so its wall time is close to that of two cores. It ended after 49
-minutes 16 seconds with every step passing and ``215 passed, 1 failed``
-(``ram_1r1w`` in Verilator), and used 5,639 CPU-s, 59% of the reference.
-Coverage reached the figures of the release, 925 of 932 line points, 1,211
-of 1,222 branch points and 136 of the 209 bins. The reference met loads of
-up to 60 and the trial of up to 28, which gives the trial's CPU time an
-advantage of unknown size.
-
-The third row is a clean clone of commit 7f3f96a, which holds this schedule
-and the 64 KB page mode with its 15 top-level and 2 unit rows, run with an
-empty ``HOME`` under ``taskset -c 2-7`` (six slots) while other work used the
-machine. It is not a measure of the schedule alone, because its test list
-is longer than the reference's. Two steps failed in it, both on faults of
-the integration that were then fixed (commit f843b19): the read path proof
-did not read the models of the two new page buffer macros, and
-``top_rand_init`` stopped in Verilator at its first cycle on a history range
-assertion that had no reset term, whose check the copy engine already makes
-outside reset. Every other check passed: ``104 passed, 0 failed`` in the test
-step, 961 of 975 line points (98.6%), 1,221 of 1,232 branch points (99.1%)
-and 225 bins with 73 empty, each with its reason, in the coverage step, and
-``54 passed, 0 failed`` in the mutants step.
-
-A clean-clone run of this schedule on two cores (commit 7c09888, without
-the 64 KB rows) was started beside the work above and stopped, because a
-script that kept other work off its two cores had also moved some of its
-simulations to the other cores, so its figures would not have been those
-of two cores. No clean two-core or eight-core run of this schedule alone
-has been taken. The trial used 59% of the reference's CPU time, but it was
-not held to two cores and ran at a lighter load, so the 60% and 75-minute
-limits are not yet shown to be met.
+The reference ran while other work kept the other six cores busy (load
+average 5 to 60). The trial's processes were moved onto cores 2 to 7 a few
+seconds after they started by a script that kept other work off cores 0
+and 1, so it was not held to two cores, although with two slots it kept 1.9
+cores busy on average, and it met a load of up to 28. The six-core run of
+commit 7f3f96a failed two steps on faults of the integration that were
+fixed in commit f843b19 (the read path proof did not read the models of the
+two new page buffer macros, and ``top_rand_init`` stopped in Verilator on a
+history range assertion without a reset term).
 
 Earlier runs
 ~~~~~~~~~~~~
@@ -1530,3 +1566,20 @@ Test                Seeds        Failed  Time per seed (s)
 The changed rows then passed on their CI seeds and on seeds 201 and 202, and
 each new check was seen to fail once against a wrong expected value in a
 copy of the testbench that was not kept.
+
+The random test ran outside CI on seeds 101 to 160 with 64 KB jobs on 40
+pages, 201 to 220 on 120 pages, 101 to 110 without them and 101 to 115 of
+``pasid_random``, all on the RTL of commit c905e1a. Seeds 125 and 129 with
+64 KB jobs failed, and so did 8 of 10 seeds on 20 pages without them, each
+on the test's final interrupt check (``irq1 q 13 (count 2, time 0) never
+raised in 2 records`` on seed 125). The host takes a record by its phase bit
+as soon as its data is in memory, which can be before the write response
+that publishes it, and only a published record counts towards an interrupt.
+The check ran before the last records were published, and the interrupt
+came one or two cycles later. The interrupt sink's own check of each raise
+found no late or missing one. The test now waits until ``CQ_TAIL`` of every
+queue has reached the host's head and the longest ``IRQ_TIME`` has passed,
+and seeds 125 and 129 are rows of ``dv/tests/top_tests.txt``. Both pass,
+with the other random rows. The race is likelier with few records a queue,
+so the rows of 120 pages had not met it. ``irq``, ``cpl_rate`` and
+``cpl_err``, which also check interrupts, were not examined for it.

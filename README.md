@@ -230,15 +230,15 @@ last RTL change.
 | Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 5,018 cycles | `make test`, test `top_page64_latency` |
 | Byte-mode size against the lz4 library's default compressor, 16 pages of 64 KB | none of its own | 6.4% larger (515,658 against 484,831 bytes) | `make test`, test `top_page64_ratio` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 98.6% (961 of 975 points) | `make coverage` |
-| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,221 of 1,232 points) | `make coverage` |
+| Line coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 98.7% (975 of 988 points) | `make coverage` |
+| Branch coverage of `rtl/`, CI test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,223 of 1,234 points) | `make coverage` |
 | Cover points of the test plan | every bin hit or given a reason | 152 of 225 hit, 73 empty, each with a reason | `make coverage` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst` and leaves a lane of a big job once another lane holds 4 KB jobs, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | not measured with the current schedule; 52 min 38 s on six cores of a loaded machine with the 64 KB rows (commit 7f3f96a, two steps failing on faults fixed since) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 13 min 47 s and 6,225 CPU-s, every step passing (commit 7420e95) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 52 min 5 s with the 64 KB rows (commit c905e1a); 33 min 42 s for the release 1.1 rows (commit 7c09888) against 42 min 5 s for the release 1.1 schedule beside it | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 6 ps beyond the margin (commit c648e08); 1,410,898 cells, 524,361 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
