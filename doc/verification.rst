@@ -1581,5 +1581,17 @@ found no late or missing one. The test now waits until ``CQ_TAIL`` of every
 queue has reached the host's head and the longest ``IRQ_TIME`` has passed,
 and seeds 125 and 129 are rows of ``dv/tests/top_tests.txt``. Both pass,
 with the other random rows. The race is likelier with few records a queue,
-so the rows of 120 pages had not met it. ``irq``, ``cpl_rate`` and
-``cpl_err``, which also check interrupts, were not examined for it.
+so the rows of 120 pages had not met it.
+
+``irq``, ``irq_pending``, ``cpl_rate`` and ``cpl_err`` were then examined for
+the same race. In the testbench the memory takes a record's data with its
+write response, and the interrupt followed 3 cycles later on every seed
+measured, so the window is those cycles. ``irq`` and ``irq_pending`` check at
+least 40 cycles after the host has taken the last record, and ``cpl_rate``
+uses no interrupt and counts records at their responses, so none of the three
+can meet it. ``cpl_err`` ended 9 to 12 cycles after its last record's
+response, before the interrupt sink may report a missing raise (more than 12
+cycles after the predicted one). With the sink blind to that last raise in a
+copy of the testbench that was not kept, the test still passed. It now waits
+for ``CQ_TAIL`` and 16 cycles more, as the random test does, and the same copy
+then failed. ``top_cpl_err`` passes on its CI seed and on seeds 101 to 110.

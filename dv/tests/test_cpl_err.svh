@@ -37,6 +37,30 @@ class test_cpl_err extends tb_test;
     end
   endtask
 
+  // the host takes a record at its write response, a few cycles before CQ_TAIL
+  // passes it and its interrupt rises, so wait for CQ_TAIL to reach the host's
+  // head and then past the latest raise that the sink allows
+  task wait_published(longint unsigned limit_cycles);
+    bit [31:0] tail;
+    longint unsigned start;
+    start = env.host[0].cycle();
+    for (int q = 0; q < 2; q++) begin
+      forever begin
+        env.host[0].read_reg(queue_reg(q, Q_CQ_TAIL), tail);
+        if (int'(tail[11:0]) == env.host[0].cq_head[q]) begin
+          break;
+        end
+        if (env.host[0].cycle() - start > limit_cycles) begin
+          tb_report::error($sformatf("q %0d CQ_TAIL %0d never reached the host's head %0d", q,
+                                     tail[11:0], env.host[0].cq_head[q]));
+          break;
+        end
+        repeat (8) @(negedge env.ctl[0].clk);
+      end
+    end
+    repeat (16) @(negedge env.ctl[0].clk);
+  endtask
+
   // exactly one completion write error, for queue q, with the response
   task check_log(int q, int resp);
     bit [31:0] status;
@@ -189,6 +213,7 @@ class test_cpl_err extends tb_test;
       host.submit(0, new_compress(0, lost[i].page, int'(lost[i].desc.word_mode)));
     end
     host.wait_done(200_000);
+    wait_published(2_000);
     host.check_reg(queue_reg(0, Q_CQ_TAIL), 32'h1_0000 | 32'(LOST));
     figure($sformatf(
            "response %0d on slot %0d: %0d records written after it, halt cause %0d, %s record of queue 1 published, %0d jobs run again",
