@@ -71,6 +71,14 @@ class tb_env;
     end
   endfunction
 
+  // A sink reports a missing raise only once it is late, so the run goes on
+  // for that long before the final checks.
+  task settle();
+    repeat (tb_irq_sink::RAISE_LATE + 4) begin
+      @(negedge ctl[0].clk);
+    end
+  endtask
+
   function void final_checks();
     sb.report_open();
     foreach (port[i]) begin

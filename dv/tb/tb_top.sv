@@ -164,6 +164,7 @@ module tb;
     end else begin
       env.start();
       test.run();
+      env.settle();
       env.final_checks();
     end
     if (tb_report::errors == 0) begin
