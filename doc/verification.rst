@@ -1572,11 +1572,11 @@ pages, 201 to 220 on 120 pages, 101 to 110 without them and 101 to 115 of
 ``pasid_random``, all on the RTL of commit c905e1a. Seeds 125 and 129 with
 64 KB jobs failed, and so did 8 of 10 seeds on 20 pages without them, each
 on the test's final interrupt check (``irq1 q 13 (count 2, time 0) never
-raised in 2 records`` on seed 125). The host takes a record by its phase bit
-as soon as its data is in memory, which can be before the write response
-that publishes it, and only a published record counts towards an interrupt.
-The check ran before the last records were published, and the interrupt
-came one or two cycles later. The interrupt sink's own check of each raise
+raised in 2 records`` on seed 125). The testbench memory takes a record's
+data with its write response, and the host takes the record by its phase bit
+at once, while the engine publishes it (``CQ_TAIL``) and raises the
+interrupt a few cycles later. The check ran in those cycles, and the
+interrupt came one or two cycles after it. The interrupt sink's own check of each raise
 found no late or missing one. The test now waits until ``CQ_TAIL`` of every
 queue has reached the host's head and the longest ``IRQ_TIME`` has passed,
 and seeds 125 and 129 are rows of ``dv/tests/top_tests.txt``. Both pass,
@@ -1595,3 +1595,9 @@ cycles after the predicted one). With the sink blind to that last raise in a
 copy of the testbench that was not kept, the test still passed. It now waits
 for ``CQ_TAIL`` and 16 cycles more, as the random test does, and the same copy
 then failed. ``top_cpl_err`` passes on its CI seed and on seeds 101 to 110.
+
+Every test that ended within 12 cycles of a predicted raise could pass with
+that raise missing, because the sink reports a raise only once it is late
+and nothing checked the predictions left at the end. The testbench now runs
+16 cycles past the end of every test before its final checks, and all
+top-level rows passed with it.

@@ -348,8 +348,8 @@ class test_random extends tb_test;
     end
   endtask
 
-  // The host takes a record by its phase bit, which can be before its write
-  // response publishes it, so the interrupt check waits for CQ_TAIL and then
+  // The host takes a record by its phase bit a few cycles before the engine
+  // publishes it and raises, so the interrupt check waits for CQ_TAIL and then
   // for the longest time interval and the latest raise the sink allows.
   task wait_published();
     bit [31:0] tail;

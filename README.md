@@ -114,9 +114,11 @@ Changes since release 1.1:
   its CPU time. Held to two cores, the new schedule used 80% of the CPU time
   of the release 1.1 schedule on the same test list, and the whole run with
   the 64 KB rows took 52 minutes (`doc/verification.rst`).
-- The random test waits for the last records to be published before it
-  checks the interrupts. Its check ran before a record's write response on
-  seeds 125 and 129 with 64 KB jobs, which are now rows.
+- The random test and `cpl_err` wait for the last records to be published
+  before their interrupt checks, and every top-level test runs 16 cycles
+  past its end, so that a missing raise near the end is reported. The
+  random test's check ran before a late raise on seeds 125 and 129 with
+  64 KB jobs, which are now rows.
 
 Release 1.1 (RTL of commit a37d9c8) changed these since release 1.0.1:
 
@@ -412,11 +414,6 @@ feature is unbuilt, and no data corruption or hang is known.
   runs the check.
 - The random mixed-traffic test rarely places a record in the cycle of a
   time-coalescing raise, so `top_irq` checks that rule directly.
-- The random test checked its interrupts before the last records were
-  published, which failed seeds 125 and 129 with 64 KB jobs and short runs
-  without them, and now waits for `CQ_TAIL`. `irq`, `cpl_rate` and
-  `cpl_err`, which also check interrupts at the end, were not examined for
-  the same race.
 - The testbench's AXI burst checker cannot tell two bursts of one ID answered
   out of order when their lengths are equal, because R carries no address,
   and a response that never arrives is caught only by the test's watchdog.
