@@ -948,25 +948,28 @@ part left is the top-level coverage build, 603 s of wall time on two jobs
 ``-O1``), then the coverage and simulator runs of the long rows. The 64 KB
 rows run for 56 to 117 s each in Verilator.
 
-``.ci/run`` was also run on all eight cores (``taskset -c 0-7``) at commit
-7420e95, which holds the release RTL, in a clean clone with an empty
-``HOME``, with nothing else running after its first minute. It ended after
-13 minutes 47 seconds and used 6,225 CPU-s, with every step passing and
-``265 passed, 1 failed`` (again ``ram_1r1w`` in Verilator). Coverage reached
-975 of 988 line points (98.7%), 1,223 of 1,234 branch points (99.1%) and 225
-bins with 73 empty, each with its reason, and every figure of the test step
-was that of the two-core run of commit c905e1a.
+``.ci/run`` was also run on all eight cores (``taskset -c 0-7``), in clean
+clones with an empty ``HOME`` and nothing else running after the first
+minute, at commit 7420e95, which holds the release RTL, and again at commit
+1d9c3bb, whose testbench waits 16 cycles past the end of every test and in
+which ``cpl_err`` waits for its last record's interrupt. Both had every step
+passing and ``265 passed, 1 failed`` (again ``ram_1r1w`` in Verilator).
+Coverage reached 975 of 988 line points (98.7%), 1,223 of 1,234 branch
+points (99.1%) and 225 bins with 73 empty, each with its reason, in both,
+and every figure of the test step was that of the two-core run of commit
+c905e1a.
 
-========  =========  ========
-Step      Wall time  CPU time
-========  =========  ========
-lint      32 s       16 s
-elab      4 s        1 s
-formal    581 s      809 s
-test      747 s      2,020 s
-coverage  825 s      3,212 s
-mutants   582 s      162 s
-========  =========  ========
+========  =================  =================
+Step      7420e95 wall, CPU  1d9c3bb wall, CPU
+========  =================  =================
+lint      32 s, 16 s         31 s, 15 s
+elab      4 s, 1 s           3 s, 1 s
+formal    581 s, 809 s       560 s, 790 s
+test      747 s, 2,020 s     723 s, 1,976 s
+coverage  825 s, 3,212 s     806 s, 3,161 s
+mutants   582 s, 162 s       560 s, 159 s
+whole     827 s, 6,225 s     808 s, 6,108 s
+========  =================  =================
 
 Earlier record
 ^^^^^^^^^^^^^^

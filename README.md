@@ -213,7 +213,7 @@ coverage builds use ccache when it is installed.
 Targets are those of the requirements, and the CI times on two cores are the
 limits set for CI machines. The memory model runs at a fixed latency of 80
 cycles for the throughput and latency figures. The test and coverage
-figures are those of the eight-core CI run of commit 7420e95, which holds
+figures are those of the eight-core CI run of commit 1d9c3bb, which holds
 the release RTL, and every test figure is the same in the two-core run of
 commit c905e1a. The synthesis and gate-level figures are those of commit
 c648e08 where a row names it, and the layout figures those of each unit's
@@ -240,7 +240,7 @@ last RTL change.
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
 | Every read requester gets exactly the beats of its bursts, in order, with the last flag and job, from any memory that keeps the AXI4 burst rules | proof | proved without a depth bound (k-induction) | `make formal-rd_burst` |
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst` and leaves a lane of a big job once another lane holds 4 KB jobs, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 13 min 47 s and 6,225 CPU-s, every step passing (commit 7420e95) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 13 min 28 s and 6,108 CPU-s, every step passing (commit 1d9c3bb) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 52 min 5 s with the 64 KB rows (commit c905e1a); 33 min 42 s for the release 1.1 rows (commit 7c09888) against 42 min 5 s for the release 1.1 schedule beside it | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 6 ps beyond the margin (commit c648e08); 1,410,898 cells, 524,361 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
