@@ -47,12 +47,13 @@ Port                 Dir    Width  Description
 Reset
 -----
 
-While ``i_rst_n`` is low, ``o_pready`` is low and every AXI valid and ready
-output is low, so no port accepts or offers a transfer. Reset returns every
-register to the value given below, empties every queue, lane and buffer, and
-forgets every job and every outstanding AXI transaction. An APB access that
-starts in the first cycle after reset ends completes normally. Host memory is
-never touched by reset.
+``o_pready`` is low while ``i_rst_n`` is low. The AXI valid and ready
+outputs are low from the first clock edge at which ``i_rst_n`` is low, so no
+port accepts or offers a transfer while the logic behind it is in reset.
+Reset returns every register to the value given below, empties every queue,
+lane and buffer, and forgets every job and every outstanding AXI
+transaction. An APB access that starts in the first cycle after reset ends
+completes normally. Host memory is never touched by reset.
 
 A response to a transaction that reset has forgotten would be taken for the
 response to a new request with the same ID. The AXI interconnect must
@@ -693,7 +694,7 @@ AxCACHE, AxPROT           ``0011``, ``{0, 1, PRIV}``; ``AxLOCK`` 0, ``AxQOS`` 0
 ``AxMMUSSID``             register; ``AxMMUSSID`` is 0 while ``AxMMUSSIDV`` is 0
 Outstanding reads         32 in all, at most 8 per ID
 Outstanding writes        32 in all, at most 8 per ID
-``RREADY``, ``BREADY``    held high outside reset
+``RREADY``, ``BREADY``    high from the second cycle after reset ends
 ========================  ============================================================
 
 A read covers the beats from the one holding the first byte to the one

@@ -101,8 +101,9 @@ The port reports these as errors:
 
 The assertions in ``tb_axi_if`` check handshake stability on all five
 channels, ``AxSIZE`` 5, INCR, ``AxCACHE`` ``0011``, ``AxPROT`` ``010``,
-``AxLOCK`` and ``AxQOS`` 0, ``RREADY`` and ``BREADY`` held high outside reset,
-and every valid and ready output low from the second cycle of reset.
+``AxLOCK`` and ``AxQOS`` 0, ``RREADY`` and ``BREADY`` high from the second
+cycle after reset ends, and every valid and ready output low from the second
+cycle of reset.
 
 The host driver registers the regions. The SQ is readable and the CQ writable
 while the queue is set up. A job adds its source (readable) and its

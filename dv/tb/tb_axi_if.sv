@@ -132,7 +132,7 @@ interface tb_axi_if (
       !$isunknown({arvalid, awvalid, wvalid, rready, bready});
   endproperty
 
-  // rready and bready are held high outside reset
+  // rready and bready high from the second cycle after reset
   property ready_held;
     @(posedge clk) rst_n && $past(rst_n) |-> rready && bready;
   endproperty
