@@ -13,11 +13,12 @@ set_clock_uncertainty -setup $setup_margin [get_clocks core_clk]
 # port budget
 # The fabric and the APB bridge use 20% of the cycle on either side of the
 # block. New data reaches an input no sooner than 2% of the cycle after the
-# edge, and the receivers of the outputs need 1% of hold.
+# edge, and the receivers of the outputs need 1% of hold. A receiver hold
+# of h is written as a minimum output delay of -h.
 set input_max  [expr {0.20 * $clock_period}]
 set input_min  [expr {0.02 * $clock_period}]
 set output_max [expr {0.20 * $clock_period}]
-set output_min [expr {0.01 * $clock_period}]
+set output_min [expr {-0.01 * $clock_period}]
 
 set_input_delay -max $input_max -clock core_clk [all_inputs -no_clocks]
 set_input_delay -min $input_min -clock core_clk [all_inputs -no_clocks]
