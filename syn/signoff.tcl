@@ -16,14 +16,17 @@ proc unrouted_net_count {} {
 }
 
 set signoff [open $::env(REPORTS_DIR)/6_signoff.rpt w]
-puts $signoff "setup_slack_WC [format %.2f [worst_slack -max -corner WC]]"
-puts $signoff "hold_slack_BC [format %.2f [worst_slack -min -corner BC]]"
-puts $signoff "setup_slack_BC [format %.2f [worst_slack -max -corner BC]]"
-puts $signoff "hold_slack_WC [format %.2f [worst_slack -min -corner WC]]"
+foreach corner {WC BC} {
+  puts $signoff "setup_slack_$corner [format %.2f [worst_slack -max -corner $corner]]"
+  puts $signoff "hold_slack_$corner [format %.2f [worst_slack -min -corner $corner]]"
+}
 puts $signoff "unrouted_nets [unrouted_net_count]"
 close $signoff
 
-# worst paths of the two corners that sign-off counts
-report_checks -path_delay max -corner WC -group_path_count 10 -format end > $::env(REPORTS_DIR)/6_setup_WC.rpt
-report_checks -path_delay max -corner WC -fields {input_pin} > $::env(REPORTS_DIR)/6_setup_WC_path.rpt
-report_checks -path_delay min -corner BC -group_path_count 10 -format end > $::env(REPORTS_DIR)/6_hold_BC.rpt
+# worst paths of each check at each corner
+foreach corner {WC BC} {
+  report_checks -path_delay max -corner $corner -group_path_count 10 -format end > $::env(REPORTS_DIR)/6_setup_$corner.rpt
+  report_checks -path_delay max -corner $corner -fields {input_pin} > $::env(REPORTS_DIR)/6_setup_${corner}_path.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 10 -format end > $::env(REPORTS_DIR)/6_hold_$corner.rpt
+  report_checks -path_delay min -corner $corner -fields {input_pin} > $::env(REPORTS_DIR)/6_hold_${corner}_path.rpt
+}
