@@ -14,6 +14,18 @@ from pathlib import Path
 PLATFORM = "asap7"
 VARIANT = "base"
 
+# setup and hold at the slow and fast corners, in the order of the table
+SLACKS = (
+    ("setup_slack_WC", "WC setup (ps)", "setup at WC"),
+    ("hold_slack_WC", "WC hold (ps)", "hold at WC"),
+    ("setup_slack_BC", "BC setup (ps)", "setup at BC"),
+    ("hold_slack_BC", "BC hold (ps)", "hold at BC"),
+)
+
+# The timer gives a huge slack where a check has no path, which would
+# read as met. Anything beyond a few periods is taken as no figure.
+SLACK_LIMIT = 10000.0
+
 
 class ReportError(Exception):
     pass
@@ -38,13 +50,20 @@ def read_metric(path, key):
 def read_signoff(path):
     figures = {}
     for line in read_text(path).splitlines():
-        match = re.fullmatch(r"(\w+) (-?[0-9.]+)", line.strip())
+        match = re.fullmatch(r"(\w+) (-?[0-9]+(?:\.[0-9]+)?)", line.strip())
         if not match:
             raise ReportError(f"unparsed line in {path}: {line!r}")
-        figures[match.group(1)] = float(match.group(2))
-    for key in ("setup_slack_WC", "hold_slack_BC", "unrouted_nets"):
+        key = match.group(1)
+        if key in figures:
+            raise ReportError(f"{key} twice in {path}")
+        figures[key] = float(match.group(2))
+    for key, _, _ in SLACKS:
         if key not in figures:
             raise ReportError(f"no {key} in {path}")
+        if abs(figures[key]) >= SLACK_LIMIT:
+            raise ReportError(f"no timed path for {key} in {path}: {figures[key]}")
+    if "unrouted_nets" not in figures:
+        raise ReportError(f"no unrouted_nets in {path}")
     return figures
 
 
@@ -120,8 +139,7 @@ def unit_row(build, unit):
         "cells": int(cells),
         "area": area,
         "utilization": 100 * utilization,
-        "setup": signoff["setup_slack_WC"],
-        "hold": signoff["hold_slack_BC"],
+        "slacks": [signoff[key] for key, _, _ in SLACKS],
         "drc": drc,
         "unrouted": int(signoff["unrouted_nets"]),
         "lacking": lacking,
@@ -129,11 +147,7 @@ def unit_row(build, unit):
 
 
 def misses(row):
-    found = []
-    if row["setup"] < 0:
-        found.append("setup at WC")
-    if row["hold"] < 0:
-        found.append("hold at BC")
+    found = [check for (_, _, check), slack in zip(SLACKS, row["slacks"]) if slack < 0]
     if row["drc"] > 0:
         found.append("router DRC")
     if row["unrouted"] > 0:
@@ -149,8 +163,8 @@ def main():
     parser.add_argument("units", nargs="+")
     args = parser.parse_args()
 
-    header = ("unit", "cells", "area (um2)", "util (%)", "WC setup (ps)", "BC hold (ps)", "DRC", "unrouted", "result")
-    line = "{:<12} {:>9} {:>11} {:>9} {:>14} {:>13} {:>5} {:>9}  {}"
+    header = ("unit", "cells", "area (um2)", "util (%)", *(title for _, title, _ in SLACKS), "DRC", "unrouted", "result")
+    line = "{:<12} {:>9} {:>11} {:>9} {:>14} {:>13} {:>14} {:>13} {:>5} {:>9}  {}"
     print(line.format(*header))
     status = 0
     for unit in args.units:
@@ -167,8 +181,7 @@ def main():
                 f"{row['cells']:,}",
                 f"{row['area']:,.0f}",
                 f"{row['utilization']:.0f}",
-                f"{row['setup']:.0f}",
-                f"{row['hold']:.0f}",
+                *(f"{slack:.0f}" for slack in row["slacks"]),
                 row["drc"],
                 row["unrouted"],
                 "met" if not found else "missed: " + ", ".join(found),
