@@ -24,7 +24,7 @@ Setup uncertainty          50 ps                   every path of ``core_clk``
 Input delay, maximum       471 ps (20% of cycle)   every input except ``i_clk``
 Input delay, minimum       47 ps (2% of cycle)     every input except ``i_clk``
 Output delay, maximum      471 ps (20% of cycle)   every output
-Output delay, minimum      24 ps (1% of cycle)     every output
+Output delay, minimum      -24 ps (1% of cycle)    every output
 Input drive                ``BUFx2_ASAP7_75t_R``   every input except ``i_clk``
 Output load                2 fF                    every output
 =========================  ======================  ===============================
@@ -51,8 +51,10 @@ the edge in every build, and a change elsewhere could tip them over. The
 layout flow reads the same file, so every unit is placed, repaired and signed
 off against the tighter check. Hold checks have no uncertainty.
 
-Synthesis does not time hold. The minimum delays are there for hold repair
-and sign-off in the layout flow.
+The minimum output delay is the hold time of the receivers taken negative,
+so an output must hold its value until 24 ps after the edge. Synthesis does
+not time hold. The minimum delays are there for hold repair and sign-off in
+the layout flow.
 
 Synthesis
 ---------
