@@ -603,7 +603,7 @@ settings that differ from the platform's defaults follow.
 =========================  ========================================  ===============================================
 Setting                    Value                                     Reason
 =========================  ========================================  ===============================================
-``CORNERS``                ``WC BC``                                 setup at the slow corner, hold at the fast one
+``CORNERS``                ``WC BC``                                 setup and hold at the slow and fast corners
 ``WC_LIB_FILES``           NLDM cells of WC and the macros           the macros have one Liberty view
 ``BC_LIB_FILES``           NLDM cells of BC and the macros           the macros have one Liberty view
 ``CORE_UTILIZATION``       40%, 30% in the lanes, 10% in the RAM     room for repair, and for the macro halos
@@ -623,20 +623,70 @@ times the reset like any other input. The constraint file that each routed
 unit ends with (``6_final.sdc``) holds no exception.
 
 After routing and extraction, ``syn/signoff.tcl`` writes the worst setup
-slack at WC, the worst hold slack at BC and the count of unrouted nets (nets
-of two or more pins without a wire). ``syn/pnr_report.py`` reads these, the
-flow's final metrics and the router's DRC report, and prints one row per unit
-(``make pnr-report``). It also checks that every port except the clock has
-a minimum and a maximum delay in the final constraints. A missing report or
-a line it cannot read fails it, and so does a unit that misses a limit.
+and hold slacks at WC and at BC, the worst paths of each, and the count of
+unrouted nets (nets of two or more pins without a wire).
+``syn/pnr_report.py`` reads these, the flow's final metrics and the router's
+DRC report, and prints one row per unit with all four slacks (``make
+pnr-report``). It also checks that every port except the clock has a minimum
+and a maximum delay in the final constraints. A missing report, a line it
+cannot read, a missing slack and a slack of 10,000 ps or more (the timer's
+figure for a check without a path) fail it, and so does a unit that misses a
+limit.
 
 Sign-off limits for each unit are every net routed, no router DRC violation,
-no negative setup slack at WC and no negative hold slack at BC, at 2,353 ps.
-The setup slack is counted after the 50 ps of setup uncertainty of the
-constraint file, which the final constraints of each unit still hold.
+and no negative setup or hold slack at WC or at BC, at 2,353 ps. The setup
+slacks are counted after the 50 ps of setup uncertainty of the constraint
+file, which the final constraints of each unit still hold.
+
+Sign-off at both corners
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The children of ``tmc_top`` other than the decompression lane were laid out
+again from the RTL of commit 3606e76, against the constraint file of commit
+18a0a19 with its minimum output delay of -24 ps, and judged on all four
+slacks by ``syn/signoff.tcl`` and ``syn/pnr_report.py`` of commit 8e0e809.
+Each ran as ``make pnr-UNIT`` with the settings of ``syn/config.mk`` as
+committed, with ``PNR_CORES=3`` for the compression lane and 1 for the
+others, and each routed netlist was proved equal to its RTL with ``make
+equiv-UNIT`` on as many threads. The rows were printed by ``make
+pnr-report``. All five meet the sign-off limits at the first attempt, and no
+setting was changed.
+
+==============  ========  ======  ==========  =============  ============  =============  ============  =====  ========  ==========
+Unit               Cells  Macros  Area (µm²)  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Unrouted  Equivalent
+==============  ========  ======  ==========  =============  ============  =============  ============  =====  ========  ==========
+``tmc_axi_rd``     7,016       0         825            879            41          1,133            29      0         0  proved
+``tmc_axi_wr``    16,199       0       1,923            834            33          1,155            24      0         0  proved
+``tmc_sched``     83,374       0      10,500            158            67            888            30      0         0  proved
+``tmc_ctl``       60,228       4       8,173            167            62            835            27      0         0  proved
+``tmc_clane``    258,757      98      82,768            137            37          1,066            11      0         0  proved
+==============  ========  ======  ==========  =============  ============  =============  ============  =====  ========  ==========
+
+The decompression lane was not laid out against these constraints, so
+``make pnr-report`` lists it as missing its reports and fails. Its last
+layout is that of commit 3606e76 under Units with preset dictionaries.
+
+Four of the units gave the cells, the WC setup slack and the BC hold slack
+of their last layouts, and ``tmc_ctl`` differed by two cells and a few ps. The
+least hold slack of every unit lies at a register or a macro pin, at both
+corners, and never at an output. A script run by hand outside the make
+targets, which reads each final layout with its parasitics, found the least
+hold slack at an output port to be 82 ps at WC and 52 ps at BC, both in
+``tmc_sched``. The least hold slack overall (11 ps, BC) is at a write data
+pin of a dictionary bank macro of the compression lane, as before, and that
+of the lane at WC (37 ps) is between two stages of the match measure
+(``u_cmf`` ``u_measure`` ``s2_pdata_r`` to ``s3_pdata_r``). The worst setup
+paths at WC are those of the earlier layouts. At BC the worst setup path of
+every unit but the compression lane ends at an output port.
 
 Results
 ~~~~~~~
+
+The layouts of this section and of those that follow it predate the
+corrected output constraint. They were signed off against a minimum output
+delay of +24 ps, which leaves the receivers' hold unchecked, and were judged
+on setup at WC and hold at BC alone. Their hold figures therefore predate
+the current constraint file.
 
 Every unit was laid out from the RTL and constraints of commit a37d9c8 with
 ``make pnr-UNIT`` (``PNR_CORES=3`` for the lanes and 2 for the others), and
@@ -1144,6 +1194,17 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make gate-top-dict_basic``                               3606e76  1        160 s     8 to 7    passed
 ``make pnr-tmc_dlane PNR_CORES=3``                         3606e76  3        9.0 min   7 to 1    met
 ``make equiv-tmc_dlane PNR_CORES=3``                       3606e76  3        109 s     3 to 1    equivalent
+``make pnr-tmc_clane PNR_CORES=3``                         3606e76  3        267 s     2 to 5    met at both corners
+``make pnr-tmc_axi_rd PNR_CORES=1``                        3606e76  1        40 s      2 to 4    met at both corners
+``make equiv-tmc_axi_rd PNR_CORES=1``                      3606e76  1        7 s       4         equivalent
+``make pnr-tmc_axi_wr PNR_CORES=1``                        3606e76  1        52 s      4         met at both corners
+``make equiv-tmc_axi_wr PNR_CORES=1``                      3606e76  1        8 s       4         equivalent
+``make pnr-tmc_ctl PNR_CORES=1``                           3606e76  1        125 s     4 to 5    met at both corners
+``make equiv-tmc_ctl PNR_CORES=1``                         3606e76  1        29 s      5         equivalent
+``make pnr-tmc_sched PNR_CORES=1``                         3606e76  1        200 s     5         met at both corners
+``make equiv-tmc_clane PNR_CORES=3``                       3606e76  3        68 s      5         equivalent
+``make equiv-tmc_sched PNR_CORES=1``                       3606e76  1        55 s      5 to 20   equivalent
+``make pnr-report``                                        3606e76  1        1 s       20        five met, ``tmc_dlane`` missing
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
@@ -1192,12 +1253,20 @@ and changes no RTL. On it the whole top meets the clock with 3 ps to spare
 after the margin, and every unit laid out alone meets the clock at WC with
 175 ps or more to spare after the margin.
 
+The last eleven rows of the table are the layouts and proofs against the
+corrected minimum output delay (see Sign-off at both corners). The
+compression lane ran on three threads beside the smaller units, which ran
+one after another on one thread, each followed by its proof, so that all of
+them together held four cores.
+
 Not run
 -------
 
 The following steps were not run, and no figure above depends on them:
 
 - ``make pnr`` as one target (its steps were run one by one, see above);
+- layout of the decompression lane against the corrected minimum output
+  delay, and sign-off of its four slacks;
 - ``make synth-units SYNTH_GOAL=speed`` on the RTL of commit 87a2e96, so
   the least periods in the unit table are those of earlier commits;
 - layout of the whole top in one run, so paths between units are timed only
