@@ -115,6 +115,7 @@ package tmc_tests_pkg;
   `include "test_dict_fault_parity.svh"
   `include "test_dict_outcomes.svh"
   `include "test_dict_pattern.svh"
+  `include "test_parse_ext.svh"
 
   function automatic tb_test make_test(string name, tb_env env);
     case (name)
@@ -272,6 +273,10 @@ package tmc_tests_pkg;
       end
       "parse_bounds": begin
         test_parse_bounds test = new(env);
+        return test;
+      end
+      "parse_ext": begin
+        test_parse_ext test = new(env);
         return test;
       end
       "lane_mix": begin
