@@ -938,14 +938,25 @@ class test_parse_ext extends test_dict_base;
     setup_dict_queue(0, 3, long_dict, 4);
     start = env.host[0].cycle();
 
-    build_all();
-
-    // a slow memory with backpressure, which starves the parser between beats
-    env.set_latency(20, 120);
-    env.set_backpressure(75, 75);
-    run_jobs(0, plain, 2, 20_000_000);
-    run_on(0, 2, dict_jobs[0], 2_000_000);
-    run_on(0, 3, dict_jobs[1], 2_000_000);
+    // Every page is built again for a second pass. The first pass has a slow
+    // memory with backpressure, which starves the parser between beats, and
+    // the second one a memory that keeps it fed.
+    for (int pass = 0; pass < 2; pass++) begin
+      plain.delete();
+      dict_jobs[0].delete();
+      dict_jobs[1].delete();
+      build_all();
+      if (pass == 0) begin
+        env.set_latency(20, 120);
+        env.set_backpressure(75, 75);
+      end else begin
+        env.set_latency(1, 4);
+        env.set_backpressure(100, 100);
+      end
+      run_jobs(0, plain, 2, 20_000_000);
+      run_on(0, 2, dict_jobs[0], 2_000_000);
+      run_on(0, 3, dict_jobs[1], 2_000_000);
+    end
 
     tally();
     check_lanes();
@@ -961,7 +972,7 @@ class test_parse_ext extends test_dict_base;
       figure($sformatf("%s:%s", field_names[f], field_line(f)));
     end
     changed = all_jobs.size() - reached[F_GOOD][0];
-    figure($sformatf("%0d jobs (%0d plain, %0d and %0d with dictionaries), %0d cycles; outcomes good %0d, zero offset %0d, before start %0d, output overrun %0d, input overrun %0d, truncated %0d, end of block %0d, CRC_ERR %0d",
+    figure($sformatf("%0d jobs in two passes (%0d plain, %0d and %0d with dictionaries in the last), %0d cycles; outcomes good %0d, zero offset %0d, before start %0d, output overrun %0d, input overrun %0d, truncated %0d, end of block %0d, CRC_ERR %0d",
                      all_jobs.size(), plain.size(), dict_jobs[0].size(), dict_jobs[1].size(),
                      env.host[0].cycle() - start, cause_total[0], cause_total[1], cause_total[2],
                      cause_total[3], cause_total[4], cause_total[5], cause_total[6],
