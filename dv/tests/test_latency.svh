@@ -9,25 +9,150 @@ class record_clock extends tb_b_listener;
   endfunction
 endclass
 
+// xorshift32 with its own state, so that the built pages are the same in
+// every simulator
+class page_random;
+  int unsigned state;
+
+  function new(int unsigned seed);
+    state = seed;
+    state ^= state >> 16;
+    state *= 32'h85eb_ca6b;
+    state ^= state >> 13;
+    state *= 32'hc2b2_ae35;
+    state ^= state >> 16;
+    if (state == 0) begin
+      state = 1;
+    end
+  endfunction
+
+  function int unsigned next();
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state;
+  endfunction
+
+  function int unsigned range(int unsigned low, int unsigned high);
+    return low + next() % (high - low + 1);
+  endfunction
+endclass
+
 class test_latency extends tb_test;
   // the queue bound to a PASID, translation without walks
   bit pasid_queues;
+
+  // half size, as the built pages must compress
+  localparam int HALF_LOW = 2028;
+  localparam int HALF_HIGH = 2068;
+  localparam int A_PAGES = 2;
+  localparam int A_NEW = 17;
+  localparam int A_COPY = 31;
+  localparam int A_DISTANCE = 300;
+  localparam int DRAWS_PER_PAGE = 40;
+
+  record_clock clock;
 
   function new(tb_env env, string name = "latency");
     super.new(env, name);
   endfunction
 
-  virtual task run();
-    record_clock clock;
+  // The two rows draw different pages, because their corpus pages are the same.
+  function int unsigned page_seed(int group, int number);
+    return 32'(seed) * 32'h9e37_79b9 + 32'(pasid_queues) * 32'h0100_0000
+           + 32'(group) * 32'h0001_0000 + 32'(number);
+  endfunction
+
+  // 17 new bytes, then 31 bytes that repeat the page 300 bytes back
+  function void build_page_a(int number, ref byte unsigned page[]);
+    page_random random;
+    int position;
+    random = new(page_seed(0, number));
+    page = new[PAGE_4K];
+    position = 0;
+    while (position < PAGE_4K) begin
+      for (int i = 0; i < A_NEW && position < PAGE_4K; i++) begin
+        page[position] = 8'(random.next());
+        position++;
+      end
+      for (int i = 0; i < A_COPY && position < PAGE_4K; i++) begin
+        page[position] = position >= A_DISTANCE ? page[position - A_DISTANCE] : 8'(random.next());
+        position++;
+      end
+    end
+  endfunction
+
+  // Runs of new bytes or of a copy from a random earlier position, byte by
+  // byte, so a copy may overlap itself. The copy shares bring the mean stream
+  // size near 2 KB for each run length range.
+  function void build_page_b(int shape, int draw, ref byte unsigned page[]);
+    page_random random;
+    int position;
+    int length;
+    int source;
+    int low;
+    int high;
+    int copy_percent;
+    random = new(page_seed(1 + shape, draw));
+    low = shape == 0 ? 8 : 6;
+    high = shape == 0 ? 40 : 24;
+    copy_percent = shape == 0 ? 68 : 83;
+    page = new[PAGE_4K];
+    position = 0;
+    while (position < PAGE_4K) begin
+      length = int'(random.range(low, high));
+      if (position > 0 && random.range(0, 99) < copy_percent) begin
+        source = int'(random.range(0, position - 1));
+        for (int i = 0; i < length && position < PAGE_4K; i++) begin
+          page[position] = page[source + i];
+          position++;
+        end
+      end else begin
+        for (int i = 0; i < length && position < PAGE_4K; i++) begin
+          page[position] = 8'(random.next());
+          position++;
+        end
+      end
+    end
+  endfunction
+
+  // doorbell to the record's write response
+  task time_job(const ref byte unsigned stream[], const ref byte unsigned page[],
+                output int latency);
     tb_job job;
+    longint unsigned start;
+    job = new_decompress(0, stream, page, 0, 1, -1, 0, 0, 0, pasid_queues ? 'h155 : -1);
+    env.host[0].post(0, job);
+    repeat (20) @(negedge env.ctl[0].clk);
+    start = env.host[0].cycle();
+    env.host[0].ring(0);
+    env.host[0].wait_done(100_000);
+    latency = int'(clock.last_record_b - start);
+    if (!job.done || job.record.status != ST_SUCCESS) begin
+      tb_report::error($sformatf("%s did not end SUCCESS", job.describe()));
+    end
+  endtask
+
+  virtual task run();
     byte unsigned page[];
     byte unsigned stream[];
     bit used[CORPUS_KINDS];
     int kind;
     int measured;
     int worst;
-    longint unsigned start;
-    longint unsigned latency;
+    int latency;
+    int b_pages;
+    int b_found;
+    int b_measured;
+    int draw;
+    int worst_a;
+    int worst_b;
+    int worst_all;
+    int shape_pages;
+
+    if (!$value$plusargs("PAGES=%d", b_pages)) begin
+      b_pages = 8;
+    end
 
     clock = new();
     env.port[0].listeners.push_back(clock);
@@ -50,16 +175,10 @@ class test_latency extends tb_test;
         continue;
       end
       used[kind] = 1;
-      job = new_decompress(0, stream, page, 0, 1, -1, 0, 0, 0, pasid_queues ? 'h155 : -1);
-      env.host[0].post(0, job);
-      repeat (20) @(negedge env.ctl[0].clk);
-      start = env.host[0].cycle();
-      env.host[0].ring(0);
-      env.host[0].wait_done(100_000);
-      latency = clock.last_record_b - start;
+      time_job(stream, page, latency);
       measured++;
-      if (int'(latency) > worst) begin
-        worst = int'(latency);
+      if (latency > worst) begin
+        worst = latency;
       end
       figure($sformatf("page %0d kind %0d, %0d bytes compressed: %0d cycles", index, kind,
                        stream.size(), latency));
@@ -68,8 +187,64 @@ class test_latency extends tb_test;
     if (measured < 3) begin
       tb_report::error($sformatf("only %0d half-size pages found", measured));
     end
-    if (worst > 700) begin
-      tb_report::error($sformatf("decompression latency %0d cycles exceeds 700", worst));
+
+    // built pages of long literal and match runs
+    for (int number = 0; number < A_PAGES; number++) begin
+      build_page_a(number, page);
+      void'(tb_ref::compress(page, 0, PAGE_4K, stream));
+      if (stream.size() < HALF_LOW || stream.size() > HALF_HIGH) begin
+        tb_report::error($sformatf("page A %0d compressed to %0d bytes, outside %0d to %0d",
+                                   number, stream.size(), HALF_LOW, HALF_HIGH));
+      end
+      time_job(stream, page, latency);
+      if (latency > worst_a) begin
+        worst_a = latency;
+      end
+      figure($sformatf("page A %0d, %0d bytes compressed: %0d cycles", number, stream.size(),
+                       latency));
+    end
+
+    // half of the B pages from each run length range, drawn until the stream
+    // is half size
+    for (int shape = 0; shape < 2; shape++) begin
+      shape_pages = shape == 0 ? (b_pages + 1) / 2 : b_pages / 2;
+      b_found = 0;
+      for (draw = 0; draw < DRAWS_PER_PAGE * shape_pages && b_found < shape_pages; draw++) begin
+        build_page_b(shape, draw, page);
+        void'(tb_ref::compress(page, 0, PAGE_4K, stream));
+        if (stream.size() < HALF_LOW || stream.size() > HALF_HIGH) begin
+          continue;
+        end
+        time_job(stream, page, latency);
+        b_found++;
+        b_measured++;
+        if (latency > worst_b) begin
+          worst_b = latency;
+        end
+        figure($sformatf("page B runs %0d to %0d, draw %0d, %0d bytes compressed: %0d cycles",
+                         shape == 0 ? 8 : 6, shape == 0 ? 40 : 24, draw, stream.size(),
+                         latency));
+      end
+      if (b_found < shape_pages) begin
+        tb_report::error($sformatf("only %0d of %0d B pages of runs %0d to %0d found in %0d draws",
+                                   b_found, shape_pages, shape == 0 ? 8 : 6,
+                                   shape == 0 ? 40 : 24, draw));
+      end
+    end
+
+    worst_all = worst;
+    if (worst_a > worst_all) begin
+      worst_all = worst_a;
+    end
+    if (worst_b > worst_all) begin
+      worst_all = worst_b;
+    end
+    figure($sformatf("worst of %0d A pages: %0d cycles", A_PAGES, worst_a));
+    figure($sformatf("worst of %0d B pages: %0d cycles", b_measured, worst_b));
+    figure($sformatf("worst of all %0d pages: %0d cycles (target at most 700)",
+                     measured + A_PAGES + b_measured, worst_all));
+    if (worst_all > 700) begin
+      tb_report::error($sformatf("decompression latency %0d cycles exceeds 700", worst_all));
     end
   endtask
 endclass
