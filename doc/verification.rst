@@ -617,12 +617,16 @@ throughput         ``throughput``          512 corpus pages of 4 KB over four qu
                                            SQ doorbell to the last record seen (at least
                                            12 in byte mode and 26 in word mode).
 latency            ``latency``             One corpus page of each kind whose byte-mode
-                                           stream is within 10% of 2,048 bytes, one at
-                                           a time on an idle instance, from the cycle
-                                           the ``SQ_TAIL`` write starts to the B
-                                           response of the record. The start is up to
-                                           two cycles early, which can only overstate.
-                                           The worst page must take at most 700 cycles.
+                                           stream is within 10% of 2,048 bytes, then
+                                           two built A pages and eight built B pages
+                                           whose streams are 2,028 to 2,068 bytes
+                                           (``dv/tests/README.rst``), one at a time on
+                                           an idle instance, from the cycle the
+                                           ``SQ_TAIL`` write starts to the B response
+                                           of the record. The start is up to two
+                                           cycles early, which can only overstate. The
+                                           worst page of all must take at most 700
+                                           cycles.
 ratio              ``ratio``               The same 512 pages in byte mode with the limit
                                            at the page size against
                                            ``LZ4_compress_default``. Pattern pages are
@@ -636,7 +640,8 @@ PASID throughput   ``pasid_throughput``    As ``throughput``, with each of the f
                                            latency.
 PASID latency      ``pasid_latency``       As ``latency``, on a queue bound to a PASID,
                                            with no walk latency, so translation adds
-                                           no cycles.
+                                           no cycles. The built pages are drawn on
+                                           other seeds than those of ``latency``.
 detection          ``detect``              20,000 corrupted streams of 64 corpus pages
                                            (single and multiple bit flips, truncations,
                                            splices of two streams) decompressed on both
