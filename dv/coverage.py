@@ -596,9 +596,10 @@ def main():
     expected = {os.path.join(run_dir, t['name'] + '.dat') for t, _ in simulated}
     data = sorted(path for path in expected if os.path.exists(path))
     missing = sorted(expected - set(data))
+    known_rows = {t['name'] for t, _ in simulated if t['kind'] == 'known'}
     for path in missing:
         name = os.path.basename(path)[:-4]
-        if name in known:
+        if name in known or name in known_rows:
             say(f'no coverage file from {name}, a known failure; its points count as not hit')
         else:
             problems.append(f'no coverage file from {name}')
