@@ -24,7 +24,8 @@ BRANCH_GOAL = 90.0
 # The target rows measure their targets in full in make test. Here they run on
 # fewer pages, which reach the same code in far less time, and a total row
 # over parts that ran short is left to make test.
-SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), 128)]
+SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), 128),
+               (re.compile(r'top_(pasid_)?latency$'), 2)]
 
 VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fatal',
           '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user']
