@@ -773,7 +773,8 @@ The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
 pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
 and ``ratio`` run on 128 of their 512 pages, with their targets still
-checked. The ``top_detect``
+checked. ``latency`` and ``pasid_latency`` time two built B pages in place
+of eight, beside their corpus and A pages. The ``top_detect``
 total, which needs all 20,000 pages, is listed as not run. In the coverage
 build the full rows took about 35 CPU-minutes (``detect``) and 9
 (``throughput``). On the release RTL the short rows reached 878 of the 884
@@ -791,8 +792,9 @@ cannot be parsed, when an exclusion matches no point or matches a point that
 a test reached, and when an empty bin has no written reason. Every test also
 passes or fails in Verilator as in the simulator, and the run ends with
 ``N passed, N failed``. A test that fails only in Verilator is named in
-``dv/coverage_known.txt`` with its reason. Such a test counts as failed but
-does not fail the target.
+``dv/coverage_known.txt`` with its reason. Such a test, and a row marked
+known in its manifest, counts as failed but does not fail the target, and its
+missing coverage file counts as points not hit.
 
 Exclusions
 ~~~~~~~~~~
