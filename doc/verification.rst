@@ -618,12 +618,16 @@ throughput         ``throughput``          512 corpus pages of 4 KB over four qu
                                            SQ doorbell to the last record seen (at least
                                            12 in byte mode and 26 in word mode).
 latency            ``latency``             One corpus page of each kind whose byte-mode
-                                           stream is within 10% of 2,048 bytes, one at
-                                           a time on an idle instance, from the cycle
-                                           the ``SQ_TAIL`` write starts to the B
-                                           response of the record. The start is up to
-                                           two cycles early, which can only overstate.
-                                           The worst page must take at most 700 cycles.
+                                           stream is within 10% of 2,048 bytes, then
+                                           two built A pages and eight built B pages
+                                           whose streams are 2,028 to 2,068 bytes
+                                           (``dv/tests/README.rst``), one at a time on
+                                           an idle instance, from the cycle the
+                                           ``SQ_TAIL`` write starts to the B response
+                                           of the record. The start is up to two
+                                           cycles early, which can only overstate. The
+                                           worst page of all must take at most 700
+                                           cycles.
 ratio              ``ratio``               The same 512 pages in byte mode with the limit
                                            at the page size against
                                            ``LZ4_compress_default``. Pattern pages are
@@ -637,7 +641,8 @@ PASID throughput   ``pasid_throughput``    As ``throughput``, with each of the f
                                            latency.
 PASID latency      ``pasid_latency``       As ``latency``, on a queue bound to a PASID,
                                            with no walk latency, so translation adds
-                                           no cycles.
+                                           no cycles. The built pages are drawn on
+                                           other seeds than those of ``latency``.
 detection          ``detect``              20,000 corrupted streams of 64 corpus pages
                                            (single and multiple bit flips, truncations,
                                            splices of two streams) decompressed on both
@@ -769,7 +774,8 @@ The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
 pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
 and ``ratio`` run on 128 of their 512 pages, with their targets still
-checked. The ``top_detect``
+checked. ``latency`` and ``pasid_latency`` time two built B pages in place
+of eight, beside their corpus and A pages. The ``top_detect``
 total, which needs all 20,000 pages, is listed as not run. In the coverage
 build the full rows took about 35 CPU-minutes (``detect``) and 9
 (``throughput``). On the release RTL the short rows reached 878 of the 884
@@ -787,8 +793,9 @@ cannot be parsed, when an exclusion matches no point or matches a point that
 a test reached, and when an empty bin has no written reason. Every test also
 passes or fails in Verilator as in the simulator, and the run ends with
 ``N passed, N failed``. A test that fails only in Verilator is named in
-``dv/coverage_known.txt`` with its reason. Such a test counts as failed but
-does not fail the target.
+``dv/coverage_known.txt`` with its reason. Such a test, and a row marked
+known in its manifest, counts as failed but does not fail the target, and its
+missing coverage file counts as points not hit.
 
 Exclusions
 ~~~~~~~~~~

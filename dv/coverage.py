@@ -24,7 +24,8 @@ BRANCH_GOAL = 90.0
 # The target rows measure their targets in full in make test. Here they run on
 # fewer pages, which reach the same code in far less time, and a total row
 # over parts that ran short is left to make test.
-SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), 128)]
+SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), 128),
+               (re.compile(r'top_(pasid_)?latency$'), 2)]
 
 VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fatal',
           '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user']
@@ -596,9 +597,10 @@ def main():
     expected = {os.path.join(run_dir, t['name'] + '.dat') for t, _ in simulated}
     data = sorted(path for path in expected if os.path.exists(path))
     missing = sorted(expected - set(data))
+    known_rows = {t['name'] for t, _ in simulated if t['kind'] == 'known'}
     for path in missing:
         name = os.path.basename(path)[:-4]
-        if name in known:
+        if name in known or name in known_rows:
             say(f'no coverage file from {name}, a known failure; its points count as not hit')
         else:
             problems.append(f'no coverage file from {name}')
