@@ -1667,14 +1667,14 @@ Test               Result                                                      V
 ``dict_noflag``    40 decode errors with cause 2 without the flag, no          pass
                    dictionary byte in any destination
 ``dict_switch``    exactly three loads on each lane kind                       pass
-``dict_slots``     12 pairs of a dictionary job and one without on compression pass
-                   lane 0 at once, 7 of 360 dictionary bursts beside a job
-                   without one
+``dict_slots``     12 pairs of a dictionary job and one without on              pass
+                   compression lane 0 at once, 7 of 360 dictionary bursts
+                   beside a job without one
 ``dict_queues``    204 jobs, 6 loads, none after every queue had 16 records;   pass
                    16.1 input bytes a cycle
 ``dict_change``    24 loads, every job with the bytes of its time              pass
-``dict_verify``    the verified job took 3,148 cycles without dictionaries and pass
-                   10,256 with cold ones under ``WDOG_LIMIT`` 12,524
+``dict_verify``    the verified job took 3,148 cycles without dictionaries     pass
+                   and 10,256 with cold ones under ``WDOG_LIMIT`` 12,524
 ``dict_random``    about 190 jobs a row, 63 to 70 loads, 26 to 28 compressed   pass
                    and 35 to 41 decompressed dictionary pages
 =================  ==========================================================  =======
