@@ -105,8 +105,9 @@ output positions. The token checks compare sums below 512 bytes, so they use
 both values clipped to nine bits.
 
 In the token state a sequence with a literal nibble below 15 is decoded in
-one cycle: token, literals, offset and, when the match nibble is below 15,
-all checks of the match. A second sequence is decoded in the same cycle when
+one cycle: token, literals, offset, all checks of the match and, when the
+match nibble is 15, the first match extension byte if it is below 255 and
+has arrived. A second sequence is decoded in the same cycle when
 the first one is whole and the second has no extension byte, lies entirely
 in the window, is not the last sequence and passes the length and position
 checks. Otherwise it is left for the next cycle, where the full checks
@@ -123,14 +124,27 @@ Longer sequences take these states:
 ===============  ==================================================================
 State            Work per cycle
 ===============  ==================================================================
-``TOKEN``        token, first literal extension byte, or a whole sequence or two
+``TOKEN``        a whole sequence or two, or the token, the first literal
+                 extension byte and, when that byte is below 255, the literal
+                 checks and up to 15 literals
 ``LIT_EXT``      one literal extension byte, then the literal checks
-``LITERALS``     up to 16 literals
-``OFFSET``       end of block after literals, then the offset and match checks
+``LITERALS``     up to 16 literals, and after the last chunk the offset, the first
+                 match extension byte when the match nibble is 15, and the match
+                 checks
+``OFFSET``       end of block after literals, then the offset, the first match
+                 extension byte when the match nibble is 15, and the match checks
 ``MATCH_EXT``    one match extension byte, then the match checks
 ===============  ==================================================================
 
-Run lengths saturate at 17 bits, above any page. A step that fails consumes
+A sequence of 15 to 31 literals whose literal and match lengths each take
+one extension byte is therefore decoded in two cycles once its bytes have
+arrived. The last chunk takes the offset only when
+the offset, the extension byte and the chunk have all arrived and lie within
+the stated length. Otherwise it is pushed alone and the ``OFFSET`` state
+follows, so the checks and their order are those of a chunk followed by an
+offset step. An extension byte of 255 taken with an offset leads to
+``MATCH_EXT`` with the byte added to the run. Run lengths saturate at 17
+bits, above any page. A step that fails consumes
 nothing and pushes nothing. Each cycle that is not waiting for input or for
 queue room consumes at least one byte.
 
@@ -143,8 +157,11 @@ the step fails. A failing step holds the positions, the room and the fill,
 and its push count is zero. Its window and run length may still move,
 because neither is read again once the job has failed. The literal chunk
 (the least of 16, the run left and the bytes held) is formed from the next
-run and fill one cycle ahead and held in a register, so the chunk shift
-starts from a register.
+run and fill one cycle ahead and held in a register. The window is shifted
+by the chunk, or in the token state by two bytes and the first chunk, an
+amount from registers alone. Whether the step ends there or also takes the
+offset and an extension byte only picks a shift of 0, 2 or 3 bytes behind
+it.
 
 The parser pushes up to four segments a cycle. A literal segment carries up
 to 16 bytes and a match segment its offset and length. The queue holds the

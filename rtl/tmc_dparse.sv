@@ -42,24 +42,23 @@ module tmc_dparse
 
   // input bytes taken by one step
   typedef enum logic [2:0] {
-    STEP_NONE  = 3'd0,
-    STEP_BYTE  = 3'd1,
-    STEP_PAIR  = 3'd2,
-    STEP_LAST  = 3'd3,
-    STEP_ONE   = 3'd4,
-    STEP_TWO   = 3'd5,
-    STEP_CHUNK = 3'd6
+    STEP_NONE    = 3'd0,
+    STEP_BYTE    = 3'd1,
+    STEP_SPAN    = 3'd2,
+    STEP_LAST    = 3'd3,
+    STEP_ONE     = 3'd4,
+    STEP_TWO     = 3'd5,
+    STEP_ONE_EXT = 3'd6
   } step_e;
 
   // output bytes made by one step
   typedef enum logic [2:0] {
-    MADE_NONE  = 3'd0,
-    MADE_LITS  = 3'd1,
-    MADE_ONE   = 3'd2,
-    MADE_TWO   = 3'd3,
-    MADE_CHUNK = 3'd4,
-    MADE_SHORT = 3'd5,
-    MADE_RUN   = 3'd6
+    MADE_NONE = 3'd0,
+    MADE_LITS = 3'd1,
+    MADE_ONE  = 3'd2,
+    MADE_TWO  = 3'd3,
+    MADE_SPAN = 3'd4,
+    MADE_RUN  = 3'd5
   } made_e;
 
   localparam int unsigned CALC_W = RUN_W + 2;
@@ -67,6 +66,8 @@ module tmc_dparse
   localparam int unsigned LIMIT_W = CLIP_W + 2;
   localparam int unsigned NIBBLE_VALUES = 16;
   localparam int unsigned STEPS = 8;
+  localparam int unsigned HEAD_LITS = 15;
+  localparam int unsigned LONG_MATCH = 15 + MIN_MATCH;
   localparam int unsigned WIN_W = 8 * WIN_BYTES;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
@@ -77,7 +78,10 @@ module tmc_dparse
   logic        [       WIN_W-1:0] win_last;
   logic        [       WIN_W-1:0] win_one;
   logic        [       WIN_W-1:0] win_two;
-  logic        [       WIN_W-1:0] win_chunk;
+  logic        [       WIN_W-1:0] win_one_ext;
+  logic        [       WIN_W-1:0] win_span;
+  logic        [       WIN_W-1:0] win_lits;
+  logic        [             4:0] lits_shift;
   logic        [       WIN_W-1:0] win_nxt;
   logic        [     WIN_IDX_W:0] avail_r;
   logic        [     WIN_IDX_W:0] avail_nxt;
@@ -134,6 +138,10 @@ module tmc_dparse
   logic                           off_zero_at      [NIBBLE_VALUES];
   logic                           off_begin_at     [NIBBLE_VALUES];
   logic        [             5:0] need_a;
+  logic        [             7:0] ext_a;
+  logic                           ext_ok_at        [NIBBLE_VALUES];
+  logic                           ext_over_at      [NIBBLE_VALUES];
+  logic        [      SIZE_W-1:0] match_a;
 
   // sequence b behind it
   logic        [             7:0] tok_b;
@@ -167,8 +175,8 @@ module tmc_dparse
   logic                           dict_on;
   logic        [    OFFSET_W-1:0] mark_off;
   logic        [    OFFSET_W-1:0] mark_off_r;
-  logic        [             3:0] mark_lits;
-  logic        [             3:0] mark_lits_r;
+  logic        [             4:0] mark_lits;
+  logic        [             4:0] mark_lits_r;
   logic        [      SIZE_W-1:0] mark_op_r;
   logic                           late_err;
 
@@ -180,6 +188,25 @@ module tmc_dparse
   logic                           token_starved;
   logic                           token_last;
   logic        [            15:0] off_here;
+
+  // spans: literal chunk after the token, offset after the last chunk
+  logic                           match_long;
+  logic                           head_more;
+  logic        [             4:0] head_chunk;
+  logic        [       RUN_W-1:0] head_run;
+  logic        [             5:0] tail_need;
+  logic                           tail;
+  logic        [            23:0] tail_bytes;
+  logic                           offset_ext;
+  logic        [            15:0] span_off;
+  logic        [             7:0] span_ext;
+  logic        [      CALC_W-1:0] span_room;
+  logic        [      CALC_W-1:0] span_op;
+  logic        [      SIZE_W-1:0] span_lits;
+  logic        [      SIZE_W-1:0] span_match;
+  logic        [      SIZE_W-1:0] span_len;
+  logic        [             5:0] span;
+  logic        [       RUN_W-1:0] span_run;
 
   // The window is kept with the token in byte 0, so decoding starts from a
   // register. It moves by the bytes a step takes at the end of the cycle.
@@ -270,8 +297,21 @@ module tmc_dparse
     end
   end
 
+  // A match nibble of 15 behind fewer than 15 literals takes its extension
+  // byte in the token step when that byte is the last one and has arrived.
+  always_comb begin
+    for (int j = 0; j < NIBBLE_VALUES; j++) begin
+      ext_ok_at[j] = (peek[3+j] != 8'hff) && (avail_r >= 7'(4 + j)) && (rem_clip >= CLIP_W'(4 + j));
+      ext_over_at[j] = CLIP_W'(j + LONG_MATCH + LAST_LITERALS) + CLIP_W'(peek[3+j]) > room_clip;
+    end
+  end
+
+  assign ext_a = peek[3+lit_a];
+  assign match_a = (mat_a == 4'd15) ? SIZE_W'(LONG_MATCH) + SIZE_W'(ext_a)
+                                    : SIZE_W'(CALC_W'(mat_a) + CALC_W'(MIN_MATCH));
+
   // segments of a whole sequence a and of sequence b
-  assign seg_a_match = match_seg(off_a, SIZE_W'(CALC_W'(mat_a) + CALC_W'(MIN_MATCH)));
+  assign seg_a_match = match_seg(off_a, match_a);
   assign seg_b_match = match_seg(off_b, SIZE_W'(CALC_W'(mat_b) + CALC_W'(MIN_MATCH)));
   assign seg_b_first = (lit_b != '0) ? lit_seg(peek, 4 + int'(lit_a), 5'(lit_b)) : seg_b_match;
   assign seg_b_second = seg_b_match;
@@ -295,7 +335,11 @@ module tmc_dparse
     case (state_r)
       PS_TOKEN: begin
         mark_off  = off_a;
-        mark_lits = lit_a;
+        mark_lits = 5'(lit_a);
+      end
+      PS_LITERALS: begin
+        mark_off  = span_off;
+        mark_lits = chunk_r;
       end
       PS_OFFSET: begin
         mark_off  = off_here;
@@ -324,6 +368,71 @@ module tmc_dparse
                  ? RUN_MAX : run_r + RUN_W'(peek[0]);
   assign ext_run = CALC_W'(run_sum);
   assign off_here = {peek[1], peek[0]};
+
+  // The run of a literal nibble of 15 is 15 or more, so a first chunk of
+  // HEAD_LITS literals never passes it and its size follows from the fill.
+  assign match_long = (match_nibble_r == 4'd15);
+  assign head_more = (peek[1] == 8'hff);
+  assign head_chunk = (avail_r <= 7'd2) ? '0
+                    : ((avail_r >= 7'(2 + HEAD_LITS)) ? 5'(HEAD_LITS) : 5'(avail_r - 7'd2));
+  assign head_run = RUN_W'(15) + RUN_W'(peek[1]) - RUN_W'(head_chunk);
+
+  // last literal chunk with the offset and a first match extension byte
+  assign tail_need = 6'(chunk_r) + 6'd2 + 6'(match_long);
+  assign tail = (run_r == RUN_W'(chunk_r)) && (7'(tail_need) <= avail_r)
+             && (LEN_W'(tail_need) <= rem_r);
+  assign tail_bytes = 24'(win_r >> (8 * chunk_r));
+  assign offset_ext = match_long && (rem_r >= LEN_W'(3)) && (avail_r >= 7'd3);
+
+  // match of a span step, behind the chunk in the literal state
+  always_comb begin
+    if (state_r == PS_LITERALS) begin
+      span_off  = tail_bytes[15:0];
+      span_ext  = tail_bytes[23:16];
+      span_room = room - CALC_W'(chunk_r);
+      span_op   = CALC_W'(op_r) + CALC_W'(chunk_r);
+    end else begin
+      span_off  = off_here;
+      span_ext  = peek[2];
+      span_room = room;
+      span_op   = CALC_W'(op_r);
+    end
+  end
+
+  assign span_len = match_long ? SIZE_W'(LONG_MATCH) + SIZE_W'(span_ext)
+                               : SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
+
+  // Input taken and output made by a span step. Its byte count comes from
+  // registers and one compare, so the window shift starts early.
+  always_comb begin
+    span = '0;
+    span_lits = '0;
+    span_match = '0;
+    case (state_r)
+      PS_TOKEN: begin
+        span = head_more ? 6'd2 : 6'd2 + 6'(head_chunk);
+        span_lits = head_more ? '0 : SIZE_W'(head_chunk);
+      end
+
+      PS_LITERALS: begin
+        span = tail ? tail_need : 6'(chunk_r);
+        span_lits = SIZE_W'(chunk_r);
+        if (tail && !(match_long && span_ext == 8'hff)) begin
+          span_match = span_len;
+        end
+      end
+
+      PS_OFFSET: begin
+        span = offset_ext ? 6'd3 : 6'd2;
+        if (!match_long || (offset_ext && span_ext != 8'hff)) begin
+          span_match = span_len;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+  end
 
   function automatic dseg_t lit_seg(input logic [7:0] bytes[PEEK_BYTES], input int unsigned first,
                                     input logic [4:0] count);
@@ -389,7 +498,7 @@ module tmc_dparse
               err   = 1'b1;
               cause = CAUSE_IN_OVERRUN;
             end else begin
-              state_nxt = PS_LITERALS;
+              state_nxt = (head_run == '0) ? PS_OFFSET : PS_LITERALS;
             end
           end else if (CLIP_W'(lit_a) > room_clip) begin
             err   = 1'b1;
@@ -415,9 +524,18 @@ module tmc_dparse
             if (CLIP_W'(3) + CLIP_W'(lit_a) == rem_clip) begin
               err   = 1'b1;
               cause = CAUSE_TRUNCATED;
-            end else begin
+            end else if (!ext_ok_at[lit_a]) begin
               offset_nxt = off_a;
               state_nxt  = PS_MATCH_EXT;
+            end else if (off_begin_at[lit_a]) begin
+              err   = 1'b1;
+              cause = CAUSE_OFFSET_BEGIN;
+            end else if (CLIP_W'(lit_a) + CLIP_W'(MFLIMIT) > room_clip) begin
+              err   = 1'b1;
+              cause = CAUSE_END_OF_BLOCK;
+            end else if (ext_over_at[lit_a]) begin
+              err   = 1'b1;
+              cause = CAUSE_OUT_OVERRUN;
             end
           end else if (off_begin_at[lit_a]) begin
             err   = 1'b1;
@@ -455,6 +573,25 @@ module tmc_dparse
         PS_LITERALS: begin
           if (avail_r == '0) begin
             starved = 1'b1;
+          end else if (tail) begin
+            if (span_off == '0) begin
+              err   = 1'b1;
+              cause = CAUSE_ZERO_OFFSET;
+            end else if (match_long && span_ext == 8'hff) begin
+              offset_nxt = span_off;
+              state_nxt  = PS_MATCH_EXT;
+            end else if (beyond(span_off, dict_r, span_op)) begin
+              err   = 1'b1;
+              cause = CAUSE_OFFSET_BEGIN;
+            end else if (CALC_W'(MFLIMIT) > span_room) begin
+              err   = 1'b1;
+              cause = CAUSE_END_OF_BLOCK;
+            end else if (CALC_W'(span_len) + CALC_W'(LAST_LITERALS) > span_room) begin
+              err   = 1'b1;
+              cause = CAUSE_OUT_OVERRUN;
+            end else begin
+              state_nxt = PS_TOKEN;
+            end
           end else if (run_r == RUN_W'(chunk_r)) begin
             state_nxt = PS_OFFSET;
           end
@@ -476,7 +613,7 @@ module tmc_dparse
           end else if (off_here == '0) begin
             err   = 1'b1;
             cause = CAUSE_ZERO_OFFSET;
-          end else if (match_nibble_r == 4'd15) begin
+          end else if (match_long && !(offset_ext && span_ext != 8'hff)) begin
             offset_nxt = off_here;
             state_nxt  = PS_MATCH_EXT;
           end else if (beyond(off_here, dict_r, CALC_W'(op_r))) begin
@@ -485,7 +622,7 @@ module tmc_dparse
           end else if (CALC_W'(MFLIMIT) > room) begin
             err   = 1'b1;
             cause = CAUSE_END_OF_BLOCK;
-          end else if (CALC_W'(match_nibble_r) + CALC_W'(MIN_MATCH + LAST_LITERALS) > room) begin
+          end else if (CALC_W'(span_len) + CALC_W'(LAST_LITERALS) > room) begin
             err   = 1'b1;
             cause = CAUSE_OUT_OVERRUN;
           end else begin
@@ -545,10 +682,14 @@ module tmc_dparse
         PS_TOKEN: begin
           if (!token_starved) begin
             if (lit_a == 4'd15) begin
-              step = STEP_PAIR;
+              step = STEP_SPAN;
+              made = MADE_SPAN;
             end else if (token_last) begin
               step = STEP_LAST;
               made = MADE_LITS;
+            end else if (mat_a == 4'd15 && ext_ok_at[lit_a]) begin
+              step = STEP_ONE_EXT;
+              made = MADE_ONE;
             end else if (mat_a == 4'd15) begin
               step = STEP_ONE;
               made = MADE_LITS;
@@ -570,15 +711,15 @@ module tmc_dparse
 
         PS_LITERALS: begin
           if (avail_r != '0) begin
-            step = STEP_CHUNK;
-            made = MADE_CHUNK;
+            step = STEP_SPAN;
+            made = MADE_SPAN;
           end
         end
 
         PS_OFFSET: begin
           if (rem_r != '0 && avail_r >= 7'd2) begin
-            step = STEP_PAIR;
-            made = (match_nibble_r == 4'd15) ? MADE_NONE : MADE_SHORT;
+            step = STEP_SPAN;
+            made = MADE_SPAN;
           end
         end
 
@@ -617,14 +758,13 @@ module tmc_dparse
         o_push_seg[3] = seg_b_second;
       end
 
-      MADE_CHUNK: begin
-        push_count = 3'd1;
-        o_push_seg[0] = lit_seg(peek, 0, chunk_r);
-      end
-
-      MADE_SHORT: begin
-        push_count = 3'd1;
-        o_push_seg[0] = match_seg(off_here, SIZE_W'(CALC_W'(match_nibble_r) + CALC_W'(MIN_MATCH)));
+      MADE_SPAN: begin
+        push_count = 3'(span_lits != '0) + 3'(span_match != '0);
+        o_push_seg[0] = lit_seg(peek, (state_r == PS_TOKEN) ? 2 : 0, 5'(span_lits));
+        if (span_lits == '0) begin
+          o_push_seg[0] = match_seg(span_off, span_match);
+        end
+        o_push_seg[1] = match_seg(span_off, span_match);
       end
 
       MADE_RUN: begin
@@ -643,11 +783,11 @@ module tmc_dparse
   // decoding like the input position, which only picks one.
   assign made_bytes[MADE_NONE] = '0;
   assign made_bytes[MADE_LITS] = SIZE_W'(lit_a);
-  assign made_bytes[MADE_ONE] = SIZE_W'(sum_a);
+  assign made_bytes[MADE_ONE] = SIZE_W'(lit_a) + match_a;
   assign made_bytes[MADE_TWO] = SIZE_W'(out_two);
-  assign made_bytes[MADE_CHUNK] = SIZE_W'(chunk_r);
-  assign made_bytes[MADE_SHORT] = SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
+  assign made_bytes[MADE_SPAN] = span_lits + span_match;
   assign made_bytes[MADE_RUN] = SIZE_W'(run_sum);
+  assign made_bytes[STEPS-2] = '0;
   assign made_bytes[STEPS-1] = '0;
 
   always_comb begin
@@ -670,11 +810,11 @@ module tmc_dparse
   assign beat_bytes = beat_take ? 7'(BEAT_BYTES) - 7'(skip_r) : '0;
   assign step_bytes[STEP_NONE] = '0;
   assign step_bytes[STEP_BYTE] = 6'd1;
-  assign step_bytes[STEP_PAIR] = 6'd2;
+  assign step_bytes[STEP_SPAN] = span;
   assign step_bytes[STEP_LAST] = 6'd1 + 6'(lit_a);
   assign step_bytes[STEP_ONE] = 6'd3 + 6'(lit_a);
   assign step_bytes[STEP_TWO] = bytes_two;
-  assign step_bytes[STEP_CHUNK] = 6'(chunk_r);
+  assign step_bytes[STEP_ONE_EXT] = 6'd4 + 6'(lit_a);
   assign step_bytes[STEPS-1] = '0;
 
   always_comb begin
@@ -701,14 +841,27 @@ module tmc_dparse
   // run length after each kind of step
   assign run_step[STEP_NONE] = run_r;
   assign run_step[STEP_BYTE] = run_sum;
-  assign run_step[STEP_PAIR] = (state_r != PS_TOKEN)
-      ? ((match_nibble_r == 4'd15) ? RUN_W'(15 + MIN_MATCH) : run_r)
-      : ((peek[1] == 8'hff) ? RUN_W'(15 + 255) : RUN_W'(15) + RUN_W'(peek[1]));
   assign run_step[STEP_LAST] = run_r;
-  assign run_step[STEP_ONE] = (mat_a == 4'd15) ? RUN_W'(15 + MIN_MATCH) : run_r;
+  assign run_step[STEP_ONE] = (mat_a == 4'd15) ? RUN_W'(LONG_MATCH) : run_r;
   assign run_step[STEP_TWO] = run_r;
-  assign run_step[STEP_CHUNK] = run_r - RUN_W'(chunk_r);
-  assign run_step[STEPS-1] = run_r;
+  assign run_step[STEP_ONE_EXT] = run_r;
+
+  // A span step that ends on an extension byte of 255 leaves the run of a
+  // match extension with that byte added.
+  always_comb begin
+    if (state_r == PS_TOKEN) begin
+      span_run = head_more ? RUN_W'(15 + 255) : head_run;
+    end else if ((state_r == PS_LITERALS) ? (tail && match_long) : offset_ext) begin
+      span_run = RUN_W'(LONG_MATCH + 255);
+    end else if (state_r == PS_LITERALS) begin
+      span_run = run_r - RUN_W'(chunk_r);
+    end else begin
+      span_run = match_long ? RUN_W'(LONG_MATCH) : run_r;
+    end
+  end
+
+  assign run_step[STEP_SPAN] = span_run;
+  assign run_step[STEPS-1]   = run_r;
 
   // The literal chunk of the next cycle is formed for each kind of step from
   // the run and fill after it, so the chunk shift starts from a register.
@@ -744,20 +897,34 @@ module tmc_dparse
   end
 
   // windows after each step that can take a variable count
-  assign win_last  = win_merged >> (8 * (5'd1 + 5'(lit_a)));
-  assign win_one   = win_last >> 16;
-  assign win_two   = win_merged >> (8 * bytes_two);
-  assign win_chunk = win_merged >> (8 * chunk_r);
+  assign win_last = win_merged >> (8 * (5'd1 + 5'(lit_a)));
+  assign win_one = win_last >> 16;
+  assign win_one_ext = win_last >> 24;
+  assign win_two = win_merged >> (8 * bytes_two);
+
+  // The literal chunk is shifted by an amount from registers alone. The
+  // extension byte and the tail only pick a short shift behind it, because
+  // their compares do not fit in front of the chunk shift.
+  assign lits_shift = (state_r == PS_TOKEN) ? 5'd2 + head_chunk : chunk_r;
+  assign win_lits = win_merged >> (8 * lits_shift);
+
+  always_comb begin
+    case (state_r)
+      PS_TOKEN: win_span = head_more ? (win_merged >> 16) : win_lits;
+      PS_LITERALS: win_span = !tail ? win_lits : (match_long ? (win_lits >> 24) : (win_lits >> 16));
+      default: win_span = offset_ext ? (win_merged >> 24) : (win_merged >> 16);
+    endcase
+  end
 
   always_comb begin
     case (step)
-      STEP_BYTE:  win_nxt = win_merged >> 8;
-      STEP_PAIR:  win_nxt = win_merged >> 16;
-      STEP_LAST:  win_nxt = win_last;
-      STEP_ONE:   win_nxt = win_one;
-      STEP_TWO:   win_nxt = win_two;
-      STEP_CHUNK: win_nxt = win_chunk;
-      default:    win_nxt = win_merged;
+      STEP_BYTE:    win_nxt = win_merged >> 8;
+      STEP_SPAN:    win_nxt = win_span;
+      STEP_LAST:    win_nxt = win_last;
+      STEP_ONE:     win_nxt = win_one;
+      STEP_ONE_EXT: win_nxt = win_one_ext;
+      STEP_TWO:     win_nxt = win_two;
+      default:      win_nxt = win_merged;
     endcase
   end
 
@@ -890,6 +1057,28 @@ module tmc_dparse
 
   a_mark_needs_dict :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dict_r == '0 |-> o_late_mark == '0);
+
+  a_head_within_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PS_TOKEN && step == STEP_SPAN && !err |-> lit_a == 4'd15
+        && 32'(span) <= 32'(avail_r) && (head_more ? span_lits == '0 : 32'(span_lits) <= 32'(head_chunk))
+        && 32'(span_lits) <= HEAD_LITS);
+
+  a_tail_after_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PS_LITERALS && step == STEP_SPAN && span_match != '0 |-> tail && run_r == RUN_W'(chunk_r));
+
+  a_offset_ext_long :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offset_ext |-> match_long);
+
+  a_one_ext_byte :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step == STEP_ONE_EXT |-> state_r == PS_TOKEN && lit_a != 4'd15 && mat_a == 4'd15 && ext_a != 8'hff
+        && 7'(4 + lit_a) <= avail_r);
+
+  a_made_within_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !err && i_seg_room && !i_halt |-> 32'(made_bytes[made]) <= 32'(room_r));
 
   a_done_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
