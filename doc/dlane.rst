@@ -479,29 +479,29 @@ beat of a 4 KB page:
 ===========================================  ============  ======
 Page                                         Input bytes   Cycles
 ===========================================  ============  ======
-far-match page (pairs at offsets 256, 384)   2,044         282
+far-match page (pairs at offsets 256, 384)   2,044         281
 512 ascending 8-byte pointers                2,057         276
-text of short words                          2,029         352
-mixed literals and matches                   2,651         352
+text of short words                          2,029         351
+mixed literals and matches                   2,651         278
+17 literals and a 31-byte match at 300       2,045         278
 ===========================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
-the far-match page comes to about 628 cycles from doorbell to the
+the far-match page comes to about 627 cycles from doorbell to the
 completion's B response, against 700. The top-level latency test, with the
-whole engine, measured 666 cycles for the worst of its six half-size pages.
+whole engine, measured 644 cycles for the worst of its six half-size pages.
 The parser decodes two sequences in 255 of the 256 busy cycles of the
 pointer page. On segments of one to four bytes the copy engine writes 4,096
 bytes in 469 cycles, because it takes at most four segments a cycle.
 
-The 64 KB mode added no stage to the lane, and neither did dictionaries.
-Every figure above is the same as before them in the lane testbench, whose
-output for jobs without the flag did not change by a cycle. The top-level
-figure of 666 cycles was measured before dictionaries and rests on these
-lane cycles. A 64 KB page
-of runs copied from up to 65,535 bytes back (39,292 input bytes, the same
-memory) takes 5,639 cycles, of which 1,101 have a far read waiting for copy
-A.
+Pages whose sequences carry length extensions are held to the copy engine's
+rate. The lane testbench allows 256 cycles of copying and 32 of fill and
+drain, 288 in all, for the page of 48-byte runs above and for four pages of
+random sequences with literal counts around 15 and 16 and matches of 19 to
+40 bytes. Each takes at most 278 cycles. A 64 KB page of runs copied from
+up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
+cycles, of which 1,243 have a far read waiting for copy A.
 
 Timing
 ------
@@ -534,12 +534,12 @@ cycle. The worst path is now the copy A test of the layout, whose sum of the
 output position and the offset is built by synthesis as a ripple adder in
 front of the take decision.
 
-With dictionaries the lane comes to 177,620 cells and 64,566 µm², and it
-meets the clock by the layout estimate with 1 ps to spare beyond the
-margin. Its latest path is the parser's window shift (``win_r`` to
-``win_r``). The parser's latest path had 13 ps in the build before the
-dictionary mark, which adds only register loads to the token step. The same synthesis version gives 161,126 cells
-and 14 ps for the lane before dictionaries. The dictionary's own paths are
+With dictionaries and the parser's span steps the lane comes to 178,362
+cells and 64,805 µm², and it meets the clock by the layout estimate with
+8 ps to spare beyond the margin. Its latest path runs in the parser from
+``state_r`` through the step choice to ``room_r``. The parser alone meets
+it with 51 ps, its latest path running from the window to
+``o_err_cause``. The dictionary's own paths are
 built to stay off the history's read and write paths: the load's lines are
 staged in the window register, and the window load and the dictionary
 words check their SECDED flags through registered masks.
@@ -608,7 +608,9 @@ Testbench          Checks
                    stops, verify jobs, the latency pages, read faults on the first, a
                    middle and the last burst of an unaligned source and of a verify job,
                    on the last beat of a burst and on two bursts, then the 64 KB pages
-                   listed below
+                   listed below, and last the pages of sequences with length extensions
+                   (see Latency and rate), also with random input gaps on 4 KB and 16 KB
+                   pages
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,

@@ -1302,6 +1302,9 @@ module tmc_dlane_tb;
     // preset dictionaries, after every other job so that those keep their draws
     dictionary_tests();
 
+    // pages of sequences with length extensions, after the dictionaries
+    extension_tests();
+
     repeat (10) @(posedge clk);
     $display("watchdog: at most %0d cycles not waiting on memory past the bound, limit %0d",
              bound_slack_max, WATCHDOG_MARGIN);
@@ -1312,6 +1315,160 @@ module tmc_dlane_tb;
     $display("TEST PASSED tmc_dlane_tb, %0d checks, %0d jobs", checks, jobs_run);
     $finish;
   end
+
+  // The copy engine writes 16 bytes a cycle, so a 4 KB page needs 256 cycles
+  // of copying. EXT_FILL covers the input beat, the parser, the five copy
+  // stages and the eight beats of the last burst.
+  localparam longint EXT_FILL = 32;
+  localparam longint EXT_LIMIT = PAGE_4K / 16 + EXT_FILL;
+
+  // Page of 48-byte runs, 17 new bytes and then 31 bytes copied from 300
+  // back (new while fewer than 300 bytes precede), as byte mode codes it.
+  task automatic make_run_page();
+    int unsigned op;
+    slen = 0;
+    put_seq(305, 300, 31);
+    op = 336;
+    while (op + 48 <= PAGE_4K - 5) begin
+      put_seq(17, 300, 31);
+      op += 48;
+    end
+    put_seq(PAGE_4K - op, -1, 0);
+  endtask
+
+  // Page of random sequences whose literal or match length takes an
+  // extension byte, with literal counts around 15 and 16 and matches of 19
+  // to 40 bytes at offsets of 16 or more.
+  task automatic make_extension_page(input int unsigned size);
+    int unsigned op;
+    int unsigned lit_choice[8] = '{15, 16, 17, 31, 32, 33, 0, 0};
+    int unsigned first;
+    slen  = 0;
+    first = $urandom_range(19, 40);
+    put_seq(40, $urandom_range(16, 40), first);
+    op = 40 + first;
+    forever begin
+      int unsigned literals;
+      int unsigned length;
+      int          offset;
+      literals = lit_choice[$urandom_range(7)];
+      if (literals == 0) begin
+        literals = ($urandom_range(1) == 0) ? $urandom_range(0, 14) : $urandom_range(15, 40);
+      end
+      length = $urandom_range(19, 40);
+      if (op + literals > size - 12 || op + literals + length > size - 5) break;
+      offset = $urandom_range(16, op + literals);
+      put_seq(literals, offset, length);
+      op += literals + length;
+    end
+    put_seq(size - op, -1, 0);
+  endtask
+
+  // a hand-made page that must decode, checked against the model
+  task automatic page_job(input string name, input int unsigned size);
+    int status;
+    int cause;
+    int page_crc;
+    int stream_crc;
+    void'(model_run(slen, size, 1'b0, 0, 0, status, cause, page_crc, stream_crc));
+    run_job(name, slen, size, 1'b0, 1'b0, 0, page_crc, -1, 1'b1, 1'b0);
+  endtask
+
+  task automatic extension_tests();
+    longint worst;
+    memory_defaults();
+    worst = 0;
+    make_run_page();
+    page_job("page of 17 literals and 31-byte matches", PAGE_4K);
+    $display("page of 17 literals and 31-byte matches: %0d input bytes, %0d cycles", slen,
+             last_w_cycle - first_data_cycle);
+    worst = longint'(last_w_cycle - first_data_cycle);
+    for (int n = 0; n < 4; n++) begin
+      make_extension_page(PAGE_4K);
+      page_job($sformatf("extension page %0d", n), PAGE_4K);
+      $display("extension page %0d: %0d input bytes, %0d cycles", n, slen,
+               last_w_cycle - first_data_cycle);
+      if (longint'(last_w_cycle - first_data_cycle) > worst) begin
+        worst = longint'(last_w_cycle - first_data_cycle);
+      end
+    end
+    checks++;
+    if (worst > EXT_LIMIT) begin
+      errors++;
+      $error("extension pages: worst %0d cycles from first read data to last write beat, limit %0d",
+             worst, EXT_LIMIT);
+    end
+
+    // every check of the steps that take an extension byte with the literals
+    // or the offset, at the page end reached by one long first match
+    slen = 0;
+    put_seq(17, 0, 20);
+    expect_cause("offset behind the last chunk is zero", PAGE_4K, CAUSE_ZERO_OFFSET);
+    slen = 0;
+    put_seq(17, 18, 20);
+    expect_cause("offset behind the last chunk past the start", PAGE_4K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(8, 1, 4060);
+    put_seq(17, 16, 20);
+    expect_cause("match behind the last chunk past N - 12", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(8, 1, 3988);
+    put_seq(17, 16, 84);
+    expect_cause("match behind the last chunk one past the end", PAGE_4K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(17, 16, 20);
+    slen--;
+    expect_cause("input ends before the extension behind the chunk", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(15, 0, 20);
+    expect_cause("offset behind 15 literals is zero", PAGE_4K, CAUSE_ZERO_OFFSET);
+    slen = 0;
+    put_seq(15, 16, 20);
+    expect_cause("offset behind 15 literals past the start", PAGE_4K, CAUSE_OFFSET_BEGIN);
+    slen = 0;
+    put_seq(8, 1, 4062);
+    put_seq(15, 16, 20);
+    expect_cause("match behind 15 literals past N - 12", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(8, 1, 3988);
+    put_seq(15, 16, 92);
+    expect_cause("match behind 15 literals one past the end", PAGE_4K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(15, 12, 20);
+    slen--;
+    expect_cause("input ends before the extension behind 15 literals", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put_seq(8, 1, 4072);
+    put_seq(5, 16, 20);
+    expect_cause("long match behind 5 literals past N - 12", PAGE_4K, CAUSE_END_OF_BLOCK);
+    slen = 0;
+    put_seq(8, 1, 3988);
+    put_seq(5, 16, 99);
+    expect_cause("long match behind 5 literals one past the end", PAGE_4K, CAUSE_OUT_OVERRUN);
+    slen = 0;
+    put_seq(5, 4, 20);
+    slen--;
+    expect_cause("input ends before the extension behind 5 literals", PAGE_4K, CAUSE_TRUNCATED);
+    slen = 0;
+    put(8'hF4);
+    put(2);
+    for (int i = 0; i < 10; i++) put($urandom_range(255));
+    expect_cause("first literal chunk past the input", PAGE_4K, CAUSE_IN_OVERRUN);
+    slen = 0;
+    put_seq(17, 16, 300);
+    put_seq(15, 16, 19 + 255 + 7);
+    put_seq(PAGE_4K - 17 - 300 - 15 - 281, -1, 0);
+    expect_cause("extension bytes of 255 behind a chunk and behind 15 literals", PAGE_4K,
+                 CAUSE_NONE);
+
+    // the same shapes with input gaps, on 4 KB and 16 KB pages
+    for (int n = 0; n < 6; n++) begin
+      memory_random();
+      make_extension_page((n % 3 == 2) ? PAGE_16K : PAGE_4K);
+      page_job($sformatf("extension page %0d, random memory", n),
+               (n % 3 == 2) ? PAGE_16K : PAGE_4K);
+    end
+  endtask
 
   // largest offset of a well-formed stream in the stream buffer
   function automatic int unsigned largest_offset(input int unsigned length);
