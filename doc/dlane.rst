@@ -105,8 +105,9 @@ output positions. The token checks compare sums below 512 bytes, so they use
 both values clipped to nine bits.
 
 In the token state a sequence with a literal nibble below 15 is decoded in
-one cycle: token, literals, offset and, when the match nibble is below 15,
-all checks of the match. A second sequence is decoded in the same cycle when
+one cycle: token, literals, offset, all checks of the match and, when the
+match nibble is 15, the first match extension byte if it is below 255 and
+has arrived. A second sequence is decoded in the same cycle when
 the first one is whole and the second has no extension byte, lies entirely
 in the window, is not the last sequence and passes the length and position
 checks. Otherwise it is left for the next cycle, where the full checks
@@ -123,14 +124,27 @@ Longer sequences take these states:
 ===============  ==================================================================
 State            Work per cycle
 ===============  ==================================================================
-``TOKEN``        token, first literal extension byte, or a whole sequence or two
+``TOKEN``        a whole sequence or two, or the token, the first literal
+                 extension byte and, when that byte is below 255, the literal
+                 checks and up to 15 literals
 ``LIT_EXT``      one literal extension byte, then the literal checks
-``LITERALS``     up to 16 literals
-``OFFSET``       end of block after literals, then the offset and match checks
+``LITERALS``     up to 16 literals, and after the last chunk the offset, the first
+                 match extension byte when the match nibble is 15, and the match
+                 checks
+``OFFSET``       end of block after literals, then the offset, the first match
+                 extension byte when the match nibble is 15, and the match checks
 ``MATCH_EXT``    one match extension byte, then the match checks
 ===============  ==================================================================
 
-Run lengths saturate at 17 bits, above any page. A step that fails consumes
+A sequence of 15 to 31 literals whose literal and match lengths each take
+one extension byte is therefore decoded in two cycles once its bytes have
+arrived. The last chunk takes the offset only when
+the offset, the extension byte and the chunk have all arrived and lie within
+the stated length. Otherwise it is pushed alone and the ``OFFSET`` state
+follows, so the checks and their order are those of a chunk followed by an
+offset step. An extension byte of 255 taken with an offset leads to
+``MATCH_EXT`` with the byte added to the run. Run lengths saturate at 17
+bits, above any page. A step that fails consumes
 nothing and pushes nothing. Each cycle that is not waiting for input or for
 queue room consumes at least one byte.
 
@@ -143,8 +157,11 @@ the step fails. A failing step holds the positions, the room and the fill,
 and its push count is zero. Its window and run length may still move,
 because neither is read again once the job has failed. The literal chunk
 (the least of 16, the run left and the bytes held) is formed from the next
-run and fill one cycle ahead and held in a register, so the chunk shift
-starts from a register.
+run and fill one cycle ahead and held in a register. The window is shifted
+by the chunk, or in the token state by two bytes and the first chunk, an
+amount from registers alone. Whether the step ends there or also takes the
+offset and an extension byte only picks a shift of 0, 2 or 3 bytes behind
+it.
 
 The parser pushes up to four segments a cycle. A literal segment carries up
 to 16 bytes and a match segment its offset and length. The queue holds the
@@ -462,29 +479,29 @@ beat of a 4 KB page:
 ===========================================  ============  ======
 Page                                         Input bytes   Cycles
 ===========================================  ============  ======
-far-match page (pairs at offsets 256, 384)   2,044         282
+far-match page (pairs at offsets 256, 384)   2,044         281
 512 ascending 8-byte pointers                2,057         276
-text of short words                          2,029         352
-mixed literals and matches                   2,651         352
+text of short words                          2,029         351
+mixed literals and matches                   2,651         278
+17 literals and a 31-byte match at 300       2,045         278
 ===========================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
-the far-match page comes to about 628 cycles from doorbell to the
+the far-match page comes to about 627 cycles from doorbell to the
 completion's B response, against 700. The top-level latency test, with the
-whole engine, measured 666 cycles for the worst of its six half-size pages.
+whole engine, measured 644 cycles for the worst of its six half-size pages.
 The parser decodes two sequences in 255 of the 256 busy cycles of the
 pointer page. On segments of one to four bytes the copy engine writes 4,096
 bytes in 469 cycles, because it takes at most four segments a cycle.
 
-The 64 KB mode added no stage to the lane, and neither did dictionaries.
-Every figure above is the same as before them in the lane testbench, whose
-output for jobs without the flag did not change by a cycle. The top-level
-figure of 666 cycles was measured before dictionaries and rests on these
-lane cycles. A 64 KB page
-of runs copied from up to 65,535 bytes back (39,292 input bytes, the same
-memory) takes 5,639 cycles, of which 1,101 have a far read waiting for copy
-A.
+Pages whose sequences carry length extensions are held to the copy engine's
+rate. The lane testbench allows 256 cycles of copying and 32 of fill and
+drain, 288 in all, for the page of 48-byte runs above and for four pages of
+random sequences with literal counts around 15 and 16 and matches of 19 to
+40 bytes. Each takes at most 278 cycles. A 64 KB page of runs copied from
+up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
+cycles, of which 1,243 have a far read waiting for copy A.
 
 Timing
 ------
@@ -517,12 +534,12 @@ cycle. The worst path is now the copy A test of the layout, whose sum of the
 output position and the offset is built by synthesis as a ripple adder in
 front of the take decision.
 
-With dictionaries the lane comes to 177,620 cells and 64,566 µm², and it
-meets the clock by the layout estimate with 1 ps to spare beyond the
-margin. Its latest path is the parser's window shift (``win_r`` to
-``win_r``). The parser's latest path had 13 ps in the build before the
-dictionary mark, which adds only register loads to the token step. The same synthesis version gives 161,126 cells
-and 14 ps for the lane before dictionaries. The dictionary's own paths are
+With dictionaries and the parser's span steps the lane comes to 178,362
+cells and 64,805 µm², and it meets the clock by the layout estimate with
+8 ps to spare beyond the margin. Its latest path runs in the parser from
+``state_r`` through the step choice to ``room_r``. The parser alone meets
+it with 51 ps, its latest path running from the window to
+``o_err_cause``. The dictionary's own paths are
 built to stay off the history's read and write paths: the load's lines are
 staged in the window register, and the window load and the dictionary
 words check their SECDED flags through registered masks.
@@ -591,7 +608,9 @@ Testbench          Checks
                    stops, verify jobs, the latency pages, read faults on the first, a
                    middle and the last burst of an unaligned source and of a verify job,
                    on the last beat of a burst and on two bursts, then the 64 KB pages
-                   listed below
+                   listed below, and last the pages of sequences with length extensions
+                   (see Latency and rate), also with random input gaps on 4 KB and 16 KB
+                   pages
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
