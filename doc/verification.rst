@@ -1500,6 +1500,23 @@ copy and run against both rows in the simulator. M14 (``tmc_dibuf``) and M25
 alone, because the output of a failed job is undefined. M10, which holds the
 lane's stop flag, passes both rows, which never stop a lane.
 
+With the span steps of commit eaf62fe, which push the first literal chunk
+with the literal extension byte and take the offset and the first match
+extension byte with the last chunk, ``dlane_parse_unit``, ``dlane_copy_unit``
+and ``dlane_unit`` pass in the simulator on their CI seeds, as do the 29
+top-level rows that decompress (``latency``, ``pasid_latency``,
+``parse_pairs``, ``parse_bounds``, ``lz4_decomp``, ``detect`` and its four
+parts, ``dict_latency``, ``dict_basic``, ``dict_edges``, ``dict_random``
+1 and 2, ``page64_lengths``, ``page64_latency``, ``verify``,
+``verify_err``, ``decode_causes``, ``corners``, ``random`` 1 to 4 and the
+four 64 KB ``random`` rows). Verilator and other seeds were not run. The
+twelve mutant rows M67 to M78 were drawn with ``python3 dv/mutants.py draw
+--since 72befb8 --count 12 --seed span --test dlane=dlane_unit`` over the
+changed parser lines, after ``follow`` had moved no earlier row. A run of
+the whole table with two jobs killed all twelve, five on assertions of the
+parser or the copy engine and seven on a status that differs from the
+model's, and reported ``77 passed, 0 failed``.
+
 Seed sweeps after the timing changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
