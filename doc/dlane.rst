@@ -499,7 +499,7 @@ Pages whose sequences carry length extensions are held to the copy engine's
 rate. The lane testbench allows 256 cycles of copying and 32 of fill and
 drain, 288 in all, for the page of 48-byte runs above and for four pages of
 random sequences with literal counts around 15 and 16 and matches of 19 to
-40 bytes. Each takes at most 278 cycles. A 64 KB page of runs copied from
+40 bytes. Over seeds 1 to 8 each takes at most 279 cycles. A 64 KB page of runs copied from
 up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
 cycles, of which 1,243 have a far read waiting for copy A.
 
