@@ -592,7 +592,10 @@ Testbench          Checks
                    page boundaries and short token soups against the model's cause and
                    output, with random input gaps and queue room, and on 64 KB pages
                    library streams and literal runs and matches over the whole page with
-                   the input and the page ending two bytes either side
+                   the input and the page ending two bytes either side, and at every
+                   alignment of the source, literal runs of 15 to 17, 30 to 33 and 269 to
+                   273 with match extension bytes of 255, and the input ending one to
+                   three bytes into such an extension
 ``tmc_dcopy_tb``   random segment lists on 4 KB, 16 KB and 64 KB pages against a
                    byte-by-byte copy, every mix of literal and match slots, chained short
                    offsets, offsets around 16 and 128 and far ones up to 65,535, write
@@ -650,7 +653,9 @@ Testbench          Dictionary checks
                    and offsets that reach the dictionary's first byte and one beyond
                    (cause 2) for 64-byte, 4 KB and 16 KB dictionaries on each of the
                    parser's four offset checks (token, match extension, offset after a
-                   literal extension, second sequence of a pair), and the mark of every
+                   literal extension, second sequence of a pair) and on the offset taken
+                   with a match extension byte after 15 literals and after the last
+                   literal chunk, and the mark of every
                    match that starts before the page, on the push or a cycle after it,
                    which must be made on both paths and never otherwise
 ``tmc_dcopy_tb``   pages from dictionaries of 64 bytes, 2 KB and 16 KB written to the top

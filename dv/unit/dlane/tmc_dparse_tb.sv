@@ -60,6 +60,7 @@ module tmc_dparse_tb;
   logic        [       SLOTS-1:0] late_mark;
   int unsigned                    held_count;
   dseg_t                          held_seg   [SLOTS];
+  int                             head_fixed;
 
   tmc_dparse u_dut (
       .i_clk       (clk),
@@ -193,6 +194,7 @@ module tmc_dparse_tb;
     for (int i = 0; i < int'(slen); i++) dpi_stream_set(i, int'(stream[i]));
     produced = dpi_model_decode(int'(slen), int'(size), cause, consumed);
     head = BEAT_OFS_W'($urandom_range(31));
+    if (head_fixed >= 0) head = BEAT_OFS_W'(head_fixed);
     src_len = LEN_W'(slen);
     page_size = SIZE_W'(size);
     beats_total = (int'(head) + slen + 31) / 32;
@@ -272,6 +274,7 @@ module tmc_dparse_tb;
       $error("%s: the lz4 library decodes %0d bytes, expected cause %0d", name, produced, cause);
     end
     head = BEAT_OFS_W'($urandom_range(31));
+    if (head_fixed >= 0) head = BEAT_OFS_W'(head_fixed);
     src_len = LEN_W'(slen);
     page_size = SIZE_W'(size);
     dict_bytes = SIZE_W'(dsize);
@@ -382,6 +385,67 @@ module tmc_dparse_tb;
     dict_edges(4096);
   endtask
 
+  // The steps that take an offset with the last literal chunk or after 15
+  // literals, at every alignment of the source in its first beat: extension
+  // bytes of 255 there, the input ending just before and inside the
+  // extension, and literal runs around one and two chunks.
+  task automatic span_alignments();
+    localparam int unsigned RUNS[12] = '{15, 16, 17, 30, 31, 32, 33, 269, 270, 271, 272, 273};
+    for (int align = 0; align < 32; align++) begin
+      head_fixed = align;
+      beat_pct = (align % 2 == 0) ? 100 : 40;
+      foreach (RUNS[r]) begin
+        int unsigned length;
+        length = (r % 3 == 0) ? 20 : ((r % 3 == 1) ? 19 + 255 + 3 : 19 + 254);
+        slen = 0;
+        put_seq(RUNS[r], 15, length);
+        put_seq(PAGE_4K - RUNS[r] - length, -1, 0);
+        run($sformatf("literals %0d, match %0d, source at %0d", RUNS[r], length, align), PAGE_4K);
+      end
+      for (int literals = 15; literals <= 17; literals++) begin
+        for (int cut = 1; cut <= 3; cut++) begin
+          slen = 0;
+          put_seq(literals, 15, 19 + 255 + 1);
+          slen = slen - cut;
+          run($sformatf("literals %0d, extension of 255 cut by %0d, source at %0d", literals, cut,
+                        align), PAGE_4K);
+        end
+      end
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+  endtask
+
+  // Offsets at the dictionary's first byte and one beyond on the offset
+  // step after 15 literals and on the last literal chunk, each with a match
+  // extension byte taken in the same step, where the mark of the match is
+  // made in slot 0 and slot 1.
+  task automatic dict_span_edges(input int unsigned dsize);
+    for (int beyond = 0; beyond < 2; beyond++) begin
+      cause_e cause;
+      cause = beyond ? CAUSE_OFFSET_BEGIN : CAUSE_NONE;
+      for (int align = 0; align < 32; align += 7) begin
+        head_fixed = align;
+        slen = 0;
+        put_seq(15, 15 + dsize + beyond, 40);
+        put_seq(PAGE_4K - 55, -1, 0);
+        run_dict($sformatf("%0d-byte dictionary, after 15 literals, %0d beyond, source at %0d",
+                           dsize, beyond, align), PAGE_4K, dsize, cause);
+        slen = 0;
+        put_seq(17, 17 + dsize + beyond, 40);
+        put_seq(PAGE_4K - 57, -1, 0);
+        run_dict($sformatf("%0d-byte dictionary, last chunk, %0d beyond, source at %0d", dsize,
+                           beyond, align), PAGE_4K, dsize, cause);
+        slen = 0;
+        put_seq(31, 31 + dsize + beyond, 19 + 255 + 2);
+        put_seq(PAGE_4K - 31 - 276, -1, 0);
+        run_dict($sformatf("%0d-byte dictionary, last chunk and 255, %0d beyond, source at %0d",
+                           dsize, beyond, align), PAGE_4K, dsize, cause);
+      end
+    end
+    head_fixed = -1;
+  endtask
+
   task automatic lz4_stream(input int unsigned kind, input int unsigned size);
     case (kind)
       0: for (int i = 0; i < int'(size); i++) page[i] = byte'($urandom_range(255));
@@ -416,6 +480,7 @@ module tmc_dparse_tb;
     src_len = '0;
     page_size = SIZE_W'(PAGE_4K);
     dict_bytes = '0;
+    head_fixed = -1;
     beat_valid = 1'b0;
     beat_data = '0;
     seg_room = 1'b1;
@@ -571,6 +636,11 @@ module tmc_dparse_tb;
     // preset dictionaries, after every other stream so that those keep their draws
     marks_seen = 0;
     dictionary_tests();
+    new_dict(DICT_MAX);
+    dict_span_edges(64);
+    dict_span_edges(4096);
+    dict_span_edges(DICT_MAX);
+    span_alignments();
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
              marks_seen, marks_wrong);
     checks++;
