@@ -144,6 +144,30 @@ copies).
 Synthesis results
 -----------------
 
+``make synth`` on three threads at commit eaf62fe, whose parser decodes
+literal and match extensions in the steps that take the literals, meets the
+clock with 19 ps to spare after the 50 ps margin by the estimate. Its latest
+path runs inside the parser of a decompression lane, from ``u_dparse``
+``win_r[5]`` to ``room_r[9]``, the room left in the page, whose next value
+waits on the step's bound checks and its count of bytes made. The next paths
+of the lane by the estimate end at the copy engine's ``s3_err_r`` (25 ps,
+from an output buffer's read row) and at the segment queue's ``head_r``
+(31 ps, from the copy engine's ``op_r``).
+The dispatcher path from ``u_sched`` ``u_dispatch`` ``rr_ptr_r[0]`` to
+``resv_hold_r``, which set the miss of 9 ps at commit 3606e76 and whose RTL
+did not change, is no longer the latest, so it has at least 19 ps to spare.
+Its own figure is not known, because the estimate lists only the latest
+paths of each kind in each module and no path was timed by hand. The least
+segment is -16 ps, from the compression lane's ``err_port_r[4]`` to its port
+``o_err[4]``, and that of the decompression lane is 4 ps, from ``err_r[5]``
+to ``o_err[5]``. The top has 1,578,345 cells (250,691 of them registers) and
+589,356 µm², which is 1,020 cells and 962 µm² more than at commit 3606e76,
+with the same 1,132 macros. The fan-out slack is -893 ps, from the copy
+engine's window to the write data of an output buffer macro. The
+decompression lane synthesized alone for its layout (``make pnr-tmc_dlane``)
+meets the clock with 8 ps to spare after the margin, on the parser's path
+from ``state_r[2]`` to ``room_r[10]``.
+
 The copy engine's placement of segments into its 16 output bytes was changed
 twice for timing, and neither change moves any cycle of its behaviour. From
 commit 3284d5f each slot compares its own sum with the end of the output line,
@@ -641,43 +665,57 @@ file, which the final constraints of each unit still hold.
 Sign-off at both corners
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The children of ``tmc_top`` other than the decompression lane were laid out
-again from the RTL of commit 3606e76, against the constraint file of commit
-18a0a19 with its minimum output delay of -24 ps, and judged on all four
-slacks by ``syn/signoff.tcl`` and ``syn/pnr_report.py`` of commit 8e0e809.
-Each ran as ``make pnr-UNIT`` with the settings of ``syn/config.mk`` as
-committed, with ``PNR_CORES=3`` for the compression lane and 1 for the
-others, and each routed netlist was proved equal to its RTL with ``make
-equiv-UNIT`` on as many threads. The rows were printed by ``make
-pnr-report``. All five meet the sign-off limits at the first attempt, and no
-setting was changed.
+All six children of ``tmc_top`` were laid out in one build folder from the
+RTL of commit eaf62fe, whose parser decodes literal and match extensions in
+the steps that take the literals. The other five units have the same RTL at
+that commit as at commit 3606e76. Every layout was made against the
+constraint file of commit 18a0a19, with its minimum output delay of -24 ps,
+and judged on all four slacks by ``syn/signoff.tcl`` and
+``syn/pnr_report.py`` of commit 8e0e809. Each ran as ``make pnr-UNIT`` with
+the settings of ``syn/config.mk`` as committed, with ``PNR_CORES=3`` for the
+two lanes and 1 for the others, and each routed netlist was proved equal to
+its RTL with ``make equiv-UNIT`` on as many threads. The table gives the six
+rows that ``make pnr-report`` printed, with the macros counted in each final
+netlist and the verdict of ``make equiv-UNIT``. All six meet the sign-off
+limits at the first attempt, and no setting was changed.
 
-==============  ========  ======  ==========  =============  ============  =============  ============  =====  ========  ==========
-Unit               Cells  Macros  Area (µm²)  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Unrouted  Equivalent
-==============  ========  ======  ==========  =============  ============  =============  ============  =====  ========  ==========
-``tmc_axi_rd``     7,016       0         825            879            41          1,133            29      0         0  proved
-``tmc_axi_wr``    16,199       0       1,923            834            33          1,155            24      0         0  proved
-``tmc_sched``     83,374       0      10,500            158            67            888            30      0         0  proved
-``tmc_ctl``       60,228       4       8,173            167            62            835            27      0         0  proved
-``tmc_clane``    258,757      98      82,768            137            37          1,066            11      0         0  proved
-==============  ========  ======  ==========  =============  ============  =============  ============  =====  ========  ==========
+==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
+Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Unrouted  Equivalent
+==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
+``tmc_axi_rd``     7,016       0         825          51%            879            41          1,133            29      0         0  proved
+``tmc_axi_wr``    16,199       0       1,923          52%            834            33          1,155            24      0         0  proved
+``tmc_sched``     83,374       0      10,500          49%            158            67            888            30      0         0  proved
+``tmc_ctl``       60,228       4       8,173          47%            167            62            835            27      0         0  proved
+``tmc_clane``    258,757      98      82,768          32%            137            37          1,066            11      0         0  proved
+``tmc_dlane``    287,392     184      72,443          33%             52            39          1,056            16      0         0  proved
+==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
 
-The decompression lane was not laid out against these constraints, so
-``make pnr-report`` lists it as missing its reports and fails. Its last
-layout is that of commit 3606e76 under Units with preset dictionaries.
+The five units other than the decompression lane give the cells, area and
+four slacks of their layouts of commit 3606e76 against the same constraint
+file. The least hold slack of every unit lies at a register or a macro pin,
+at both corners, and never at an output. A script run by hand outside the
+make targets on those layouts of commit 3606e76, which reads each final
+layout with its parasitics, found the least hold slack at an output port to
+be 82 ps at WC and 52 ps at BC, both in ``tmc_sched``. The least hold slack
+overall (11 ps, BC) is at a write data pin of a dictionary bank macro of the
+compression lane, and that of the lane at WC (37 ps) is between two stages
+of the match measure (``u_cmf`` ``u_measure`` ``s2_pdata_r`` to
+``s3_pdata_r``). At BC the worst setup path of every unit but the
+compression lane ends at an output port.
 
-Four of the units gave the cells, the WC setup slack and the BC hold slack
-of their last layouts, and ``tmc_ctl`` differed by two cells and a few ps. The
-least hold slack of every unit lies at a register or a macro pin, at both
-corners, and never at an output. A script run by hand outside the make
-targets, which reads each final layout with its parasitics, found the least
-hold slack at an output port to be 82 ps at WC and 52 ps at BC, both in
-``tmc_sched``. The least hold slack overall (11 ps, BC) is at a write data
-pin of a dictionary bank macro of the compression lane, as before, and that
-of the lane at WC (37 ps) is between two stages of the match measure
-(``u_cmf`` ``u_measure`` ``s2_pdata_r`` to ``s3_pdata_r``). The worst setup
-paths at WC are those of the earlier layouts. At BC the worst setup path of
-every unit but the compression lane ends at an output port.
+The decompression lane has 5,291 cells and 752 µm² more than its layout of
+commit 3606e76, which predates the corrected output constraint. Its worst
+setup path at WC runs from the input ``i_rst_n`` to the lane's ``job_r``,
+as in its layout of commit 3606e76, and leaves 52 ps after the margin.
+The path passes 62 hold buffers. The repair put them on the reset input
+because the input may change 47 ps after the edge (its minimum input delay),
+before the clock reaches the registers through the tree. The repair
+inserted 21,753 hold buffers in all, in two passes after the clock tree and
+one after global routing. The least hold
+slack is 39 ps at WC, at the input buffer's output slots (``u_dibuf``
+``slots_r``) behind a macro read, and 16 ps at BC, at a write data pin of an
+output buffer macro fed by the copy engine's window (``u_dcopy`` ``win_r``).
+The proof compared the 184 macros at their pins.
 
 Results
 ~~~~~~~
@@ -973,7 +1011,11 @@ was proved equal to its RTL in 91 s, with the 184 macros compared at their
 pins, and the layout of the compression lane from the RTL of commit dd6d944
 in 85 s, with the 98 macros compared at their pins. The layout of the
 decompression lane from the RTL of commit 3606e76 was proved equal to its RTL
-in 109 s, with the 184 macros compared at their pins.
+in 109 s, with the 184 macros compared at their pins. All six layouts of
+commit eaf62fe (see Sign-off at both corners) were proved equal to their
+RTL, ``tmc_dlane`` in 50 s and ``tmc_clane`` in 47 s on three threads, with
+184 and 98 macros compared at their pins, and the other four in 4 to 34 s on
+one thread.
 
 A copy of the routed ``tmc_ctl`` of commit 1ebbc60, with the two lowest read
 address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
@@ -1059,6 +1101,42 @@ On the netlist of commit 3606e76 (``make synth``, which misses the held
 margin by 9 ps), ``make gate-reset`` passed in 8 s, ``make gate-smoke`` in
 36 s and ``make gate-top-dict_basic`` in 160 s, with up to 4.1 GB, and the
 last gave the same counts again.
+
+On the netlist of commit eaf62fe (``make synth``, which meets the held
+margin with 19 ps to spare), ``make gate-reset`` passed in 46 s, ``make
+gate-smoke`` in 64 s and ``make gate-top-latency`` in 96 s, each on one CPU,
+with up to 4.3 GB. The last runs the top-level test ``latency`` on seed 1,
+the seed of its row in ``make test`` (``GATE_SEED`` defaults to 1). It
+decompresses six corpus pages and ten half-size pages built as A and B
+pages on an idle instance, and times each from the doorbell write to the
+record's write response. The netlist printed the figure lines below, and
+``make test ONLY=top_latency`` on the RTL of the same commit printed the
+same lines.
+
+=================================================  ==========  ======
+Page                                               Compressed  Cycles
+=================================================  ==========  ======
+Corpus page 0 (kind 6)                             1,861 B     633
+Corpus page 2 (kind 3)                             2,143 B     629
+Corpus page 9 (kind 10)                            1,964 B     644
+Corpus page 10 (kind 5)                            1,854 B     632
+Corpus page 31 (kind 8)                            2,031 B     632
+Corpus page 661 (kind 7)                           2,231 B     641
+Page A 0                                           2,045 B     629
+Page A 1                                           2,045 B     630
+Page B, runs of 8 to 40 bytes, draw 2              2,060 B     634
+Page B, runs of 8 to 40 bytes, draw 7              2,055 B     630
+Page B, runs of 8 to 40 bytes, draw 8              2,043 B     630
+Page B, runs of 8 to 40 bytes, draw 10             2,067 B     632
+Page B, runs of 6 to 24 bytes, draw 8              2,051 B     640
+Page B, runs of 6 to 24 bytes, draw 9              2,059 B     632
+Page B, runs of 6 to 24 bytes, draw 11             2,041 B     640
+Page B, runs of 6 to 24 bytes, draw 12             2,055 B     639
+=================================================  ==========  ======
+
+The worst of the six corpus pages is 644 cycles, that of the two A pages 630
+and that of the eight B pages 640, so the worst of all 16 pages is 644
+cycles against the target of at most 700.
 
 Run record
 ----------
@@ -1205,6 +1283,27 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make equiv-tmc_clane PNR_CORES=3``                       3606e76  3        68 s      5         equivalent
 ``make equiv-tmc_sched PNR_CORES=1``                       3606e76  1        55 s      5 to 20   equivalent
 ``make pnr-report``                                        3606e76  1        1 s       20        five met, ``tmc_dlane`` missing
+``make synth``                                             eaf62fe  3        32 s      2 to 3    met with 19 ps (estimate)
+``make pnr-tmc_dlane PNR_CORES=3``                         eaf62fe  3        287 s     2 to 4    met at both corners
+``make gate-reset``, simulator unpinned                    eaf62fe  8        3 s       3         passed
+``make gate-smoke``, simulator unpinned                    eaf62fe  8        18 s      3 to 4    passed
+``make gate-top-latency``, simulator unpinned              eaf62fe  8        33 s      4 to 6    passed, 644 cycles
+``make equiv-tmc_dlane PNR_CORES=3``                       eaf62fe  3        50 s      3 to 5    equivalent
+``make gate-reset``                                        eaf62fe  1        46 s      3 to 5    passed
+``make gate-smoke``                                        eaf62fe  1        64 s      5 to 4    passed
+``make gate-top-latency``                                  eaf62fe  1        96 s      4 to 7    passed, 644 cycles
+``make pnr-tmc_clane PNR_CORES=3``                         eaf62fe  3        198 s     3 to 5    met at both corners
+``make equiv-tmc_clane PNR_CORES=3``                       eaf62fe  3        47 s      5         equivalent
+``make pnr-tmc_axi_rd PNR_CORES=1``                        eaf62fe  1        30 s      3 to 4    met at both corners
+``make equiv-tmc_axi_rd PNR_CORES=1``                      eaf62fe  1        4 s       4         equivalent
+``make pnr-tmc_axi_wr PNR_CORES=1``                        eaf62fe  1        39 s      4 to 5    met at both corners
+``make equiv-tmc_axi_wr PNR_CORES=1``                      eaf62fe  1        6 s       5         equivalent
+``make pnr-tmc_ctl PNR_CORES=1``                           eaf62fe  1        88 s      5         met at both corners
+``make equiv-tmc_ctl PNR_CORES=1``                         eaf62fe  1        21 s      5         equivalent
+``make pnr-tmc_sched PNR_CORES=1``                         eaf62fe  1        145 s     5 to 4    met at both corners
+``make equiv-tmc_sched PNR_CORES=1``                       eaf62fe  1        34 s      4 to 3    equivalent
+``make pnr-report``                                        eaf62fe  1        1 s       3         six met
+``make test ONLY=top_latency JOBS=1``                      eaf62fe  1        8 s       3         passed, 644 cycles
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
@@ -1253,11 +1352,17 @@ and changes no RTL. On it the whole top meets the clock with 3 ps to spare
 after the margin, and every unit laid out alone meets the clock at WC with
 175 ps or more to spare after the margin.
 
-The last eleven rows of the table are the layouts and proofs against the
-corrected minimum output delay (see Sign-off at both corners). The
+The eleven rows of commit 3606e76 from ``make pnr-tmc_clane`` on are the
+first layouts and proofs against the corrected minimum output delay. The
 compression lane ran on three threads beside the smaller units, which ran
 one after another on one thread, each followed by its proof, so that all of
 them together held four cores.
+
+The rows of commit eaf62fe give the layouts and proofs of Sign-off at both
+corners, run in the same way, after the decompression lane had been laid
+out and proved alone on three threads. The first three gate-level runs of
+that commit were started beside the lane's layout with the simulator free
+to take every CPU, and were run again held to one CPU with ``taskset``.
 
 Not run
 -------
@@ -1265,16 +1370,16 @@ Not run
 The following steps were not run, and no figure above depends on them:
 
 - ``make pnr`` as one target (its steps were run one by one, see above);
-- layout of the decompression lane against the corrected minimum output
-  delay, and sign-off of its four slacks;
 - ``make synth-units SYNTH_GOAL=speed`` on the RTL of commit 87a2e96, so
   the least periods in the unit table are those of earlier commits;
 - layout of the whole top in one run, so paths between units are timed only
   by the synthesis of the top;
 - gate-level runs of the routed netlists, and any run with cell delays;
 - top-level tests other than ``top_smoke``, ``top_verify``,
-  ``top_pasid_spaces``, ``top_page64_latency`` and ``top_dict_basic`` on the
-  netlist;
+  ``top_pasid_spaces``, ``top_page64_latency``, ``top_dict_basic`` and
+  ``top_latency`` on the netlist, among them ``top_pasid_latency``;
+- a timing of the dispatcher path from ``rr_ptr_r`` to ``resv_hold_r`` alone
+  in the synthesis of commit eaf62fe;
 - an equivalence check of the whole top;
 - DRC beyond the router's own checks, and LVS;
 - the LVT and SLVT libraries.
