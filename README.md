@@ -60,22 +60,55 @@ writes a 16-byte completion record per job.
 
 ## Release
 
-This is release 1.3 (RTL of commit 3606e76), which adds per-queue preset
-dictionaries to release 1.2. Every feature above is built and tested at the
-top level. `VERSION` reads 0x00010300 and `CAPABILITY[26]` shows the
-feature. Every child of `tmc_top` that dictionaries changed (`tmc_ctl`,
-`tmc_sched`, `tmc_clane`, `tmc_dlane`) is laid out against the release
-constraints on its final RTL with no DRC and no negative slack at either
-corner, and its routed netlist is proved equal to its RTL. The synthesized
-top passes `gate-reset`, `gate-smoke` and a dictionary test. The three
-invariants of the design (every compressed page decodes to its original,
-decompression stays within its page, its dictionary, its input and a cycle
-bound, and every accepted descriptor gets exactly one completion) are
-checked by the tests, and the last two are proved at small sizes by the
-proofs listed below. The whole top meets 2,353 ps in synthesis but misses
-the 50 ps margin held back on every path by 9 ps, on a dispatcher path whose
-RTL did not change; each unit alone meets it (see the known issues).
-Batched packing and access counters are later work.
+This is release 1.3.1 (RTL of commit eaf62fe), which mends the
+decompression latency of release 1.3 on pages whose sequences carry length
+extensions. Every feature above is built and tested at the top level.
+`VERSION` reads 0x00010300 and `CAPABILITY[26]` shows per-queue preset
+dictionaries. Every child of `tmc_top` is laid out on the release RTL with
+every net routed, no router DRC violation and no negative setup or hold
+slack at the slow and the fast corner, and each routed netlist is proved
+equal to its RTL. The whole top meets 2,353 ps in synthesis with the 50 ps
+margin held back on every path. The synthesized top passes `gate-reset`,
+`gate-smoke` and the latency row. The three invariants of the design (every
+compressed page decodes to its original, decompression stays within its
+page, its dictionary, its input and a cycle bound, and every accepted
+descriptor gets exactly one completion) are checked by the tests, and the
+last two are proved at small sizes by the proofs listed below. Batched
+packing and access counters are later work.
+
+Changes of release 1.3.1 since release 1.3:
+
+- The decompression parser pushes the first literal chunk in the step that
+  takes the literal extension byte, and lets the last literal chunk take the
+  offset and the first match extension byte and push the match. The offset
+  state takes that byte too, and a token with fewer than 15 literals and a
+  match nibble of 15 takes it. A sequence whose literal and match lengths
+  each take one extension byte is decoded in two cycles, so the copy engine
+  keeps its 16 bytes a cycle. A page of 17-literal, 31-byte-match sequences
+  took 788 cycles doorbell to record and now takes 630. The checks keep the
+  order of the decoding rules, and every status, cause, size and CRC is
+  unchanged. Only cycle counts fell: `top_latency` 666 to 644,
+  `top_dict_latency` 654 and 1,510 to 640 and 1,496, `top_page64_latency`
+  5,018 to 4,873.
+- `top_latency` and `top_pasid_latency` also time built half-size pages, two
+  of 17 random bytes and 31 bytes copied from 300 back, and eight of mixed
+  runs, with each row's worst of 16 pages held to 700 cycles. `parse_ext`
+  decodes 3,969 hand-built streams of extension-bearing sequences on all
+  three page sizes and with dictionaries, with one-byte faults at every
+  field, and the parser and lane unit testbenches gained cases at every
+  source alignment. Mutant rows M67 to M78 cover the changed lines, and all
+  are killed.
+- The minimum output delay is -1% of the cycle, the receivers' hold, where
+  it had the wrong sign. The layout report judges setup and hold at both
+  corners, and all six children of `tmc_top` were laid out and proved again.
+- The interface states that the AXI valid and ready outputs fall at the
+  first clock edge of reset and that `RREADY` and `BREADY` are high from the
+  second cycle after reset ends.
+
+Release 1.3 (RTL of commit 3606e76) added per-queue preset dictionaries to
+release 1.2. Its whole top met 2,353 ps in synthesis but missed the held
+50 ps margin by 9 ps, on a dispatcher path, and its two-core CI run took
+99 minutes.
 
 Changes of release 1.3 since release 1.2:
 
@@ -300,7 +333,8 @@ the limits set for CI machines. The memory model runs at a fixed latency of
 without dictionaries are those of the eight-core CI run of commit 1d9c3bb
 (release 1.2), and every one of them is the same in the two-core run of
 commit c905e1a. The dictionary rows' figures are those of `make test` on the
-feature's RTL. The synthesis, layout and gate-level figures name their
+feature's RTL. The decompression latency rows give `make test` on the RTL of
+release 1.3.1, where only their cycle counts changed. The synthesis, layout and gate-level figures name their
 commits.
 
 | Figure | Target | Measured | Measured by |
@@ -308,17 +342,17 @@ commits.
 | Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.17 | `make test`, test `top_throughput` |
 | Compression throughput, byte mode, 4 lanes, 512 corpus pages | at least 12 input bytes a cycle | 13.44 | `make test`, test `top_throughput` |
 | Compression throughput as above, every queue bound to a PASID, no walk latency | at least 26 (word) and 12 (byte) input bytes a cycle | 29.17 and 13.44 | `make test`, test `top_pasid_throughput` |
-| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 666 (worst of 6 pages) | `make test`, test `top_latency` |
-| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 666 (worst of 6 pages, each the same as untagged) | `make test`, test `top_pasid_latency` |
+| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 644 (worst of 16 pages: 6 corpus pages 629 to 644, 2 built A pages 629 and 630, 8 built B pages 630 to 640) | `make test`, test `top_latency` |
+| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 644 (worst of 16 pages: corpus pages each the same as untagged, A pages at most 630, B pages on other seeds at most 638) | `make test`, test `top_pasid_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Compression throughput, 4 lanes, 8 pages of 64 KB (each 16 consecutive corpus pages), word and byte mode | none of its own | 28.13 and 12.63 input bytes a cycle | `make test`, test `top_page64_throughput` |
-| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 5,018 cycles | `make test`, test `top_page64_latency` |
+| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 4,873 cycles | `make test`, test `top_page64_latency` |
 | Byte-mode size against the lz4 library's default compressor, 16 pages of 64 KB | none of its own | 6.4% larger (515,658 against 484,831 bytes) | `make test`, test `top_page64_ratio` |
 | Compression throughput with a cached 16 KB dictionary, 4 lanes, 512 corpus pages on one queue, byte and word mode | none of its own | 13.32 and 29.11 input bytes a cycle, no load (below the no-dictionary figures, see the known issues) | `make test`, test `top_dict_throughput_1` |
 | Compression throughput as above, four queues with 16 KB dictionaries of their own | none of its own | 12.43 and 25.70 input bytes a cycle, with 12 and 11 loads | `make test`, test `top_dict_throughput_4` |
 | Byte-mode size with a 16 KB dictionary, 512 corpus pages | none of its own | 4.0% smaller than without it (988,394 against 1,030,050 bytes), 8.96% larger than the lz4 library's dictionary compressor (907,095) | `make test`, test `top_dict_ratio` |
-| Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 654 cycles with the dictionary cached, 1,510 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
+| Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 640 cycles with the dictionary cached, 1,496 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
 | Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.6% (1,062 of 1,077 points), RTL of commit dd6d944 | `make coverage COVERAGE_ALL=1` |
 | Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,409 of 1,422 points), RTL of commit dd6d944 | `make coverage COVERAGE_ALL=1` |
@@ -334,16 +368,13 @@ commits.
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 13 min 28 s and 6,108 CPU-s, every step passing (commit 1d9c3bb) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 52 min 5 s with the 64 KB rows (commit c905e1a); 33 min 42 s for the release 1.1 rows (commit 7c09888) against 42 min 5 s for the release 1.1 schedule beside it | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 6 ps beyond the margin (commit c648e08); 1,410,898 cells, 524,361 µm², 1,068 macros, against 1,368,573 cells, 345,782 µm² and 660 macros in release 1.1 | `make synth` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 19 ps beyond the margin (commit eaf62fe), latest path in a decompression lane's parser (`win_r` to `room_r`); 1,578,345 cells, 589,356 µm², 1,132 macros, against 1,577,325 cells, 588,394 µm² and 1,132 macros in release 1.3 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` that the 64 KB mode changed (`tmc_axi_wr`, `tmc_sched`, `tmc_ctl`, `tmc_clane`, `tmc_dlane`), 50 ps setup margin held back; `tmc_axi_rd` from release 1.1, its RTL unchanged | routed, no DRC, no negative WC setup or BC hold slack | met by all five (worst setup 95 ps beyond the margin, `tmc_sched` at commit c648e08; worst hold 14 ps, `tmc_clane`) | `make pnr-UNIT` for each unit, `make pnr-report` |
-| Routed units equal to their RTL | proof | proved for the five changed units | `make equiv-UNIT` for each unit |
-| Clock, whole top with preset dictionaries, synthesis estimate | 2,353 ps with the 50 ps margin held back | missed by 46 ps at commit 8e09fc8, on the copy engine's dictionary test; met with 4 ps beyond the margin at commit 4d6a873, after the parser took over that test; missed by 3 ps at commit dd6d944 on a path of the copy engine that did not change; missed by 14 ps and then by 9 ps after two changes to that path, the second being the release RTL (commit 3606e76), whose latest path runs in the dispatcher (see the known issues); 1,577,325 cells, 588,394 µm², 1,132 macros at 3606e76, against 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
+| Layout at 2,353 ps of every child of `tmc_top`, 50 ps setup margin held back, minimum output delay -1% of the cycle | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and the fast (BC) corner | met by all six (commit eaf62fe): least setup 52 ps beyond the margin (`tmc_dlane`, WC), least hold 11 ps (`tmc_clane`, BC); `tmc_dlane` 52 and 39 ps at WC, 1,056 and 16 ps at BC | `make pnr-UNIT` for each unit, `make pnr-report` |
+| Routed units equal to their RTL | proof | proved for all six (commit eaf62fe), macros compared at their pins | `make equiv-UNIT` for each unit |
 | Clock, each unit that dictionaries changed, alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by every one (commits 8e09fc8, 4d6a873, for `tmc_clane` dd6d944, and for `tmc_dcopy` and `tmc_dlane` 3606e76), the least by 3 ps (`tmc_cmf_hash`, `tmc_cmf_measure`), then 5 ps (`tmc_dlane`) and 8 ps (`tmc_dcopy`) | `make synth-units` |
-| Layout at 2,353 ps of each child of `tmc_top` that dictionaries changed, 50 ps setup margin held back | routed, no DRC, no negative WC setup or BC hold slack | met by `tmc_ctl` and `tmc_sched` (commit 8e09fc8), `tmc_clane` (commit dd6d944) and `tmc_dlane` (commit 3606e76), each on the unit's final RTL: worst setup 137 ps beyond the margin (`tmc_clane`), worst hold 11 ps (`tmc_clane`); `tmc_dlane` 226 ps and 22 ps | `make pnr-UNIT` for each unit |
-| Routed units with dictionaries equal to their RTL | proof | proved for the same four netlists | `make equiv-UNIT` for each unit |
-| Synthesized top with dictionaries in the simulator | one top-level test and one dictionary test pass; every control output known after reset from X | `gate-reset`, `gate-smoke` and `gate-top-dict_basic` pass on the netlists of commits 4d6a873, dd6d944 and 3606e76 (the release RTL) | `make gate-reset`, `make gate-smoke`, `make gate-top-dict_basic` |
-| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `top_smoke` and `top_page64_latency` pass and the reset check passes, on the netlists of commits c905e1a and c648e08 | `make gate-smoke`, `make gate-top-page64_latency`, `make gate-reset` |
+| Clock, decompression parser and lane alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met, `tmc_dparse` by 51 ps beyond the margin and `tmc_dlane` by 8 ps (commit eaf62fe), against 66 and 5 ps at commit 3606e76 | `make synth-units` |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `gate-reset`, `gate-smoke` and `gate-top-latency` pass on the netlist of commit eaf62fe, the latency row with the RTL's figures (worst 644 cycles of 16 pages); `gate-top-dict_basic` passed on the release 1.3 netlist | `make gate-reset`, `make gate-smoke`, `make gate-top-latency` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
@@ -353,30 +384,48 @@ Details of the test plan are in `doc/verification.rst`, of the proofs in
 Each line is a missed target or a weakness found, with its reason. No
 feature is unbuilt, and no data corruption or hang is known.
 
-- The release RTL misses the held 50 ps margin by 9 ps in the synthesis of
-  the whole top (`make synth`, commit 3606e76), so it meets 2,353 ps with
-  41 ps to spare but not with the margin. Its latest path runs in the
-  dispatcher, from `rr_ptr_r` to `resv_hold_r`, whose RTL did not change,
-  and the least segment of the estimate is a compression lane's done report
-  to its port (-9 ps). Every unit alone meets the margin (`make
-  synth-units`). The feature's builds moved between misses and a pass on
-  paths of unchanged RTL: -46 ps at commit 8e09fc8 on the copy engine's
-  dictionary test, which the parser now makes a cycle earlier, +4 ps at
-  4d6a873 (the best figure), -3 ps at dd6d944 on the copy engine's count of
-  lines in flight, and -14 ps with the first of the copy engine's two timing
-  changes. Those changes give the copy engine's paths 139 ps or more with
-  fan-out wires, where the path into its head remainder had -304 ps, so
-  they were kept although the estimate of the whole moved by noise of its
-  own size. After these attempts the miss is listed here with its best
-  figure. In release 1.2, synthesis spent any
-  time beyond its constraints on area, so the whole
-  top met the held 50 ps margin by only 6 ps (`make synth`, commit
-  c648e08), on the APB strobe into the queue manager's access check, and the
-  worst segment of its estimate, a decompression lane's done report to its
-  port, by 0 ps. Alone, `tmc_dwrite` meets it by 5 ps, `tmc_sched` by 6 ps
-  and the decompression lane by 11 ps (`make synth-units`). The first build
-  with the 64 KB mode missed the margin by 18 ps on the job table's ranking
-  of lane errors, which now compares the lanes in pairs before the register.
+- The timing margins of the release are thin and move between builds. The
+  whole top meets the held 50 ps margin with 19 ps to spare (`make synth`,
+  commit eaf62fe), where release 1.3 missed it by 9 ps on a dispatcher path
+  (`rr_ptr_r` to `resv_hold_r`) whose RTL has not changed since, so the
+  estimate moves by about 30 ps between builds of equal RTL. Its latest path
+  now runs in a decompression lane's parser (`win_r` to `room_r`), the lane
+  alone meets the margin by 8 ps (`make synth-units`), and its least
+  segment is a compression lane's error report to its port (-16 ps). The
+  laid-out decompression lane keeps 52 ps of setup slack at WC, against
+  226 ps in release 1.3, because the hold repair put 62 buffers on its reset
+  input (`make pnr-tmc_dlane`). The least hold slack of any unit is 11 ps,
+  at a dictionary bank macro of the compression lane.
+- The minimum output delay was corrected to -1% of the cycle in this
+  release. Every output path starts at a register, so the layouts changed
+  by at most a few cells, and the least hold slack at an output is 52 ps at
+  BC. The hold figures of the layout records of earlier releases were
+  judged against the old sign.
+- The parser's extension steps cover one extension byte of each length. A
+  literal run of 270 or more (two or more extension bytes) still pushes no
+  chunk with its last extension byte, and a match extension byte of 255
+  takes the match extension state as before. Such runs are rare in
+  half-size pages.
+- A failed decompression may write other bytes of its page than in release
+  1.3, because a failing step now pushes nothing of its literals and the
+  faster parser meets the error earlier. `doc/interface.rst` leaves the
+  page undefined on a failed job, and statuses, causes, sizes and CRCs are
+  unchanged. No port shows the input position at a failure, so the tests
+  check it only through the cause and the memory model's region check.
+- The parser's assertions do not check that a pushed match starts and ends
+  within the rules' limits (`a_made_within_room` checks the room only),
+  that a marked slot holds a match whose offset reaches before the page, or
+  that `op_r` and `room_r` are held on a failing step, and `a_progress`
+  leaves out the offset state. Most of mutant rows M67 to M78 turn an equal
+  into an unequal test, which any stream through the step kills, so they
+  show that the steps are reached rather than their edges. The decompression
+  lane testbench stops a job only at its cycle bound plus 1,024 cycles and
+  prints the bound's slack without failing on it. The dictionary cases of
+  the parser's unit testbench judge a stream by the lz4 library, which
+  accepts a zero offset and a last match past N - 5, so those causes are
+  tested with dictionaries only at the top level (`parse_ext`).
+- Each latency row judges 16 pages, and its worst built B page (640 cycles)
+  leaves 60 cycles to the target.
 - CI misses its two-core limit. `.ci/run` of commit ac45a85 (the release
   RTL) in a clean clone with an empty `HOME` under `taskset -c 0,1`, on an
   otherwise idle machine, passed every step (`236 passed, 1 failed`, the one
@@ -556,8 +605,8 @@ feature is unbuilt, and no data corruption or hang is known.
   reads as heads that wait for the lane of their own dictionary while
   another lane has a free slot. No target applies.
 - A cold decompression reads the whole dictionary before its stream, so a
-  4 KB half-size page with a cold 16 KB dictionary takes 1,510 cycles
-  against 654 with the dictionary cached (`top_dict_latency`). The 16 KB
+  4 KB half-size page with a cold 16 KB dictionary takes 1,496 cycles
+  against 640 with the dictionary cached (`top_dict_latency`). The 16 KB
   load took 844 cycles for its 512 beats on an idle instance, against the
   80 + 512 of the plan's estimate. No target applies.
 - Byte mode with a 16 KB dictionary writes 8.96% more than the lz4
