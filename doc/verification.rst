@@ -1525,6 +1525,68 @@ the whole table with two jobs killed all twelve, five on assertions of the
 parser or the copy engine and seven on a status that differs from the
 model's, and reported ``77 passed, 0 failed``.
 
+Seed sweeps after the extension steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows that decompress were swept outside CI on commit 439ecb8, whose RTL
+is that of the extension steps (commit eaf62fe), on seeds that no row of
+``dv/tests/top_tests.txt`` and no sweep recorded above uses. Every run was in
+the simulator with ``make seeds`` (``LIST=dv/tests.txt`` for the three lane
+rows), two simulations at a time, each held to a core of its own, at a load
+of 1 to 4 on 8 cores. Seed 401 of each row ran first to size the sweep, and
+the rest of its range followed. ``random`` is the row ``top_random_1``,
+``random_64k`` the row ``top_random_64k_5``, whose ``+PAGE64 +PAGES=40`` the
+sweep keeps, and ``pasid_random`` and ``dict_random`` are
+``top_pasid_random_1`` and ``top_dict_random_1``.
+The time is the wall time of each sweep, seed 401 included, and the whole
+took 52 minutes.
+
+====================  ==========  ======  =================  ========
+Test                  Seeds       Failed  Time per seed (s)  Time (s)
+====================  ==========  ======  =================  ========
+``parse_ext``         401 to 416  none    86 to 196          1,696
+``parse_pairs``       401 to 430  none    13 to 15           419
+``parse_bounds``      401 to 430  none    7 to 9             239
+``lz4_decomp``        401 to 430  none    4 to 9             204
+``decode_causes``     401 to 430  none    1 to 2             46
+``random``            401 to 425  none    15 to 27           528
+``random_64k``        401 to 425  none    13 to 22           402
+``pasid_random``      401 to 425  none    15 to 23           459
+``dict_random``       401 to 416  none    24 to 34           453
+``dict_edges``        401 to 416  none    20 to 29           346
+``page64_lengths``    401 to 412  none    23 to 26           290
+``page64_far``        401 to 412  none    16 to 21           214
+``verify``            401 to 430  none    3 to 4             96
+``verify_err``        401 to 416  none    13 to 15           223
+``abort_decomp``      401 to 440  none    2                  67
+``latency``           401 to 440  none    3 to 4             124
+``pasid_latency``     401 to 440  none    3                  120
+``dlane_unit``        401 to 440  none    4 to 5             157
+``dlane_parse_unit``  401 to 420  none    1                  21
+``dlane_copy_unit``   401 to 440  none    1 to 3             64
+====================  ==========  ======  =================  ========
+
+All 533 runs passed, and no assertion fired. The 16 ``parse_ext`` runs posted
+3,943 to 3,961 jobs each, and the 25 runs of ``random_64k`` drew 172 pages
+of 64 KB.
+
+The worst page of a ``latency`` run took 637 to 694 cycles and that of a
+``pasid_latency`` run 638 to 694, and no built A or B page took more than 652.
+The 694 cycles, on seed 414 of both rows, are those of one corpus page of
+kind 6 compressed to 2,073 bytes, 6 cycles inside the 700-cycle target. In
+``dlane_unit`` the page of 17 literals and 31-byte matches took 278 or 279
+cycles and the four extension pages 277 or 278, against the testbench's limit
+of 288.
+
+The logs of ``abort_decomp``, ``decode_causes``, ``dict_edges``,
+``lz4_decomp``, ``page64_lengths`` and ``verify`` print only counts and were
+the same on every seed. Their seeds change the memory model's delays and,
+except in ``dict_edges``, the corpus pages or random bytes that the test
+draws, but the logs do not show it. The sweep ran nothing in Verilator, and
+no coverage or mutant run. Other rows that decompress, such as
+``corners``, ``crc_check``, ``detect``, ``dict_basic``, ``dict_latency`` and
+``page64_latency``, were not swept.
+
 Seed sweeps after the timing changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
