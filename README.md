@@ -425,7 +425,10 @@ feature is unbuilt, and no data corruption or hang is known.
   accepts a zero offset and a last match past N - 5, so those causes are
   tested with dictionaries only at the top level (`parse_ext`).
 - Each latency row judges 16 pages, and its worst built B page (640 cycles)
-  leaves 60 cycles to the target.
+  leaves 60 cycles to the target. Over seeds 401 to 440 of both rows, whose
+  memory delays and corpus pages follow the seed, the worst page took 694
+  cycles (a corpus page of 2,073 bytes, seed 414), and no built page more
+  than 652 (`doc/verification.rst`).
 - CI misses its two-core limit. `.ci/run` of commit ac45a85 (the release
   RTL) in a clean clone with an empty `HOME` under `taskset -c 0,1`, on an
   otherwise idle machine, passed every step (`236 passed, 1 failed`, the one
