@@ -1024,6 +1024,13 @@ with the selection. All three tasks passed with it, in 112 CPU-s
 (``ids``), 99 (``idle``) and 137 (``cover``) on the loaded machine, against
 250, 90 and 333 CPU-s in the reference run of the release 1.1 schedule.
 
+The ``idle`` task no longer splits its cells into bit slices before the
+purge. In the model script of the dictionary release, ``splitcells`` took
+56 of its 69 CPU-s, and the solver needed about 7 CPU-s for the proof. Without
+it the task proved the same properties by k-induction at depth 2 with
+``smtbmc yices`` in 26 and 30 CPU-s (two runs, one core), against 83 CPU-s
+with it on the same day.
+
 Dictionary jobs. The table above is that of the dispatcher with
 dictionaries, with every property, depth and bound of before kept. The
 fetcher of the same tree still called ``desc_class`` with one argument and

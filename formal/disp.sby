@@ -34,7 +34,6 @@ ids: chformal -assert -remove n:*a_offer_big_idle* n:*l_ram_class* n:*l_lane_big
 bmc: chformal -assert -remove n:l_*
 memory_map
 opt_clean
-idle: splitcells
 opt_clean -purge
 
 [files]
