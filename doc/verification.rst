@@ -1096,6 +1096,55 @@ mutants   582 s, 162 s       560 s, 159 s
 whole     827 s, 6,225 s     808 s, 6,108 s
 ========  =================  =================
 
+Steps of the dictionary release
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The two-core run of the release code took 99 minutes 4 seconds and 11,822
+CPU-s. Each step was then run alone on another day, on two cores that
+nothing else of the project used, with ``JOB_SLOTS`` set to two slots, as
+``make test``, ``make -k -j2 formal``, ``make coverage COV_TOP_JOBS=2`` and
+``make mutants JOBS=2`` under ``/usr/bin/time``. Formal ran beside test, and
+coverage ran beside proof tasks of the solver trials below, so their wall
+times overlap. ccache was not installed, so every coverage build compiled
+Verilator's run-time library. Lint and elab were not run. A whole
+``.ci/run`` of this schedule was not made.
+
+=========  ======  ========  =============  ==================================
+Step       CPU s   Wall s    Result         Largest parts (CPU s)
+=========  ======  ========  =============  ==================================
+Test       1,925   1,395     133 passed     ``top_dict_throughput_4`` 56,
+                                            ``top_dict_ratio`` 55, each
+                                            ``top_detect_N`` 46 to 53
+Formal     1,141   1,417     every task     ``fill.dict`` 255, ``ddecode.op``
+                             passed         187, ``disp.idle`` 83
+Coverage   1,400   1,059     35 passed,     top-level build 615 s of wall
+                             1 failed       time, the 35 rows 750
+Mutants    164     105       65 passed
+=========  ======  ========  =============  ==================================
+
+The one coverage failure is ``ram_1r1w`` in Verilator, a known failure.
+The four steps took 4,630 CPU-s, against 11,580 for the same steps in the
+release run, and every step shrank by a factor of 2.1 to 3.0, coverage
+included, whose work no change touched. The difference therefore lies in
+the machine's speed on the two days and not in the schedule, and the
+release run is not a reference for savings.
+
+Rows of the test step took 1,899 CPU-s in all: 1,860 for the 105 top-level
+rows, of which 436 for the 22 dictionary rows, and 40 for the unit rows.
+Every top-level row builds the testbench again, because the simulator keeps
+no build once a DPI-C library is loaded (``tools/README.rst``). A row spends
+about 0.8 CPU-s in the front end and compiles its hot code while it runs
+(3.4 of the 8.4 CPU-s of ``top_corners``).
+
+The ``idle`` task of ``formal-disp`` spent 56 CPU-s splitting cells into bit
+slices before its purge. Without the split it passes in 26 to 30 CPU-s
+against 83, with every property, engine and depth kept. Two other solvers
+were tried on the two longest proofs. On ``ddecode.op`` the induction step
+had used 176 CPU-s with Boolector and 201 with Yices without ending,
+against 187 CPU-s for the whole task with Bitwuzla. On ``fill.dict`` it had
+used 171 and 196 CPU-s without ending, against 255 for the whole task with
+Bitwuzla. The trials were stopped there, and both tasks keep Bitwuzla.
+
 Earlier record
 ^^^^^^^^^^^^^^
 
