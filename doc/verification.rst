@@ -1123,14 +1123,15 @@ Mutants    164     105       65 passed
 =========  ======  ========  =============  ==================================
 
 The one coverage failure is ``ram_1r1w`` in Verilator, a known failure.
-The four steps took 4,630 CPU-s, against 11,580 for the same steps in the
+The four steps took 4,630 CPU-s, against 11,778 for the same steps in the
 release run, and every step shrank by a factor of 2.1 to 3.0, coverage
 included, whose work no change touched. The difference therefore lies in
 the machine's speed on the two days and not in the schedule, and the
 release run is not a reference for savings.
 
-Rows of the test step took 1,899 CPU-s in all: 1,860 for the 105 top-level
-rows, of which 436 for the 22 dictionary rows, and 40 for the unit rows.
+The simulations of the test step took 1,895 CPU-s: 1,859 for the 106
+top-level rows, of which 436 for the 22 dictionary rows, and 36 for the
+rest.
 Every top-level row builds the testbench again, because the simulator keeps
 no build once a DPI-C library is loaded (``tools/README.rst``). A row spends
 about 0.8 CPU-s in the front end and compiles its hot code while it runs
