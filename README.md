@@ -354,9 +354,9 @@ commits.
 | Byte-mode size with a 16 KB dictionary, 512 corpus pages | none of its own | 4.0% smaller than without it (988,394 against 1,030,050 bytes), 8.96% larger than the lz4 library's dictionary compressor (907,095) | `make test`, test `top_dict_ratio` |
 | Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 640 cycles with the dictionary cached, 1,496 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.6% (1,062 of 1,077 points), RTL of commit dd6d944 | `make coverage COVERAGE_ALL=1` |
-| Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,409 of 1,422 points), RTL of commit dd6d944 | `make coverage COVERAGE_ALL=1` |
-| Cover points of the test plan | every bin hit or given a reason | 202 of 275 hit, 73 empty, each with a reason (RTL of commit dd6d944) | `make coverage COVERAGE_ALL=1` |
+| Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.7% (1,098 of 1,112 points), RTL of commit eaf62fe | `make coverage COVERAGE_ALL=1` |
+| Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (1,450 of 1,462 points), RTL of commit eaf62fe | `make coverage COVERAGE_ALL=1` |
+| Cover points of the test plan | every bin hit or given a reason | 202 of 275 hit, 73 empty, each with a reason (RTL of commit eaf62fe) | `make coverage COVERAGE_ALL=1` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
@@ -669,7 +669,7 @@ feature is unbuilt, and no data corruption or hang is known.
   outside CI). M05 and M10 are waived as equivalent by reasoning
   (`dv/mutants_units.txt`).
 - The coverage step runs the rows that a ranking of the whole list keeps
-  (`dv/coverage_skip.txt`), which was taken on the RTL of commit dd6d944.
+  (`dv/coverage_skip.txt`), which was taken on the RTL of commit eaf62fe.
   A point that later loses both of its kept rows is reported as missed
   until `make coverage COVERAGE_ALL=1` and `make coverage-rank` are run
   again.
