@@ -1104,6 +1104,30 @@ mutants   582 s, 162 s       560 s, 159 s
 whole     827 s, 6,225 s     808 s, 6,108 s
 ========  =================  =================
 
+Runs of release 1.3.1
+^^^^^^^^^^^^^^^^^^^^^
+
+Commit b990fa5 was run twice at once in clean clones with an empty
+``HOME``, one run held to cores 0 and 1 and the other to cores 2 to 7, with
+nothing else running. Both passed every step with ``249 passed, 1 failed``,
+the failure being ``ram_1r1w`` in Verilator, a known failure. Coverage
+reached 1,098 of 1,112 line points, 1,450 of 1,462 branch points and 275
+bins with 73 empty, each with its reason, and every mutant row was killed
+(77 passed). The runs started ten minutes apart, so the two-core run shared
+the machine's memory bus with the six-core run for most of its time.
+
+========  =================  =================
+Step      2 cores wall, CPU  6 cores wall, CPU
+========  =================  =================
+lint      38 s, 14 s         35 s, 17 s
+elab      5 s, 1 s           4 s, 1 s
+formal    2,007 s, 1,056 s   638 s, 1,089 s
+test      2,796 s, 2,138 s   881 s, 2,062 s
+coverage  2,345 s, 2,086 s   1,194 s, 2,078 s
+mutants   2,514 s, 236 s     737 s, 233 s
+whole     2,801 s, 5,539 s   1,195 s, 5,485 s
+========  =================  =================
+
 Steps of the dictionary release
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -365,8 +365,8 @@ commits.
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst` and leaves a lane of a big job once another lane holds 4 KB jobs, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | A dictionary job offered only to a lane that holds its dictionary or holds no dictionary job, a load only on a lane with no dictionary job, and the reservation of a dictionary head (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | Decompression with a 64-byte dictionary beside the 256-byte page stays in the page, the dictionary and the stated length | proof at a small size | proved without a depth bound (k-induction), every earlier bound and depth kept | `make formal-ddecode`, `make formal-ddecode_time` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 13 min 28 s and 6,108 CPU-s, every step passing (commit 1d9c3bb) | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 52 min 5 s with the 64 KB rows (commit c905e1a); 33 min 42 s for the release 1.1 rows (commit 7c09888) against 42 min 5 s for the release 1.1 schedule beside it | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 19 min 55 s and 5,485 CPU-s on six cores (`taskset -c 2-7`) beside the two-core run, every step passing (commit b990fa5) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 46 min 41 s and 5,539 CPU-s, every step passing (commit b990fa5, beside the six-core run) | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 19 ps beyond the margin (commit eaf62fe), latest path in a decompression lane's parser (`win_r` to `room_r`); 1,578,345 cells, 589,356 µm², 1,132 macros, against 1,577,325 cells, 588,394 µm² and 1,132 macros in release 1.3 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
@@ -429,15 +429,14 @@ feature is unbuilt, and no data corruption or hang is known.
   memory delays and corpus pages follow the seed, the worst page took 694
   cycles (a corpus page of 2,073 bytes, seed 414), and no built page more
   than 652 (`doc/verification.rst`).
-- CI misses its two-core limit. `.ci/run` of commit ac45a85 (the release
-  RTL) in a clean clone with an empty `HOME` under `taskset -c 0,1`, on an
-  otherwise idle machine, passed every step (`236 passed, 1 failed`, the one
-  being `ram_1r1w` in Verilator, a known issue) but took 99 min 4 s and
-  11,822 CPU-s, past the 75 minutes allowed and the 90 minutes that
-  `.ci/run` must keep on two cores. By step: test 5,808 CPU-s, coverage
-  3,234, formal 2,352, mutants 384, lint 29. The test step's dictionary rows
-  and the larger proofs must be cut before CI fits. No eight-core run of the
-  release code was made by hand.
+- The two-core time of CI depends on the machine's speed on the day. Release
+  1.3's two-core run took 99 min 4 s and 11,822 CPU-s, and on another day
+  its four main steps alone took 4,630 CPU-s against 11,778, coverage
+  included, whose work no change touched. The run of release 1.3.1 took
+  46 min 41 s and 5,539 CPU-s on two cores (`doc/verification.rst`),
+  within 75 minutes, but a day at half that speed would take it past 90.
+  Every top-level row builds the testbench again, because the simulator
+  keeps no build of a testbench that loads a DPI-C library.
 - The CI schedule misses its CPU-time limit of 60% of the release 1.1
   schedule. Held to two cores in clean clones on one day, it used 3,991
   CPU-s on the release 1.1 test list (commit 7c09888) against 5,016 for the
