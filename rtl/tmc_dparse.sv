@@ -41,33 +41,45 @@ module tmc_dparse
   } pstate_e;
 
   // input bytes taken by one step
-  typedef enum logic [2:0] {
-    STEP_NONE    = 3'd0,
-    STEP_BYTE    = 3'd1,
-    STEP_SPAN    = 3'd2,
-    STEP_LAST    = 3'd3,
-    STEP_ONE     = 3'd4,
-    STEP_TWO     = 3'd5,
-    STEP_ONE_EXT = 3'd6
+  typedef enum logic [3:0] {
+    STEP_NONE    = 4'd0,
+    STEP_BYTE    = 4'd1,
+    STEP_SPAN    = 4'd2,
+    STEP_LAST    = 4'd3,
+    STEP_ONE     = 4'd4,
+    STEP_TWO     = 4'd5,
+    STEP_ONE_EXT = 4'd6,
+    STEP_THREE   = 4'd7,
+    STEP_FOUR    = 4'd8
   } step_e;
 
   // output bytes made by one step
   typedef enum logic [2:0] {
-    MADE_NONE = 3'd0,
-    MADE_LITS = 3'd1,
-    MADE_ONE  = 3'd2,
-    MADE_TWO  = 3'd3,
-    MADE_SPAN = 3'd4,
-    MADE_RUN  = 3'd5
+    MADE_NONE  = 3'd0,
+    MADE_LITS  = 3'd1,
+    MADE_ONE   = 3'd2,
+    MADE_TWO   = 3'd3,
+    MADE_SPAN  = 3'd4,
+    MADE_RUN   = 3'd5,
+    MADE_THREE = 3'd6,
+    MADE_FOUR  = 3'd7
   } made_e;
 
   localparam int unsigned CALC_W = RUN_W + 2;
   localparam int unsigned CLIP_W = 9;
   localparam int unsigned LIMIT_W = CLIP_W + 2;
   localparam int unsigned NIBBLE_VALUES = 16;
-  localparam int unsigned STEPS = 8;
-  localparam int unsigned HEAD_LITS = 15;
+  localparam int unsigned STEPS = 16;
+  localparam int unsigned MADES = 8;
+  localparam int unsigned HEAD_LITS = 31;
+  localparam int unsigned HEAD_RUNS = HEAD_LITS - 15 + 1;
+  localparam int unsigned HEAD_PICKS = 32;
   localparam int unsigned LONG_MATCH = 15 + MIN_MATCH;
+  // Sequences c and d ride along only when the room at the step's start
+  // covers the most that a to d can make (four matches of 18) and the last
+  // literals, so no check of rules 10 and 11 can fail on them.
+  localparam int unsigned RIDE_MADE = SLOTS * (14 + MIN_MATCH);
+  localparam int unsigned RIDE_ROOM = RIDE_MADE + LAST_LITERALS;
   localparam int unsigned WIN_W = 8 * WIN_BYTES;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
@@ -79,9 +91,11 @@ module tmc_dparse
   logic        [       WIN_W-1:0] win_one;
   logic        [       WIN_W-1:0] win_two;
   logic        [       WIN_W-1:0] win_one_ext;
+  logic        [       WIN_W-1:0] win_three;
+  logic        [       WIN_W-1:0] win_four;
   logic        [       WIN_W-1:0] win_span;
   logic        [       WIN_W-1:0] win_lits;
-  logic        [             4:0] lits_shift;
+  logic        [             5:0] lits_shift;
   logic        [       WIN_W-1:0] win_nxt;
   logic        [     WIN_IDX_W:0] avail_r;
   logic        [     WIN_IDX_W:0] avail_nxt;
@@ -98,11 +112,11 @@ module tmc_dparse
   logic        [             5:0] sum_a;
   logic        [      SIZE_W-1:0] op_nxt;
   made_e                          made;
-  logic        [      SIZE_W-1:0] made_bytes       [        STEPS];
-  logic        [      SIZE_W-1:0] op_made          [        STEPS];
+  logic        [      SIZE_W-1:0] made_bytes       [        MADES];
+  logic        [      SIZE_W-1:0] op_made          [        MADES];
   logic        [      SIZE_W-1:0] reach_lit_b;
   logic        [      SIZE_W-1:0] dict_r;
-  logic        [      SIZE_W-1:0] room_made        [        STEPS];
+  logic        [      SIZE_W-1:0] room_made        [        MADES];
   logic        [             3:0] match_nibble_r;
   logic        [             3:0] match_nibble_nxt;
   logic        [       RUN_W-1:0] run_r;
@@ -162,10 +176,12 @@ module tmc_dparse
   logic        [             5:0] lens_two_at      [NIBBLE_VALUES];
   dseg_t                          seg_a_match;
   dseg_t                          seg_b_match;
-  dseg_t                          seg_b_first;
-  dseg_t                          seg_b_second;
+  dseg_t                          seg_c_match;
+  dseg_t                          seg_d_match;
+  dseg_t                          seg_behind       [            3];
   logic        [PUSH_COUNT_W-1:0] count_one;
   logic        [PUSH_COUNT_W-1:0] count_two;
+  logic        [PUSH_COUNT_W-1:0] count_three;
   logic        [PUSH_COUNT_W-1:0] push_count;
   logic                           bchk_r;
   logic                           bchk_nxt;
@@ -178,7 +194,20 @@ module tmc_dparse
   logic        [             4:0] mark_lits;
   logic        [             4:0] mark_lits_r;
   logic        [      SIZE_W-1:0] mark_op_r;
+  logic        [             1:0] mark_slot;
   logic                           late_err;
+
+  // sequences c and d behind b
+  logic                           ride_ok;
+  logic                           take_c_at        [NIBBLE_VALUES];
+  logic        [             5:0] lens_three_at    [NIBBLE_VALUES];
+  logic                           take_c;
+  logic                           take_d;
+  logic        [             7:0] tok_c;
+  logic        [            15:0] off_c;
+  logic        [            15:0] off_d;
+  logic        [             6:0] out_three;
+  logic        [             6:0] out_four;
 
   // extension bytes and literal runs
   logic        [       RUN_W-1:0] run_sum;
@@ -192,8 +221,26 @@ module tmc_dparse
   // spans: literal chunk after the token, offset after the last chunk
   logic                           match_long;
   logic                           head_more;
+  logic                           head_short;
+  logic        [             5:0] head_lits;
+  logic        [             4:0] head_avail;
   logic        [             4:0] head_chunk;
   logic        [       RUN_W-1:0] head_run;
+  logic        [             4:0] head_pick;
+  logic                           head_long;
+  logic        [            15:0] head_off_at      [   HEAD_PICKS];
+  logic        [             7:0] head_ext_at      [   HEAD_PICKS];
+  logic                           head_fits_at     [   HEAD_PICKS];
+  logic                           head_begin_at    [   HEAD_PICKS];
+  logic                           head_over_at     [   HEAD_PICKS];
+  logic        [      SIZE_W-1:0] head_len_at      [   HEAD_PICKS];
+  logic                           head_whole;
+  logic        [            15:0] head_off;
+  logic        [             7:0] head_ext;
+  logic        [      SIZE_W-1:0] head_len;
+  logic        [             5:0] head_need;
+  logic        [            15:0] span_match_off;
+  logic        [             4:0] span_first;
   logic        [             5:0] tail_need;
   logic                           tail;
   logic        [            23:0] tail_bytes;
@@ -275,6 +322,39 @@ module tmc_dparse
   assign bytes_two = bytes_two_at[lit_a];
   assign out_two = 7'(lens_two_at[lit_a]) + 7'(mat_a) + 7'(2 * MIN_MATCH);
 
+  // Sequences c and d are taken only where no check can fail on them, from
+  // registers and the window alone. The input left exceeds the window, so
+  // neither is the last sequence, the room covers every match to the end of
+  // d, and an offset within op_r reaches neither before the page nor into
+  // the dictionary at any later position. Otherwise the next step decodes
+  // them with the full checks.
+  assign ride_ok = (rem_r > LEN_W'(WIN_BYTES)) && (room_r >= SIZE_W'(RIDE_ROOM));
+
+  always_comb begin
+    logic [ 7:0] token_b;
+    logic [ 7:0] token_c;
+    logic [15:0] offset;
+    for (int j = 0; j < NIBBLE_VALUES; j++) begin
+      token_b = peek[3+j];
+      token_c = peek[6+j];
+      offset = {peek[8+j], peek[7+j]};
+      take_c_at[j] = take_b_at[j] && (token_b[7:4] == '0) && (token_c[7:4] == '0)
+          && (token_c[3:0] != 4'd15) && (avail_r >= 7'(9 + j)) && (offset != '0)
+          && (SIZE_W'(offset) <= op_r);
+      lens_three_at[j] = 6'(j) + 6'(token_b[3:0]) + 6'(token_c[3:0]);
+    end
+  end
+
+  assign tok_c = peek[6+lit_a];
+  assign off_c = {peek[8+lit_a], peek[7+lit_a]};
+  assign off_d = {peek[11], peek[10]};
+  assign take_c = (lit_a != 4'd15) && take_c_at[lit_a] && ride_ok;
+  assign take_d = take_c && (lit_a == '0) && (peek[9][7:4] == '0) && (peek[9][3:0] != 4'd15)
+               && (avail_r >= 7'd12) && (off_d != '0) && (SIZE_W'(off_d) <= op_r);
+  assign out_three = 7'(lens_three_at[lit_a]) + 7'(mat_a) + 7'(3 * MIN_MATCH);
+  assign out_four = 7'(peek[0][3:0]) + 7'(peek[3][3:0]) + 7'(peek[6][3:0]) + 7'(peek[9][3:0])
+                  + 7'(4 * MIN_MATCH);
+
   // An offset reaches before the page and the job's dictionary when it
   // exceeds the output position plus the dictionary's bytes. The dictionary
   // is taken off the offset instead, so the two sides of the compare are
@@ -310,32 +390,40 @@ module tmc_dparse
   assign match_a = (mat_a == 4'd15) ? SIZE_W'(LONG_MATCH) + SIZE_W'(ext_a)
                                     : SIZE_W'(CALC_W'(mat_a) + CALC_W'(MIN_MATCH));
 
-  // segments of a whole sequence a and of sequence b
+  // Segments of a whole sequence a and of those behind it. Sequence c
+  // follows b only when b has no literals, so the segment behind b's match
+  // is c's match either way, and the count alone says how many are taken.
   assign seg_a_match = match_seg(off_a, match_a);
   assign seg_b_match = match_seg(off_b, SIZE_W'(CALC_W'(mat_b) + CALC_W'(MIN_MATCH)));
-  assign seg_b_first = (lit_b != '0) ? lit_seg(peek, 4 + int'(lit_a), 5'(lit_b)) : seg_b_match;
-  assign seg_b_second = seg_b_match;
+  assign seg_c_match = match_seg(off_c, SIZE_W'(CALC_W'(tok_c[3:0]) + CALC_W'(MIN_MATCH)));
+  assign seg_d_match = match_seg(off_d, SIZE_W'(CALC_W'(peek[9][3:0]) + CALC_W'(MIN_MATCH)));
+  assign seg_behind[0] = (lit_b != '0) ? lit_seg(peek, 4 + int'(lit_a), 5'(lit_b)) : seg_b_match;
+  assign seg_behind[1] = (lit_b != '0) ? seg_b_match : seg_c_match;
+  assign seg_behind[2] = seg_d_match;
   assign count_one = (lit_a != '0) ? 3'd2 : 3'd1;
   assign count_two = count_one + ((lit_b != '0) ? 3'd2 : 3'd1);
+  assign count_three = count_one + 3'd2;
   // The offset of a second sequence is checked in the next cycle, before
   // anything behind it. A failure there drops the pushes still held in the
   // queue and ends the job with that sequence's cause.
-  assign late_err  = bchk_r && ((bchk_off_r == '0) || (SIZE_W'(bchk_off_r) > bchk_reach_r));
+  assign late_err = bchk_r && ((bchk_off_r == '0) || (SIZE_W'(bchk_off_r) > bchk_reach_r));
   assign o_retract = late_err && !i_halt;
 
   // A match of a dictionary job whose first source byte lies before the page
   // is marked for the copy engine, which then reads it from copy A. The
   // compares are made a cycle after the push, from registers, and mark the
   // pushes still held at the queue input, to keep them off the window path.
-  // The first match of a step sits behind its literals, so it is in slot 0
-  // or 1, and the queue drops a mark on a literal segment.
+  // The first match of a step sits behind up to two literal segments, so it
+  // is in slot 0, 1 or 2, and the queue drops a mark on a literal segment.
+  // Sequences c and d reach no further back than op_r, so they are never
+  // marked.
   assign dict_on = (dict_r != '0);
 
   always_comb begin
     case (state_r)
       PS_TOKEN: begin
-        mark_off  = off_a;
-        mark_lits = 5'(lit_a);
+        mark_off  = (lit_a == 4'd15) ? head_off : off_a;
+        mark_lits = (lit_a == 4'd15) ? head_chunk : 5'(lit_a);
       end
       PS_LITERALS: begin
         mark_off  = span_off;
@@ -352,13 +440,15 @@ module tmc_dparse
     endcase
   end
 
+  assign mark_slot = (mark_lits_r == '0) ? 2'd0 : ((mark_lits_r > 5'(LIT_BYTES)) ? 2'd2 : 2'd1);
+
   always_comb begin
     logic first;
     logic second;
     first  = (CALC_W'(mark_off_r) > CALC_W'(mark_op_r) + CALC_W'(mark_lits_r));
     second = bchk_r && (CALC_W'(bchk_off_r) + CALC_W'(dict_r) > CALC_W'(bchk_reach_r));
     for (int s = 0; s < SLOTS; s++) begin
-      o_late_mark[s] = dict_on && ((first && (s == ((mark_lits_r != '0) ? 1 : 0)))
+      o_late_mark[s] = dict_on && ((first && (mark_slot == 2'(s)))
                                    || (second && (bchk_slot_r == 2'(s))));
     end
   end
@@ -369,13 +459,52 @@ module tmc_dparse
   assign ext_run = CALC_W'(run_sum);
   assign off_here = {peek[1], peek[0]};
 
-  // The run of a literal nibble of 15 is 15 or more, so a first chunk of
-  // HEAD_LITS literals never passes it and its size follows from the fill.
   assign match_long = (match_nibble_r == 4'd15);
+
+  // The token step of a literal nibble of 15 takes up to HEAD_LITS literals,
+  // as many as the run and the fill allow. Runs of 15 to 31 end within them,
+  // and are judged for every extension byte below 17 at once, from the
+  // window bytes where the offset would sit, and the extension byte picks
+  // the result.
   assign head_more = (peek[1] == 8'hff);
-  assign head_chunk = (avail_r <= 7'd2) ? '0
+  assign head_short = (peek[1] < 8'(HEAD_RUNS));
+  assign head_lits = 6'd15 + 6'(peek[1]);
+  assign head_avail = (avail_r <= 7'd2) ? '0
                     : ((avail_r >= 7'(2 + HEAD_LITS)) ? 5'(HEAD_LITS) : 5'(avail_r - 7'd2));
+  assign head_chunk = (head_short && (head_lits < 6'(head_avail))) ? 5'(head_lits) : head_avail;
   assign head_run = RUN_W'(15) + RUN_W'(peek[1]) - RUN_W'(head_chunk);
+  assign head_long = (mat_a == 4'd15);
+  assign head_pick = peek[1][4:0];
+
+  always_comb begin
+    for (int e = 0; e < HEAD_PICKS; e++) begin
+      head_off_at[e]   = '0;
+      head_ext_at[e]   = '0;
+      head_len_at[e]   = '0;
+      head_fits_at[e]  = 1'b0;
+      head_begin_at[e] = 1'b0;
+      head_over_at[e]  = 1'b0;
+    end
+    for (int e = 0; e < HEAD_RUNS; e++) begin
+      head_off_at[e] = {peek[18+e], peek[17+e]};
+      head_ext_at[e] = peek[19+e];
+      head_len_at[e] = head_long ? SIZE_W'(LONG_MATCH) + SIZE_W'(peek[19+e])
+                                 : SIZE_W'(mat_a) + SIZE_W'(MIN_MATCH);
+      head_fits_at[e] = (avail_r >= 7'(19 + e) + 7'(head_long))
+                     && (rem_clip >= CLIP_W'(19 + e) + CLIP_W'(head_long));
+      head_begin_at[e] = beyond(head_off_at[e], dict_r, CALC_W'(op_r) + CALC_W'(15 + e));
+      head_over_at[e] = CLIP_W'(15 + e + LAST_LITERALS) + CLIP_W'(head_len_at[e]) > room_clip;
+    end
+  end
+
+  // The match is taken only when the offset and a first match extension
+  // byte have arrived and the input goes on behind them. Otherwise the
+  // literals go alone and the later states make the same checks.
+  assign head_whole = head_short && head_fits_at[head_pick];
+  assign head_off = head_off_at[head_pick];
+  assign head_ext = head_ext_at[head_pick];
+  assign head_len = head_len_at[head_pick];
+  assign head_need = head_lits + 6'd4 + 6'(head_long);
 
   // last literal chunk with the offset and a first match extension byte
   assign tail_need = 6'(chunk_r) + 6'd2 + 6'(match_long);
@@ -399,6 +528,8 @@ module tmc_dparse
     end
   end
 
+  assign span_match_off = (state_r == PS_TOKEN) ? head_off : span_off;
+  assign span_first = (span_lits > SIZE_W'(LIT_BYTES)) ? 5'(LIT_BYTES) : 5'(span_lits);
   assign span_len = match_long ? SIZE_W'(LONG_MATCH) + SIZE_W'(span_ext)
                                : SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
 
@@ -410,8 +541,11 @@ module tmc_dparse
     span_match = '0;
     case (state_r)
       PS_TOKEN: begin
-        span = head_more ? 6'd2 : 6'd2 + 6'(head_chunk);
+        span = head_more ? 6'd2 : (head_whole ? head_need : 6'd2 + 6'(head_chunk));
         span_lits = head_more ? '0 : SIZE_W'(head_chunk);
+        if (head_whole && !(head_long && head_ext == 8'hff)) begin
+          span_match = head_len;
+        end
       end
 
       PS_LITERALS: begin
@@ -497,8 +631,23 @@ module tmc_dparse
             end else if (CLIP_W'(2 + 15) + CLIP_W'(peek[1]) > rem_clip) begin
               err   = 1'b1;
               cause = CAUSE_IN_OVERRUN;
-            end else begin
+            end else if (!head_whole) begin
               state_nxt = (head_run == '0) ? PS_OFFSET : PS_LITERALS;
+            end else if (head_off == '0) begin
+              err   = 1'b1;
+              cause = CAUSE_ZERO_OFFSET;
+            end else if (head_long && head_ext == 8'hff) begin
+              offset_nxt = head_off;
+              state_nxt  = PS_MATCH_EXT;
+            end else if (head_begin_at[head_pick]) begin
+              err   = 1'b1;
+              cause = CAUSE_OFFSET_BEGIN;
+            end else if (CLIP_W'(15 + MFLIMIT) + CLIP_W'(peek[1]) > room_clip) begin
+              err   = 1'b1;
+              cause = CAUSE_END_OF_BLOCK;
+            end else if (head_over_at[head_pick]) begin
+              err   = 1'b1;
+              cause = CAUSE_OUT_OVERRUN;
             end
           end else if (CLIP_W'(lit_a) > room_clip) begin
             err   = 1'b1;
@@ -693,6 +842,12 @@ module tmc_dparse
             end else if (mat_a == 4'd15) begin
               step = STEP_ONE;
               made = MADE_LITS;
+            end else if (take_d) begin
+              step = STEP_FOUR;
+              made = MADE_FOUR;
+            end else if (take_c) begin
+              step = STEP_THREE;
+              made = MADE_THREE;
             end else if (take_b) begin
               step = STEP_TWO;
               made = MADE_TWO;
@@ -750,21 +905,31 @@ module tmc_dparse
         o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
       end
 
-      MADE_ONE, MADE_TWO: begin
-        push_count = (made == MADE_TWO) ? count_two : count_one;
+      MADE_ONE, MADE_TWO, MADE_THREE, MADE_FOUR: begin
+        case (made)
+          MADE_TWO: push_count = count_two;
+          MADE_THREE: push_count = count_three;
+          MADE_FOUR: push_count = 3'(SLOTS);
+          default: push_count = count_one;
+        endcase
         o_push_seg[0] = (lit_a != '0) ? lit_seg(peek, 1, 5'(lit_a)) : seg_a_match;
-        o_push_seg[1] = (lit_a != '0) ? seg_a_match : seg_b_first;
-        o_push_seg[2] = (lit_a != '0) ? seg_b_first : seg_b_second;
-        o_push_seg[3] = seg_b_second;
+        o_push_seg[1] = (lit_a != '0) ? seg_a_match : seg_behind[0];
+        o_push_seg[2] = (lit_a != '0) ? seg_behind[0] : seg_behind[1];
+        o_push_seg[3] = (lit_a != '0) ? seg_behind[1] : seg_behind[2];
       end
 
+      // a span's literals go in segments of 16 bytes, its match behind them
       MADE_SPAN: begin
-        push_count = 3'(span_lits != '0) + 3'(span_match != '0);
-        o_push_seg[0] = lit_seg(peek, (state_r == PS_TOKEN) ? 2 : 0, 5'(span_lits));
+        push_count = 3'(span_lits != '0) + 3'(span_lits > SIZE_W'(LIT_BYTES)) + 3'(span_match != '0);
+        o_push_seg[0] = lit_seg(peek, (state_r == PS_TOKEN) ? 2 : 0, span_first);
+        o_push_seg[1] = match_seg(span_match_off, span_match);
+        o_push_seg[2] = match_seg(span_match_off, span_match);
         if (span_lits == '0) begin
-          o_push_seg[0] = match_seg(span_off, span_match);
+          o_push_seg[0] = match_seg(span_match_off, span_match);
         end
-        o_push_seg[1] = match_seg(span_off, span_match);
+        if (span_lits > SIZE_W'(LIT_BYTES)) begin
+          o_push_seg[1] = lit_seg(peek, 2 + LIT_BYTES, 5'(span_lits - SIZE_W'(LIT_BYTES)));
+        end
       end
 
       MADE_RUN: begin
@@ -787,11 +952,11 @@ module tmc_dparse
   assign made_bytes[MADE_TWO] = SIZE_W'(out_two);
   assign made_bytes[MADE_SPAN] = span_lits + span_match;
   assign made_bytes[MADE_RUN] = SIZE_W'(run_sum);
-  assign made_bytes[STEPS-2] = '0;
-  assign made_bytes[STEPS-1] = '0;
+  assign made_bytes[MADE_THREE] = SIZE_W'(out_three);
+  assign made_bytes[MADE_FOUR] = SIZE_W'(out_four);
 
   always_comb begin
-    for (int k = 0; k < STEPS; k++) begin
+    for (int k = 0; k < MADES; k++) begin
       op_made[k]   = op_r + made_bytes[k];
       room_made[k] = room_r - made_bytes[k];
     end
@@ -808,14 +973,19 @@ module tmc_dparse
   // beside the decoding, which only picks one, so no adder follows the
   // decision that a second sequence is taken.
   assign beat_bytes = beat_take ? 7'(BEAT_BYTES) - 7'(skip_r) : '0;
-  assign step_bytes[STEP_NONE] = '0;
-  assign step_bytes[STEP_BYTE] = 6'd1;
-  assign step_bytes[STEP_SPAN] = span;
-  assign step_bytes[STEP_LAST] = 6'd1 + 6'(lit_a);
-  assign step_bytes[STEP_ONE] = 6'd3 + 6'(lit_a);
-  assign step_bytes[STEP_TWO] = bytes_two;
-  assign step_bytes[STEP_ONE_EXT] = 6'd4 + 6'(lit_a);
-  assign step_bytes[STEPS-1] = '0;
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      step_bytes[k] = '0;
+    end
+    step_bytes[STEP_BYTE] = 6'd1;
+    step_bytes[STEP_SPAN] = span;
+    step_bytes[STEP_LAST] = 6'd1 + 6'(lit_a);
+    step_bytes[STEP_ONE] = 6'd3 + 6'(lit_a);
+    step_bytes[STEP_TWO] = bytes_two;
+    step_bytes[STEP_ONE_EXT] = 6'd4 + 6'(lit_a);
+    step_bytes[STEP_THREE] = 6'd9 + 6'(lit_a);
+    step_bytes[STEP_FOUR] = 6'd12;
+  end
 
   always_comb begin
     for (int k = 0; k < STEPS; k++) begin
@@ -835,22 +1005,15 @@ module tmc_dparse
     end
   end
 
-  assign consume = err ? '0 : step_bytes[step];
+  assign consume   = err ? '0 : step_bytes[step];
   assign avail_nxt = err ? avail_base : avail_step[step];
-
-  // run length after each kind of step
-  assign run_step[STEP_NONE] = run_r;
-  assign run_step[STEP_BYTE] = run_sum;
-  assign run_step[STEP_LAST] = run_r;
-  assign run_step[STEP_ONE] = (mat_a == 4'd15) ? RUN_W'(LONG_MATCH) : run_r;
-  assign run_step[STEP_TWO] = run_r;
-  assign run_step[STEP_ONE_EXT] = run_r;
 
   // A span step that ends on an extension byte of 255 leaves the run of a
   // match extension with that byte added.
   always_comb begin
     if (state_r == PS_TOKEN) begin
-      span_run = head_more ? RUN_W'(15 + 255) : head_run;
+      span_run = head_more ? RUN_W'(15 + 255) : ((head_whole && head_long) ? RUN_W'(LONG_MATCH + 255)
+                                                                           : head_run);
     end else if ((state_r == PS_LITERALS) ? (tail && match_long) : offset_ext) begin
       span_run = RUN_W'(LONG_MATCH + 255);
     end else if (state_r == PS_LITERALS) begin
@@ -860,8 +1023,15 @@ module tmc_dparse
     end
   end
 
-  assign run_step[STEP_SPAN] = span_run;
-  assign run_step[STEPS-1]   = run_r;
+  // run length after each kind of step
+  always_comb begin
+    for (int k = 0; k < STEPS; k++) begin
+      run_step[k] = run_r;
+    end
+    run_step[STEP_BYTE] = run_sum;
+    run_step[STEP_SPAN] = span_run;
+    run_step[STEP_ONE]  = (mat_a == 4'd15) ? RUN_W'(LONG_MATCH) : run_r;
+  end
 
   // The literal chunk of the next cycle is formed for each kind of step from
   // the run and fill after it, so the chunk shift starts from a register.
@@ -900,17 +1070,21 @@ module tmc_dparse
   assign win_last = win_merged >> (8 * (5'd1 + 5'(lit_a)));
   assign win_one = win_last >> 16;
   assign win_one_ext = win_last >> 24;
+  assign win_three = win_last >> 64;
+  assign win_four = win_merged >> 96;
   assign win_two = win_merged >> (8 * bytes_two);
 
   // The literal chunk is shifted by an amount from registers alone. The
   // extension byte and the tail only pick a short shift behind it, because
   // their compares do not fit in front of the chunk shift.
-  assign lits_shift = (state_r == PS_TOKEN) ? 5'd2 + head_chunk : chunk_r;
+  assign lits_shift = (state_r == PS_TOKEN) ? 6'd2 + 6'(head_chunk) : 6'(chunk_r);
   assign win_lits = win_merged >> (8 * lits_shift);
 
   always_comb begin
     case (state_r)
-      PS_TOKEN: win_span = head_more ? (win_merged >> 16) : win_lits;
+      PS_TOKEN:
+      win_span = head_more ? (win_merged >> 16)
+               : (!head_whole ? win_lits : (head_long ? (win_lits >> 24) : (win_lits >> 16)));
       PS_LITERALS: win_span = !tail ? win_lits : (match_long ? (win_lits >> 24) : (win_lits >> 16));
       default: win_span = offset_ext ? (win_merged >> 24) : (win_merged >> 16);
     endcase
@@ -924,6 +1098,8 @@ module tmc_dparse
       STEP_ONE:     win_nxt = win_one;
       STEP_ONE_EXT: win_nxt = win_one_ext;
       STEP_TWO:     win_nxt = win_two;
+      STEP_THREE:   win_nxt = win_three;
+      STEP_FOUR:    win_nxt = win_four;
       default:      win_nxt = win_merged;
     endcase
   end
@@ -1075,6 +1251,32 @@ module tmc_dparse
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     step == STEP_ONE_EXT |-> state_r == PS_TOKEN && lit_a != 4'd15 && mat_a == 4'd15 && ext_a != 8'hff
         && 7'(4 + lit_a) <= avail_r);
+
+  a_head_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == PS_TOKEN && step == STEP_SPAN && head_whole |-> lit_a == 4'd15
+        && 32'(peek[1]) < HEAD_RUNS && 32'(span) == 32'(peek[1]) + 19 + 32'(mat_a == 4'd15)
+        && 7'(span) <= avail_r && LEN_W'(span) <= rem_r);
+
+  a_push_within_slots :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(o_push_count) <= SLOTS);
+
+  a_ride_c :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step == STEP_THREE || step == STEP_FOUR |-> state_r == PS_TOKEN && take_b && lit_b == '0
+        && tok_c[7:4] == '0 && tok_c[3:0] != 4'd15 && 7'(9 + lit_a) <= avail_r
+        && 32'(rem_r) > WIN_BYTES && 32'(room_r) >= RIDE_ROOM && off_c != '0
+        && SIZE_W'(off_c) <= op_r);
+
+  a_ride_d :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    step == STEP_FOUR |-> lit_a == '0 && peek[9][7:4] == '0 && peek[9][3:0] != 4'd15
+        && avail_r >= 7'd12 && off_d != '0 && SIZE_W'(off_d) <= op_r);
+
+  a_ride_short_of_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made == MADE_THREE || made == MADE_FOUR |-> 32'(made_bytes[made]) + LAST_LITERALS <= 32'(room_r)
+        && 32'(step_bytes[step]) < 32'(rem_r));
 
   a_made_within_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
