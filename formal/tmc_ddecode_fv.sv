@@ -452,17 +452,17 @@ module tmc_ddecode_fv
   // the page. The second sequence of a pair is checked a cycle after its
   // push, so a held match may break the rule only when the parser takes the
   // pushes back.
-  logic                    commit_ok;
-  logic                    commit_but_last;
-  logic                    pend_ok         [SLOTS];
-  logic [PUSH_COUNT_W-1:0] pend_last;
-  logic                    slots_ok;
+  logic              commit_ok;
+  logic              commit_but_second;
+  logic              pend_ok           [SLOTS];
+  logic [SLOT_W-1:0] pend_second;
+  logic              slots_ok;
 
-  assign pend_last = u_dsegq.pend_count_r - 1'b1;
+  assign pend_second = u_dparse.bchk_slot_r;
 
   always_comb begin
     commit_ok = 1'b1;
-    commit_but_last = 1'b1;
+    commit_but_second = 1'b1;
     for (int t = 0; t < SLOTS; t++) begin
       pend_ok[t] = !u_dsegq.pend_seg_r[t].is_match
           || (u_dsegq.pend_seg_r[t].offset != '0
@@ -471,8 +471,8 @@ module tmc_ddecode_fv
       if (PUSH_COUNT_W'(t) < u_dsegq.pend_count_r) begin
         commit_ok &= pend_ok[t];
       end
-      if (PUSH_COUNT_W'(t) < pend_last && u_dsegq.pend_count_r != '0) begin
-        commit_but_last &= pend_ok[t];
+      if (PUSH_COUNT_W'(t) < u_dsegq.pend_count_r && SLOT_W'(t) != pend_second) begin
+        commit_but_second &= pend_ok[t];
       end
     end
     slots_ok = 1'b1;
@@ -485,15 +485,17 @@ module tmc_ddecode_fv
     end
   end
 
-  // the pair's second offset and the output position it was pushed at
+  // The second sequence's offset and the output position it was pushed at.
+  // Sequences that ride behind it are judged so that they never break the
+  // rule.
   l_pend_pair :
   assert property (@(posedge i_clk)
     !i_rst_n || state_r != JS_RUN || commit_ok
-    || (u_dparse.bchk_r && commit_but_last && u_dsegq.pend_count_r >= 3'd2
-        && u_dsegq.pend_seg_r[SLOT_W'(pend_last)].is_match
-        && u_dsegq.pend_seg_r[SLOT_W'(pend_last)].offset == u_dparse.bchk_off_r
+    || (u_dparse.bchk_r && commit_but_second && u_dsegq.pend_count_r > PUSH_COUNT_W'(pend_second)
+        && pend_second != '0 && u_dsegq.pend_seg_r[pend_second].is_match
+        && u_dsegq.pend_seg_r[pend_second].offset == u_dparse.bchk_off_r
         && END_W'(u_dparse.bchk_reach_r)
-           == pend_end_r[SLOT_W'(pend_last)] - END_W'(u_dsegq.pend_seg_r[SLOT_W'(pend_last)].len)
+           == pend_end_r[pend_second] - END_W'(u_dsegq.pend_seg_r[pend_second].len)
               + END_W'(dict_bytes)));
 
   g_commit :
