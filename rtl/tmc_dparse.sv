@@ -113,9 +113,11 @@ module tmc_dparse
   logic        [      SIZE_W-1:0] op_nxt;
   made_e                          made;
   logic        [      SIZE_W-1:0] made_bytes       [        MADES];
+  (* keep *)
   logic        [      SIZE_W-1:0] op_made          [        MADES];
   logic        [      SIZE_W-1:0] reach_lit_b;
   logic        [      SIZE_W-1:0] dict_r;
+  (* keep *)
   logic        [      SIZE_W-1:0] room_made        [        MADES];
   logic        [             3:0] match_nibble_r;
   logic        [             3:0] match_nibble_nxt;
@@ -131,6 +133,12 @@ module tmc_dparse
   logic        [       LEN_W-1:0] rem_nxt;
   logic        [      CLIP_W-1:0] rem_clip;
   logic        [      CLIP_W-1:0] room_clip;
+  logic                           rem_above_r;
+  logic                           rem_above_nxt;
+  logic                           rem_above_step   [        STEPS];
+  logic                           room_above_r;
+  logic                           room_above_nxt;
+  logic                           room_above_made  [        MADES];
   logic        [             5:0] consume;
   logic        [             5:0] step_bytes       [        STEPS];
   logic        [       LEN_W-1:0] ip_step          [        STEPS];
@@ -265,8 +273,11 @@ module tmc_dparse
 
   // The token checks compare sums below 512 bytes, so they see the room and
   // the remaining input clipped to nine bits instead of full-width compares.
-  assign rem_clip = (rem_r > LEN_W'(2 ** CLIP_W - 1)) ? '1 : CLIP_W'(rem_r);
-  assign room_clip = (room_r > SIZE_W'(2 ** CLIP_W - 1)) ? '1 : CLIP_W'(room_r);
+  // Whether each lies above the clip is kept in a register, because the
+  // wide compare and its fanout took a fifth of the cycle at the head of the
+  // step decision.
+  assign rem_clip = rem_above_r ? '1 : CLIP_W'(rem_r);
+  assign room_clip = room_above_r ? '1 : CLIP_W'(room_r);
 
   // token step, sequence a
   assign lit_a = peek[0][7:4];
@@ -807,11 +818,13 @@ module tmc_dparse
     end
 
     // nothing is consumed or pushed by a failing step
+    rem_above_nxt = rem_above_r;
     if (err) begin
       state_nxt = PS_ERROR;
     end else begin
-      ip_nxt  = ip_step[step];
+      ip_nxt = ip_step[step];
       rem_nxt = rem_step[step];
+      rem_above_nxt = rem_above_step[step];
     end
   end
 
@@ -945,7 +958,9 @@ module tmc_dparse
   assign o_push_count = err ? '0 : push_count;
 
   // Output position and room after each kind of step, formed beside the
-  // decoding like the input position, which only picks one.
+  // decoding like the input position, which only picks one. The sums carry
+  // the keep attribute, because synthesis otherwise shares one adder behind
+  // the pick, which put the step decision in front of a 17-bit carry.
   assign made_bytes[MADE_NONE] = '0;
   assign made_bytes[MADE_LITS] = SIZE_W'(lit_a);
   assign made_bytes[MADE_ONE] = SIZE_W'(lit_a) + match_a;
@@ -957,13 +972,15 @@ module tmc_dparse
 
   always_comb begin
     for (int k = 0; k < MADES; k++) begin
-      op_made[k]   = op_r + made_bytes[k];
+      op_made[k] = op_r + made_bytes[k];
       room_made[k] = room_r - made_bytes[k];
+      room_above_made[k] = (room_made[k] > SIZE_W'(2 ** CLIP_W - 1));
     end
   end
 
   assign op_nxt = err ? op_r : op_made[made];
   assign room_nxt = err ? room_r : room_made[made];
+  assign room_above_nxt = err ? room_above_r : room_above_made[made];
 
   // window refill, one beat once no more than a beat is held
   assign beat_take = i_beat_valid && (avail_r <= 7'(BEAT_BYTES)) && (state_r != PS_IDLE)
@@ -991,6 +1008,7 @@ module tmc_dparse
     for (int k = 0; k < STEPS; k++) begin
       ip_step[k] = ip_r + LEN_W'(step_bytes[k]);
       rem_step[k] = rem_r - LEN_W'(step_bytes[k]);
+      rem_above_step[k] = (rem_step[k] > LEN_W'(2 ** CLIP_W - 1));
       avail_step[k] = avail_base - 7'(step_bytes[k]);
     end
     avail_step[STEP_TWO] = avail_two_at[lit_a];
@@ -1118,9 +1136,11 @@ module tmc_dparse
       page_r <= '0;
       ip_r <= '0;
       rem_r <= '0;
+      rem_above_r <= 1'b0;
       op_r <= '0;
       dict_r <= '0;
       room_r <= '0;
+      room_above_r <= 1'b0;
       run_r <= '0;
       chunk_r <= '0;
       offset_r <= '0;
@@ -1140,9 +1160,11 @@ module tmc_dparse
       page_r <= i_page_size;
       ip_r <= '0;
       rem_r <= i_src_len;
+      rem_above_r <= (i_src_len > LEN_W'(2 ** CLIP_W - 1));
       op_r <= '0;
       dict_r <= i_dict_bytes;
       room_r <= i_page_size;
+      room_above_r <= (i_page_size > SIZE_W'(2 ** CLIP_W - 1));
       run_r <= '0;
       chunk_r <= '0;
       offset_r <= '0;
@@ -1158,8 +1180,10 @@ module tmc_dparse
       avail_r <= avail_nxt;
       ip_r <= ip_nxt;
       rem_r <= rem_nxt;
+      rem_above_r <= rem_above_nxt;
       op_r <= op_nxt;
       room_r <= room_nxt;
+      room_above_r <= room_above_nxt;
       run_r <= run_nxt;
       chunk_r <= chunk_nxt;
       offset_r <= offset_nxt;
@@ -1190,6 +1214,11 @@ module tmc_dparse
   a_room_tracks_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r != PS_IDLE |-> 32'(room_r) + 32'(op_r) == 32'(page_r));
+
+  a_clips_track :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != PS_IDLE |-> rem_above_r == (32'(rem_r) >= 2 ** CLIP_W)
+        && room_above_r == (32'(room_r) >= 2 ** CLIP_W));
 
   a_dict_within_max :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(dict_r) <= DICT_MAX);
