@@ -403,12 +403,14 @@ module tmc_ddecode_fv
   l_parse_length :
   assert property (@(posedge i_clk)
     !i_rst_n || state_r == JS_IDLE || state_r == JS_START
-    || (u_dparse.len_r == len_r && 32'(u_dparse.rem_r) + 32'(u_dparse.ip_r) == 32'(len_r)));
+    || (u_dparse.len_r == len_r && 32'(u_dparse.rem_r) + 32'(u_dparse.ip_r) == 32'(len_r)
+        && u_dparse.rem_above_r == (32'(u_dparse.rem_r) >= 512)));
 
   l_parse_page :
   assert property (@(posedge i_clk)
     !i_rst_n || state_r == JS_IDLE || state_r == JS_START
-    || (u_dparse.page_r == page_size && 32'(u_dparse.room_r) + 32'(u_dparse.op_r) == PAGE_BYTES));
+    || (u_dparse.page_r == page_size && 32'(u_dparse.room_r) + 32'(u_dparse.op_r) == PAGE_BYTES
+        && u_dparse.room_above_r == (32'(u_dparse.room_r) >= 512)));
 
   // parser state codes, which its own enum keeps local
   localparam logic [2:0] PARSE_IDLE = 3'd0;
