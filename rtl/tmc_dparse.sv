@@ -509,7 +509,7 @@ module tmc_dparse
   end
 
   // The match is taken only when the offset and a first match extension
-  // byte have arrived and the input goes on behind them. Otherwise the
+  // byte have arrived and lie within the stated length. Otherwise the
   // literals go alone and the later states make the same checks.
   assign head_whole = head_short && head_fits_at[head_pick];
   assign head_off = head_off_at[head_pick];
