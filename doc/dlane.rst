@@ -107,26 +107,52 @@ both values clipped to nine bits.
 In the token state a sequence with a literal nibble below 15 is decoded in
 one cycle: token, literals, offset, all checks of the match and, when the
 match nibble is 15, the first match extension byte if it is below 255 and
-has arrived. A second sequence is decoded in the same cycle when
-the first one is whole and the second has no extension byte, lies entirely
-in the window, is not the last sequence and passes the length and position
-checks. Otherwise it is left for the next cycle, where the full checks
-apply. The second sequence is judged for each of the 16 literal counts of
-the first at once, from the byte where its token would sit, and the literal
-count of the first picks the result. The offset of a second sequence (rules
-7 and 9) is checked in the following cycle from registers, ahead of any
-other check. A failure there takes back the segments still held at the queue
-input and ends the job with that cause, so the cause never depends on the
-pairing.
+has arrived. A second sequence is decoded in the same cycle when the first
+one is whole and the second has no extension byte, lies entirely in the
+window, is not the last sequence and passes the length and position checks.
+Otherwise it is left for the next cycle, where the full checks apply. The
+second sequence is judged for each of the 16 literal counts of the first at
+once, from the byte where its token would sit, and the literal count of the
+first picks the result.
+
+Sequences without literals can be decoded up to four a cycle. When the
+second sequence has no literals, a third one is decoded in the same cycle,
+and when the first has no literals either, a fourth, so a cycle never
+pushes more than four segments.
+Each of the two must have no literals and a match nibble below 15, and it is
+taken only where none of its checks can fail, judged from the registers and
+the window at the start of the cycle:
+
+- it lies entirely in the bytes held;
+- more than 64 input bytes are left, so it is not the last sequence and
+  ends within the stated length;
+- at least 77 bytes of the page are left, the 72 that four matches of 18
+  bytes can make and the five last literals, so every match starts at or
+  before ``N - 12`` and ends five bytes short of the page;
+- its offset is not zero and is at most the output position at the start of
+  the cycle.
+
+Such an offset passes rule 9 at any later position and never reaches before
+the page, so the match is never marked (see below). A sequence that misses a
+condition is left for the next cycle. The third sequence is judged for each
+literal count of the first, like the second.
+
+The offset of a second sequence (rules 7 and 9) is checked in the following
+cycle from registers, ahead of any other check. A failure there takes back
+the segments still held at the queue input, those of a third and a fourth
+sequence included, and ends the job with that cause, so the cause never
+depends on how the sequences were grouped.
 
 Longer sequences take these states:
 
 ===============  ==================================================================
 State            Work per cycle
 ===============  ==================================================================
-``TOKEN``        a whole sequence or two, or the token, the first literal
+``TOKEN``        one to four whole sequences, or the token, the first literal
                  extension byte and, when that byte is below 255, the literal
-                 checks and up to 15 literals
+                 checks, up to 31 literals and, when the run ends within them,
+                 the offset, the first match extension byte when the match
+                 nibble is 15, and the match checks
 ``LIT_EXT``      one literal extension byte, then the literal checks
 ``LITERALS``     up to 16 literals, and after the last chunk the offset, the first
                  match extension byte when the match nibble is 15, and the match
@@ -136,32 +162,41 @@ State            Work per cycle
 ``MATCH_EXT``    one match extension byte, then the match checks
 ===============  ==================================================================
 
-A sequence of 15 to 31 literals whose literal and match lengths each take
-one extension byte is therefore decoded in two cycles once its bytes have
-arrived. The last chunk takes the offset only when
-the offset, the extension byte and the chunk have all arrived and lie within
-the stated length. Otherwise it is pushed alone and the ``OFFSET`` state
-follows, so the checks and their order are those of a chunk followed by an
-offset step. An extension byte of 255 taken with an offset leads to
+A token with a literal nibble of 15 and an extension byte below 255 takes
+as many of its literals as have arrived, up to 31, in two segments of 16 and
+up to 15 bytes. When the run ends within them and the offset and, for a
+match nibble of 15, the first match extension byte have arrived and lie
+within the stated length, the same cycle takes them and makes the checks of
+the match. A sequence of 15 to 31 literals whose match takes at most one
+extension byte is therefore decoded in one cycle once its bytes have
+arrived, and a run of up to 47 literals with its offset in two. The runs of 15 to 31 are judged for each extension byte from 0 to 16
+at once, from the bytes where the offset would sit, and the extension byte
+picks the result. The last chunk in the ``LITERALS`` state takes the offset
+on the same terms. Otherwise the literals are pushed alone and the
+``LITERALS`` or ``OFFSET`` state follows, also when the input would end
+behind the literals, so the checks and their order never depend on how the
+input arrived. An extension byte of 255 taken with an offset leads to
 ``MATCH_EXT`` with the byte added to the run. Run lengths saturate at 17
-bits, above any page. A step that fails consumes
-nothing and pushes nothing. Each cycle that is not waiting for input or for
-queue room consumes at least one byte.
+bits, above any page. A step that fails consumes nothing and pushes nothing.
+Each cycle that is not waiting for input or for queue room consumes at least
+one byte.
 
 The step of a cycle is chosen apart from its checks. The kind of step, the
 input bytes it takes and the output bytes it makes follow from the state,
-the token nibbles, the bytes held, the input left and the judgement of the
-second sequence. They steer the window shift, the position counters and the
-segments pushed without waiting for the checks, whose only result is whether
-the step fails. A failing step holds the positions, the room and the fill,
-and its push count is zero. Its window and run length may still move,
-because neither is read again once the job has failed. The literal chunk
-(the least of 16, the run left and the bytes held) is formed from the next
-run and fill one cycle ahead and held in a register. The window is shifted
-by the chunk, or in the token state by two bytes and the first chunk, an
-amount from registers alone. Whether the step ends there or also takes the
-offset and an extension byte only picks a shift of 0, 2 or 3 bytes behind
-it.
+the token nibbles, the bytes held, the input left and the judgements of the
+sequences behind the first. They steer the window shift, the position
+counters and the segments pushed without waiting for the checks, whose only
+result is whether the step fails. A failing step holds the positions, the
+room and the fill, and its push count is zero. Its window and run length may
+still move, because neither is read again once the job has failed. The
+literal chunk (the least of 16, the run left and the bytes held) is formed
+from the next run and fill one cycle ahead and held in a register. The
+window is shifted by the chunk, or in the token state by two bytes and the
+first chunk, which follows from the fill and the extension byte, both
+registers. Whether the step ends there or also takes the offset and an
+extension byte only picks a shift of 0, 2 or 3 bytes behind it. The segments
+of a third and a fourth sequence sit where they belong whether or not they
+are taken, so only the push count waits for their judgement.
 
 The parser pushes up to four segments a cycle. A literal segment carries up
 to 16 bytes and a match segment its offset and length. The queue holds the
@@ -171,8 +206,9 @@ first source byte lies before page position 0 (``before_page``), that is,
 whose offset exceeds the output position at the match's start. It makes
 the compares a cycle after the push, from registers, and marks the pushes
 still held at the queue input, so no compare hangs on the window shift.
-The first match of a step is compared with the output position and literal
-count registered beside its offset, and the match of a second sequence
+The first match of a step sits behind up to two literal segments, in slot 0,
+1 or 2, and is compared with the output position and literal count
+registered beside its offset. The match of a second sequence is compared
 with the registers of its offset check. A job without the flag never has a
 marked match.
 
@@ -543,6 +579,27 @@ it with 51 ps, its latest path running from the window to
 built to stay off the history's read and write paths: the load's lines are
 staged in the window register, and the window load and the dictionary
 words check their SECDED flags through registered masks.
+
+With the parser's whole sequences of 15 to 31 literals and its third and
+fourth sequences the lane comes to 186,242 cells and 65,470 µm², and it
+meets the clock by the layout estimate with 6 ps to spare beyond the margin
+(``make build/synth/units-balanced/tmc_dlane/summary.txt``). Its latest
+path runs from the row select of a history bank to the error flags of the
+copy engine, and the parser's latest, with 10 ps, from the window to
+``op_r``. The parser alone meets it with 17 ps (``make
+build/synth/units-balanced/tmc_dparse/summary.txt``), its latest path
+running from ``dict_r`` through an offset check to ``o_err_cause``. The
+whole top meets it with 5 ps (``make synth``), its latest path running in a
+lane's parser from the window to ``rem_r``.
+
+A first build of these steps met the clock in the lane but missed it by
+209 ps in the whole top, from ``room_r`` through the step decision to
+``op_r``. Synthesis had shared one adder for the output position behind the
+pick of the step, so a 17-bit carry followed the decision, and the nine-bit
+clip of the room, a wide compare with a large fanout, stood at its head. The
+sums of the output position and the room for each kind of step now carry
+the keep attribute, and whether the room and the input left lie above the
+clip is kept in a register beside each.
 
 The dictionary test of a far read was first made in the layout, as a
 subtract of the offset from ``op_r`` whose sign fed the copy choice and the
