@@ -103,3 +103,16 @@ int dpi_lz4_decompress_dict(int length, int page_size, int dict_size) {
   return LZ4_decompress_safe_usingDict((const char *)stream_buf, (char *)lz4_page_buf, length,
                                        page_size, (const char *)dict_buf, dict_size);
 }
+
+/* stream buffer through the model's decoder with the dictionary */
+int dpi_model_decode_dict(int length, int page_size, int dict_size, int *cause, int *consumed) {
+  struct tmc_decode_result result;
+  if (!in_range(dict_size - 1, sizeof(dict_buf)) ||
+      tmc_decode_dict(stream_buf, (size_t)length, (size_t)page_size, dict_buf, (size_t)dict_size,
+                      model_page_buf, &result)) {
+    return -1;
+  }
+  *cause = result.cause;
+  *consumed = (int)result.consumed;
+  return (int)result.produced;
+}

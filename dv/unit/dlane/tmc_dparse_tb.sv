@@ -466,6 +466,200 @@ module tmc_dparse_tb;
     for (int i = 0; i < int'(slen); i++) stream[i] = byte'(dpi_stream_get(i));
   endtask
 
+  // Literal runs around the token step's 31 literals, with match nibbles 0,
+  // 1 and 14, and 15 with extension bytes 0, 1, 254 and 255 (then 3).
+  localparam int unsigned SPAN_RUNS[24] = '{
+      14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 33, 46, 47, 48, 49
+  };
+  localparam int unsigned SPAN_MATCHES[7] = '{4, 5, 18, 19, 20, 273, 277};
+  localparam int unsigned SPAN_COMBOS = 24 * 7;
+
+  import "DPI-C" function int dpi_model_decode_dict(
+    input  int length,
+    input  int page_size,
+    input  int dict_size,
+    output int cause,
+    output int consumed
+  );
+
+  function automatic int unsigned extension_bytes(input int unsigned field);
+    return (field >= 15) ? (field - 15) / 255 + 1 : 0;
+  endfunction
+
+  function automatic int unsigned sequence_bytes(input int unsigned literals,
+                                                 input int unsigned length);
+    return 3 + literals + extension_bytes(literals) + extension_bytes(length - 4);
+  endfunction
+
+  // short, window and far offsets, as far back as the output allows
+  function automatic int unsigned any_offset(input int unsigned reach);
+    case ($urandom_range(2))
+      0: return $urandom_range(1, (reach < 15) ? reach : 15);
+      1: return $urandom_range(1, (reach < 128) ? reach : 128);
+      default: return $urandom_range(1, (reach < 65535) ? reach : 65535);
+    endcase
+  endfunction
+
+  // one long match at offset 1 and five literals close the page
+  task automatic put_page_end(input int unsigned op, input int unsigned size);
+    put_seq(0, 1, size - op - 5);
+    put_seq(5, -1, 0);
+  endtask
+
+  // the dictionary job's cause from the model, then the job
+  task automatic run_dict_model(input string name, input int unsigned size,
+                                input int unsigned dsize, input cause_e expected);
+    int cause;
+    int consumed;
+    for (int i = 0; i < int'(slen); i++) dpi_stream_set(i, int'(stream[i]));
+    void'(dpi_model_decode_dict(int'(slen), int'(size), int'(dsize), cause, consumed));
+    checks++;
+    if (cause != int'(expected)) begin
+      errors++;
+      $error("%s: model cause %0d, expected %0d", name, cause, expected);
+    end
+    run_dict(name, size, dsize, cause_e'(cause));
+  endtask
+
+  // Every run and match of the lists at every alignment, packed into 4 KB
+  // pages in an order that starts each page on a different sequence.
+  task automatic span_grid();
+    for (int align = 0; align < 32; align++) begin
+      int unsigned op;
+      int unsigned page_count;
+      head_fixed = align;
+      beat_pct = (align % 2 == 0) ? 100 : $urandom_range(20, 100);
+      room_pct = (align % 2 == 0) ? 100 : $urandom_range(20, 100);
+      slen = 0;
+      op = 0;
+      page_count = 0;
+      for (int n = 0; n < int'(SPAN_COMBOS); n++) begin
+        int unsigned combo;
+        int unsigned literals;
+        int unsigned length;
+        combo = (25 * n + 37 * align) % SPAN_COMBOS;
+        literals = SPAN_RUNS[combo/7];
+        length = SPAN_MATCHES[combo%7];
+        if (op + literals + length > PAGE_4K - 16) begin
+          put_page_end(op, PAGE_4K);
+          run($sformatf("span page %0d, source at %0d", page_count, align), PAGE_4K);
+          page_count++;
+          slen = 0;
+          op = 0;
+        end
+        put_seq(literals, any_offset(op + literals), length);
+        op += literals + length;
+      end
+      put_page_end(op, PAGE_4K);
+      run($sformatf("span page %0d, source at %0d", page_count, align), PAGE_4K);
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+    room_pct = 100;
+  endtask
+
+  // A sequence of the lists with the input ending at the given byte of it,
+  // first in the stream or after a short sequence, at an alignment drawn
+  // from the count.
+  task automatic span_cut(input int unsigned literals, input int unsigned length,
+                          input int unsigned cut, input int unsigned count);
+    int unsigned lead;
+    int unsigned op;
+    head_fixed = count % 32;
+    beat_pct = (count % 3 == 2) ? 40 : 100;
+    slen = 0;
+    op = 0;
+    if (count % 5 >= 3) begin
+      put_seq(3, 2, 5);
+      op = 8;
+    end
+    lead = slen;
+    put_seq(literals, any_offset(op + literals), length);
+    slen = lead + cut;
+    run($sformatf("literals %0d, match %0d, input ends at byte %0d, source at %0d", literals,
+                  length, cut, head_fixed), PAGE_4K);
+  endtask
+
+  // The input ending at every byte of each run, with the match rotating over
+  // the literal bytes and every match over the offset and extension bytes.
+  task automatic span_cuts();
+    int unsigned count;
+    count = 0;
+    foreach (SPAN_RUNS[r]) begin
+      int unsigned literals;
+      int unsigned head_bytes;
+      literals = SPAN_RUNS[r];
+      head_bytes = 1 + extension_bytes(literals);
+      for (int cut = 1; cut <= int'(head_bytes + literals); cut++) begin
+        span_cut(literals, SPAN_MATCHES[(cut+r)%7], cut, count);
+        count++;
+      end
+      foreach (SPAN_MATCHES[m]) begin
+        int unsigned total;
+        total = sequence_bytes(literals, SPAN_MATCHES[m]);
+        for (int cut = head_bytes + literals + 1; cut <= int'(total); cut++) begin
+          span_cut(literals, SPAN_MATCHES[m], cut, count);
+          count++;
+        end
+      end
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+  endtask
+
+  // A zero offset and an offset one beyond the output on every sequence of
+  // the lists, and on every run offsets to the first byte of 64-byte and
+  // 4 KB dictionaries and one beyond.
+  task automatic span_offsets();
+    int unsigned count;
+    count = 0;
+    foreach (SPAN_RUNS[r]) begin
+      foreach (SPAN_MATCHES[m]) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          int unsigned op;
+          head_fixed = count % 32;
+          slen = 0;
+          op = 0;
+          if (count % 5 >= 3) begin
+            put_seq(3, 2, 5);
+            op = 8;
+          end
+          put_seq(SPAN_RUNS[r], (kind == 0) ? 0 : op + SPAN_RUNS[r] + 1, SPAN_MATCHES[m]);
+          put_page_end(op + SPAN_RUNS[r] + SPAN_MATCHES[m], PAGE_4K);
+          run($sformatf("literals %0d, match %0d, %s, source at %0d", SPAN_RUNS[r],
+                        SPAN_MATCHES[m], (kind == 0) ? "zero offset" : "offset one beyond",
+                        head_fixed), PAGE_4K);
+          count++;
+        end
+      end
+      for (int d = 0; d < 4; d++) begin
+        int unsigned dsize;
+        int unsigned beyond;
+        int unsigned length;
+        int unsigned op;
+        string       name;
+        dsize = (d < 2) ? 64 : 4096;
+        beyond = d % 2;
+        length = SPAN_MATCHES[(r+d)%7];
+        head_fixed = count % 32;
+        slen = 0;
+        op = 0;
+        if (count % 5 >= 3) begin
+          put_seq(3, 2, 5);
+          op = 8;
+        end
+        put_seq(SPAN_RUNS[r], op + SPAN_RUNS[r] + dsize + beyond, length);
+        put_page_end(op + SPAN_RUNS[r] + length, PAGE_4K);
+        name = $sformatf("literals %0d, match %0d, %0d-byte dictionary, %0d beyond", SPAN_RUNS[r],
+                         length, dsize, beyond);
+        run_dict_model($sformatf("%s, source at %0d", name, head_fixed), PAGE_4K, dsize,
+                       (beyond != 0) ? CAUSE_OFFSET_BEGIN : CAUSE_NONE);
+        count++;
+      end
+    end
+    head_fixed = -1;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -641,6 +835,12 @@ module tmc_dparse_tb;
     dict_span_edges(4096);
     dict_span_edges(DICT_MAX);
     span_alignments();
+
+    // the token step of 15 to 31 literals, after every earlier case so that
+    // those keep their draws
+    span_grid();
+    span_cuts();
+    span_offsets();
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
              marks_seen, marks_wrong);
     checks++;
