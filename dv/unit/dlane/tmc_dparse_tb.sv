@@ -500,6 +500,16 @@ module tmc_dparse_tb;
     endcase
   endfunction
 
+  // whole words up to 64 back, now and then one beyond the window
+  function automatic int unsigned word_offset(input int unsigned reach);
+    int unsigned offset;
+    if (reach > 128 && $urandom_range(7) == 0) begin
+      return $urandom_range(129, (reach < 1000) ? reach : 1000);
+    end
+    offset = 4 * $urandom_range(1, 16);
+    return (offset <= reach) ? offset : $urandom_range(1, reach);
+  endfunction
+
   // one long match at offset 1 and five literals close the page
   task automatic put_page_end(input int unsigned op, input int unsigned size);
     put_seq(0, 1, size - op - 5);
@@ -658,6 +668,216 @@ module tmc_dparse_tb;
       end
     end
     head_fixed = -1;
+  endtask
+
+  // Trains of zero-literal sequences, eight at a time, one of which is
+  // replaced by a fault: a zero offset, an offset beyond the page bytes, a
+  // nibble of 15 (match, or literal on odd counts) or one literal.
+  localparam int unsigned TRAIN = 8;
+  localparam int unsigned FAULT_ZERO = 0;
+  localparam int unsigned FAULT_BEYOND = 1;
+  localparam int unsigned FAULT_NIBBLE = 2;
+  localparam int unsigned FAULT_LITERAL = 3;
+  localparam string FAULT_NAMES[4] = '{"zero offset", "offset beyond", "nibble 15", "one literal"};
+
+  int unsigned train_literals[TRAIN];
+  int unsigned train_length  [TRAIN];
+
+  task automatic draw_train(input int unsigned fault, input int unsigned at,
+                            input int unsigned longest, input int unsigned count,
+                            output int unsigned bytes, output int unsigned made);
+    localparam int unsigned NIBBLE_LENGTHS[4] = '{19, 20, 273, 277};
+    bytes = 0;
+    made  = 0;
+    for (int i = 0; i < int'(TRAIN); i++) begin
+      train_literals[i] = 0;
+      train_length[i]   = $urandom_range(4, longest);
+      if (i == int'(at) && fault == FAULT_NIBBLE) begin
+        if (count % 2 == 1) begin
+          train_literals[i] = 15;
+        end else begin
+          train_length[i] = NIBBLE_LENGTHS[$urandom_range((longest > 8) ? 3 : 1)];
+        end
+      end
+      if (i == int'(at) && fault == FAULT_LITERAL) train_literals[i] = 1;
+      bytes += sequence_bytes(train_literals[i], train_length[i]);
+      made  += train_literals[i] + train_length[i];
+    end
+  endtask
+
+  // the drawn train from output position op; a beyond fault reaches extra
+  // bytes before page position 0
+  task automatic put_train(input int unsigned op, input int unsigned fault, input int unsigned at,
+                           input int unsigned extra);
+    for (int i = 0; i < int'(TRAIN); i++) begin
+      int unsigned reach;
+      int unsigned offset;
+      reach  = op + train_literals[i];
+      offset = word_offset(reach);
+      if (i == int'(at) && fault == FAULT_ZERO) offset = 0;
+      if (i == int'(at) && fault == FAULT_BEYOND) offset = reach + extra;
+      put_seq(train_literals[i], offset, train_length[i]);
+      op += train_literals[i] + train_length[i];
+    end
+  endtask
+
+  // Full rate or random gaps. The parity adds count / 4 and count / 16 to
+  // the count, so that every fault and place of the callers' loops meets
+  // both.
+  task automatic train_gaps(input int unsigned count);
+    bit gaps;
+    gaps = 1'((count + count / 4 + count / 16) % 2);
+    beat_pct = gaps ? $urandom_range(20, 100) : 100;
+    room_pct = gaps ? $urandom_range(20, 100) : 100;
+  endtask
+
+  task automatic check_built(input string name, input string what, input int unsigned built,
+                             input int unsigned want);
+    if (built != want) begin
+      errors++;
+      $error("%s: stream built with %0d %s, not %0d", name, built, what, want);
+    end
+  endtask
+
+  // The train starts with the given input left. A 400-byte match behind it
+  // keeps the room large, then four-byte matches and 8 to 10 literals.
+  task automatic train_input_end(input int unsigned fault, input int unsigned at,
+                                 input int unsigned left, input int unsigned count);
+    localparam int unsigned PREFIX_LITERALS[3] = '{8, 20, 40};
+    int unsigned bytes;
+    int unsigned made;
+    int unsigned rest;
+    int unsigned final_literals;
+    int unsigned fours;
+    int unsigned op;
+    int unsigned start;
+    int unsigned literals;
+    string name;
+    draw_train(fault, at, 18, count, bytes, made);
+    rest = left - bytes - sequence_bytes(0, 400);
+    final_literals = 8 + (rest - 9) % 3;
+    fours = (rest - 1 - final_literals) / 3;
+    op = PAGE_4K - made - 400 - 4 * fours - final_literals;
+    literals = PREFIX_LITERALS[count%3];
+    train_gaps(count);
+    slen = 0;
+    put_seq(literals, $urandom_range(1, literals), op - literals);
+    start = slen;
+    put_train(op, fault, at, 1);
+    op += made;
+    put_seq(0, word_offset(op), 400);
+    op += 400;
+    for (int i = 0; i < int'(fours); i++) begin
+      put_seq(0, word_offset(op), 4);
+      op += 4;
+    end
+    put_seq(final_literals, -1, 0);
+    name = $sformatf("%s on train sequence %0d, %0d input bytes left", FAULT_NAMES[fault], at + 1,
+                     left);
+    check_built(name, "input bytes left", slen - start, left);
+    run(name, PAGE_4K);
+  endtask
+
+  // The train starts with the given room left, of short matches so that the
+  // input left stays above the window.
+  task automatic train_page_end(input int unsigned fault, input int unsigned at,
+                                input int unsigned room, input int unsigned count);
+    int unsigned bytes;
+    int unsigned made;
+    int unsigned rest;
+    int unsigned final_literals;
+    int unsigned fours;
+    int unsigned op;
+    string name;
+    draw_train(fault, at, 6, count, bytes, made);
+    rest = room - made;
+    final_literals = 8 + (rest - 8) % 4;
+    fours = (rest - final_literals) / 4;
+    op = PAGE_4K - room;
+    train_gaps(count);
+    slen = 0;
+    put_seq(20, $urandom_range(1, 20), op - 20);
+    put_train(op, fault, at, 1);
+    op += made;
+    for (int i = 0; i < int'(fours); i++) begin
+      put_seq(0, word_offset(op), 4);
+      op += 4;
+    end
+    put_seq(final_literals, -1, 0);
+    name = $sformatf("%s on train sequence %0d, %0d bytes of room left", FAULT_NAMES[fault], at + 1,
+                     room);
+    check_built(name, "page bytes", op + final_literals, PAGE_4K);
+    run(name, PAGE_4K);
+  endtask
+
+  // A train near the page start whose beyond fault reaches page byte 0 or
+  // one beyond without a dictionary, and with one reaches inside it, its
+  // first byte or one beyond. Sixteen zero-literal sequences follow, so that
+  // the input left exceeds the window.
+  task automatic train_page_start(input int unsigned dsize, input int unsigned at,
+                                  input int unsigned place, input int unsigned count);
+    int unsigned bytes;
+    int unsigned made;
+    int unsigned op;
+    int unsigned extra;
+    string       name;
+    if (dsize == 0) extra = place;
+    else extra = (place == 0) ? $urandom_range(1, dsize - 1) : dsize + place - 1;
+    draw_train(FAULT_BEYOND, at, 18, count, bytes, made);
+    train_gaps(count);
+    slen = 0;
+    put_seq(12, $urandom_range(1, 12), 4);
+    op = 16;
+    put_train(op, FAULT_BEYOND, at, extra);
+    op += made;
+    for (int i = 0; i < 16; i++) begin
+      int unsigned length;
+      length = $urandom_range(4, 18);
+      put_seq(0, word_offset(op), length);
+      op += length;
+    end
+    put_page_end(op, PAGE_4K);
+    name = (dsize == 0) ? "no dictionary" : $sformatf("%0d-byte dictionary", dsize);
+    name = $sformatf("%s, train sequence %0d reaches %0d before the page", name, at + 1, extra);
+    if (dsize == 0) run(name, PAGE_4K);
+    else run_dict_model(name, PAGE_4K, dsize, (extra > dsize) ? CAUSE_OFFSET_BEGIN : CAUSE_NONE);
+  endtask
+
+  task automatic zero_trains();
+    int unsigned count;
+    count = 0;
+    for (int left = 60; left <= 70; left++) begin
+      for (int fault = 0; fault < 4; fault++) begin
+        for (int at = 0; at < 4; at++) begin
+          train_input_end(fault, at, left, count);
+          count++;
+        end
+      end
+    end
+    for (int room = 100; room <= 140; room++) begin
+      for (int at = 0; at < 4; at++) begin
+        train_page_end((room + at) % 4, at, room, count);
+        count++;
+      end
+    end
+    for (int at = 0; at < 4; at++) begin
+      for (int place = 0; place < 4; place++) begin
+        train_page_start(0, at, place / 2, count);
+        count++;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int at = 0; at < 4; at++) begin
+        for (int place = 0; place < 3; place++) begin
+          for (int gaps = 0; gaps < 2; gaps++) begin
+            train_page_start((d == 0) ? 64 : 4096, at, place, count);
+            count++;
+          end
+        end
+      end
+    end
+    beat_pct = 100;
+    room_pct = 100;
   endtask
 
   initial begin
@@ -836,11 +1056,12 @@ module tmc_dparse_tb;
     dict_span_edges(DICT_MAX);
     span_alignments();
 
-    // the token step of 15 to 31 literals, after every earlier case so that
-    // those keep their draws
+    // the token step of 15 to 31 literals and the trains of zero-literal
+    // sequences, after every earlier case so that those keep their draws
     span_grid();
     span_cuts();
     span_offsets();
+    zero_trains();
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
              marks_seen, marks_wrong);
     checks++;
