@@ -1305,6 +1305,9 @@ module tmc_dlane_tb;
     // pages of sequences with length extensions, after the dictionaries
     extension_tests();
 
+    // pages of short sequences at the copy rate, last of all
+    rate_tests();
+
     repeat (10) @(posedge clk);
     $display("watchdog: at most %0d cycles not waiting on memory past the bound, limit %0d",
              bound_slack_max, WATCHDOG_MARGIN);
@@ -1468,6 +1471,111 @@ module tmc_dlane_tb;
       page_job($sformatf("extension page %0d, random memory", n),
                (n % 3 == 2) ? PAGE_16K : PAGE_4K);
     end
+  endtask
+
+  // the last literals, a zero, and zeros up to the five literals that end
+  // the page
+  task automatic put_zero_tail(input int unsigned literals, input int unsigned op);
+    int unsigned zero_at;
+    zero_at = slen + 1 + literals + ((literals + 1 >= 15) ? (literals + 1 - 15) / 255 + 1 : 0);
+    put_seq(literals + 1, 1, PAGE_4K - op - literals - 1 - 5);
+    stream[zero_at] = 8'h00;
+    put(8'h50);
+    for (int i = 0; i < 5; i++) put(0);
+  endtask
+
+  // 20-byte records of a tag and random bytes, each coded as the random
+  // bytes and a match of the next tag from the record before
+  task automatic make_tag_page(input int unsigned tag, input int unsigned records);
+    int unsigned op;
+    slen = 0;
+    put_seq(20, 20, tag);
+    op = 20 + tag;
+    for (int r = 2; r < int'(records); r++) begin
+      put_seq(20 - tag, 20, tag);
+      op += 20;
+    end
+    put_zero_tail(20 - tag, op);
+  endtask
+
+  // 16 random words, then words drawn from them, each a match from the
+  // latest copy of its word, run on while the next words agree
+  task automatic make_word_page();
+    int unsigned word_id[1024];
+    int unsigned words;
+    int unsigned literals;
+    for (int i = 0; i < 1024; i++) word_id[i] = (i < 16) ? i : $urandom_range(15);
+    slen = 0;
+    words = 16;
+    literals = 64;
+    while (slen < 2020) begin
+      int unsigned from;
+      int unsigned run;
+      from = words - 1;
+      while (word_id[from] != word_id[words]) from--;
+      run = 1;
+      while (word_id[from+run] == word_id[words+run]) run++;
+      put_seq(literals, 4 * (words - from), 4 * run);
+      literals = 0;
+      words += run;
+    end
+    put_zero_tail(0, 4 * words);
+  endtask
+
+  // records of a 4-byte tag and 32 random bytes
+  task automatic make_run32_page();
+    int unsigned op;
+    slen = 0;
+    put_seq(36, 36, 4);
+    op = 40;
+    while (slen + 36 + 51 <= 2050) begin
+      put_seq(32, 36, 4);
+      op += 36;
+    end
+    put_zero_tail(32, op);
+  endtask
+
+  // sequences of 0 and 3 literals in turn, each with a 4-byte match a whole
+  // number of words back
+  task automatic make_alternating_page();
+    int unsigned op;
+    slen = 0;
+    put_seq(64, 4 * $urandom_range(1, 16), 4);
+    op = 68;
+    for (int n = 0; slen + 6 + 16 <= 2050; n++) begin
+      put_seq(3 * (n % 2), 4 * $urandom_range(1, 16), 4);
+      op += 3 * (n % 2) + 4;
+    end
+    put_zero_tail(0, op);
+  endtask
+
+  task automatic rate_job(input string name);
+    longint cycles;
+    page_job(name, PAGE_4K);
+    cycles = longint'(last_w_cycle - first_data_cycle);
+    $display("%s: %0d input bytes, %0d cycles", name, slen, cycles);
+    checks++;
+    if (cycles > EXT_LIMIT) begin
+      errors++;
+      $error("%s: %0d cycles from first read data to last write beat, limit %0d", name, cycles,
+             EXT_LIMIT);
+    end
+  endtask
+
+  // Half-size pages of short sequences, which the parser must decode at the
+  // copy engine's rate. Each is held to the limit of the extension pages.
+  task automatic rate_tests();
+    memory_defaults();
+    make_tag_page(4, 101);
+    rate_job("page of 16 literals and 4-byte tags");
+    make_tag_page(5, 106);
+    rate_job("page of 15 literals and 5-byte tags");
+    make_word_page();
+    rate_job("page of repeated words");
+    make_run32_page();
+    rate_job("page of 32 literals and 4-byte tags");
+    make_alternating_page();
+    rate_job("page of 0 and 3 literals in turn with 4-byte matches");
   endtask
 
   // largest offset of a well-formed stream in the stream buffer
