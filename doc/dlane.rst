@@ -595,7 +595,14 @@ Testbench          Checks
                    the input and the page ending two bytes either side, and at every
                    alignment of the source, literal runs of 15 to 17, 30 to 33 and 269 to
                    273 with match extension bytes of 255, and the input ending one to
-                   three bytes into such an extension
+                   three bytes into such an extension, then literal runs of 14 to 33 and
+                   46 to 49 with match nibbles 0, 1, 14 and 15 (extension bytes 0, 1, 254
+                   and 255) at every alignment, with the input ending at every byte of
+                   the sequence, a zero offset and an offset one beyond, and trains of
+                   eight zero-literal sequences with 4- to 18-byte matches, one of the
+                   first four replaced by a zero offset, an offset one beyond, a nibble
+                   of 15 or one literal, placed with 60 to 70 input bytes left, with 100
+                   to 140 bytes of room left and at the page start
 ``tmc_dcopy_tb``   random segment lists on 4 KB, 16 KB and 64 KB pages against a
                    byte-by-byte copy, every mix of literal and match slots, chained short
                    offsets, offsets around 16 and 128 and far ones up to 65,535, write
@@ -611,9 +618,13 @@ Testbench          Checks
                    stops, verify jobs, the latency pages, read faults on the first, a
                    middle and the last burst of an unaligned source and of a verify job,
                    on the last beat of a burst and on two bursts, then the 64 KB pages
-                   listed below, and last the pages of sequences with length extensions
-                   (see Latency and rate), also with random input gaps on 4 KB and 16 KB
-                   pages
+                   listed below, the pages of sequences with length extensions (see
+                   Latency and rate), also with random input gaps on 4 KB and 16 KB
+                   pages, and last five half-size pages of short sequences (20-byte
+                   records of a 4-byte or 5-byte tag and random bytes, words repeated
+                   from 16, 32-literal runs with 4-byte matches, and 0- and 3-literal
+                   sequences in turn with 4-byte matches), each held to the limit of the
+                   extension pages
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
@@ -657,7 +668,11 @@ Testbench          Dictionary checks
                    with a match extension byte after 15 literals and after the last
                    literal chunk, and the mark of every
                    match that starts before the page, on the push or a cycle after it,
-                   which must be made on both paths and never otherwise
+                   which must be made on both paths and never otherwise, and for 64-byte
+                   and 4 KB dictionaries offsets to the first byte and one beyond after
+                   literal runs of 14 to 33 and 46 to 49, and offsets into the
+                   dictionary, to its first byte and one beyond on one of the first four
+                   sequences of a zero-literal train, each against the model's cause
 ``tmc_dcopy_tb``   pages from dictionaries of 64 bytes, 2 KB and 16 KB written to the top
                    of copy A, each starting with a copy from the dictionary into the page
                    at every output position below 16, at offsets 1 to 17, 64, 128, 129,
