@@ -933,6 +933,16 @@ module tmc_dlane_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
+    if ($test$plusargs("short_literals")) begin
+      short_literal_tests();
+      if (errors != 0 || checks == 0) begin
+        $fatal(1, "TEST FAILED tmc_dlane_tb short literals, %0d errors in %0d checks", errors,
+               checks);
+      end
+      $display("TEST PASSED tmc_dlane_tb short literals, %0d checks", checks);
+      $finish;
+    end
+
     // latency pages at 80-cycle memory
     make_far_page();
     stream_job("far-match page", PAGE_4K, 1'b0, 0);
@@ -1549,6 +1559,20 @@ module tmc_dlane_tb;
     put_zero_tail(0, op);
   endtask
 
+  // records of a few random bytes and a tag, each coded as the random bytes
+  // and a match of the tag from the record before, up to a half-size stream
+  task automatic make_record_page(input int unsigned record, input int unsigned tag);
+    int unsigned op;
+    slen = 0;
+    put_seq(record, record, tag);
+    op = record + tag;
+    while (slen + (record - tag) + 3 + 16 <= 2050) begin
+      put_seq(record - tag, record, tag);
+      op += record;
+    end
+    put_zero_tail(record - tag, op);
+  endtask
+
   task automatic rate_job(input string name);
     longint cycles;
     page_job(name, PAGE_4K);
@@ -1574,8 +1598,19 @@ module tmc_dlane_tb;
     rate_job("page of repeated words");
     make_run32_page();
     rate_job("page of 32 literals and 4-byte tags");
+  endtask
+
+  // Half-size pages of sequences of one to three literals and a short
+  // match, which need more than the four segments a cycle that the copy
+  // engine places. They run alone, in a row of their own.
+  task automatic short_literal_tests();
+    memory_defaults();
     make_alternating_page();
     rate_job("page of 0 and 3 literals in turn with 4-byte matches");
+    make_record_page(5, 4);
+    rate_job("page of 1 literal and 4-byte tags");
+    make_record_page(6, 4);
+    rate_job("page of 2 literals and 4-byte tags");
   endtask
 
   // largest offset of a well-formed stream in the stream buffer
