@@ -50,6 +50,8 @@ class test_latency extends tb_test;
   localparam int A_COPY = 31;
   localparam int A_DISTANCE = 300;
   localparam int DRAWS_PER_PAGE = 40;
+  localparam int D_RECORD = 20;
+  localparam int E_WORDS = 16;
 
   record_clock clock;
 
@@ -116,6 +118,66 @@ class test_latency extends tb_test;
     end
   endfunction
 
+  // records of one random tag and random bytes from the page start, zeros
+  // after the last record
+  function void build_records(page_random random, int tag_length, int random_length, int records,
+                              ref byte unsigned page[]);
+    byte unsigned tag[];
+    int position;
+    tag = new[tag_length];
+    foreach (tag[i]) begin
+      tag[i] = 8'(random.next());
+    end
+    page = new[PAGE_4K];
+    position = 0;
+    for (int record = 0; record < records; record++) begin
+      for (int i = 0; i < tag_length && position < PAGE_4K; i++) begin
+        page[position] = tag[i];
+        position++;
+      end
+      for (int i = 0; i < random_length && position < PAGE_4K; i++) begin
+        page[position] = 8'(random.next());
+        position++;
+      end
+    end
+  endfunction
+
+  // random words, then copies of words drawn from them up to length bytes,
+  // zeros after
+  function void build_words(page_random random, int word_length, int words, int length,
+                            ref byte unsigned page[]);
+    int position;
+    int word;
+    page = new[PAGE_4K];
+    for (position = 0; position < word_length * words; position++) begin
+      page[position] = 8'(random.next());
+    end
+    while (position < length && position < PAGE_4K) begin
+      word = int'(random.range(0, words - 1));
+      for (int i = 0; i < word_length && position < length && position < PAGE_4K; i++) begin
+        page[position] = page[word_length * word + i];
+        position++;
+      end
+    end
+  endfunction
+
+  // D pages of 20-byte records with a 4-byte tag (kind 0) or a 5-byte tag
+  // (kind 1), E pages of 4-byte words (kind 2)
+  function string build_page_de(int kind, int draw, ref byte unsigned page[]);
+    page_random random;
+    int records;
+    int length;
+    random = new(page_seed(3 + kind, draw));
+    if (kind < 2) begin
+      records = kind == 0 ? 101 : int'(random.range(106, 107));
+      build_records(random, 4 + kind, D_RECORD - 4 - kind, records, page);
+      return $sformatf("page D tag %0d, draw %0d, %0d records", 4 + kind, draw, records);
+    end
+    length = 4 * int'(random.range(700, 715));
+    build_words(random, 4, E_WORDS, length, page);
+    return $sformatf("page E, draw %0d, %0d bytes of words", draw, length);
+  endfunction
+
   // doorbell to the record's write response
   task time_job(const ref byte unsigned stream[], const ref byte unsigned page[],
                 output int latency);
@@ -131,6 +193,18 @@ class test_latency extends tb_test;
     if (!job.done || job.record.status != ST_SUCCESS) begin
       tb_report::error($sformatf("%s did not end SUCCESS", job.describe()));
     end
+  endtask
+
+  task prepare();
+    clock = new();
+    env.port[0].listeners.push_back(clock);
+    bring_up();
+    env.set_latency(80, 80);
+    if (pasid_queues) begin
+      env.host[0].setup_queue_pasid(0, 'h155, 1);
+    end
+    env.host[0].setup_queue(0, 3, 3);
+    env.host[0].poll_interval = 1;
   endtask
 
   virtual task run();
@@ -149,20 +223,22 @@ class test_latency extends tb_test;
     int worst_b;
     int worst_all;
     int shape_pages;
+    int de_pages;
+    int found;
+    int worst_d;
+    int worst_e;
+    int d_measured;
+    int e_measured;
+    string label;
 
     if (!$value$plusargs("PAGES=%d", b_pages)) begin
       b_pages = 8;
     end
-
-    clock = new();
-    env.port[0].listeners.push_back(clock);
-    bring_up();
-    env.set_latency(80, 80);
-    if (pasid_queues) begin
-      env.host[0].setup_queue_pasid(0, 'h155, 1);
+    if (!$value$plusargs("DE_PAGES=%d", de_pages)) begin
+      de_pages = 2;
     end
-    env.host[0].setup_queue(0, 3, 3);
-    env.host[0].poll_interval = 1;
+
+    prepare();
 
     // pages whose byte-mode stream is within 10% of 2 KB, one per kind
     for (int index = 0; index < 3000 && measured < 6; index++) begin
@@ -232,6 +308,37 @@ class test_latency extends tb_test;
       end
     end
 
+    // D pages of each tag and E pages, drawn until the stream is half size
+    for (int page_kind = 0; page_kind < 3; page_kind++) begin
+      found = 0;
+      for (draw = 0; draw < DRAWS_PER_PAGE * de_pages && found < de_pages; draw++) begin
+        label = build_page_de(page_kind, draw, page);
+        void'(tb_ref::compress(page, 0, PAGE_4K, stream));
+        if (stream.size() < HALF_LOW || stream.size() > HALF_HIGH) begin
+          continue;
+        end
+        time_job(stream, page, latency);
+        found++;
+        if (page_kind < 2) begin
+          d_measured++;
+          if (latency > worst_d) begin
+            worst_d = latency;
+          end
+        end else begin
+          e_measured++;
+          if (latency > worst_e) begin
+            worst_e = latency;
+          end
+        end
+        figure($sformatf("%s, %0d bytes compressed: %0d cycles", label, stream.size(), latency));
+      end
+      if (found < de_pages) begin
+        tb_report::error($sformatf("only %0d of %0d %s pages found in %0d draws", found, de_pages,
+                                   page_kind < 2 ? $sformatf("D tag %0d", 4 + page_kind) : "E",
+                                   draw));
+      end
+    end
+
     worst_all = worst;
     if (worst_a > worst_all) begin
       worst_all = worst_a;
@@ -239,10 +346,18 @@ class test_latency extends tb_test;
     if (worst_b > worst_all) begin
       worst_all = worst_b;
     end
+    if (worst_d > worst_all) begin
+      worst_all = worst_d;
+    end
+    if (worst_e > worst_all) begin
+      worst_all = worst_e;
+    end
     figure($sformatf("worst of %0d A pages: %0d cycles", A_PAGES, worst_a));
     figure($sformatf("worst of %0d B pages: %0d cycles", b_measured, worst_b));
+    figure($sformatf("worst of %0d D pages: %0d cycles", d_measured, worst_d));
+    figure($sformatf("worst of %0d E pages: %0d cycles", e_measured, worst_e));
     figure($sformatf("worst of all %0d pages: %0d cycles (target at most 700)",
-                     measured + A_PAGES + b_measured, worst_all));
+                     measured + A_PAGES + b_measured + d_measured + e_measured, worst_all));
     if (worst_all > 700) begin
       tb_report::error($sformatf("decompression latency %0d cycles exceeds 700", worst_all));
     end
