@@ -23,9 +23,12 @@ BRANCH_GOAL = 90.0
 
 # The target rows measure their targets in full in make test. Here they run on
 # fewer pages, which reach the same code in far less time, and a total row
-# over parts that ran short is left to make test.
-SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), 500), (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), 128),
-               (re.compile(r'top_(pasid_)?latency$'), 2)]
+# over parts that ran short is left to make test. The latency rows count their
+# D and E pages with a plusarg of their own, so that count is cut as well, to
+# one page of each kind.
+SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), {'PAGES': 500}),
+               (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), {'PAGES': 128}),
+               (re.compile(r'top_(pasid_)?latency$'), {'PAGES': 2, 'DE_PAGES': 1})]
 
 VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fatal',
           '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user']
@@ -133,10 +136,11 @@ class Build:
 
 
 def shorten(test):
-    for pattern, pages in SHORT_PAGES:
+    for pattern, counts in SHORT_PAGES:
         if pattern.match(test['name']):
-            extra = [word for word in test['extra'] if not word.startswith('+PAGES=')]
-            return dict(test, extra=extra + [f'+PAGES={pages}'])
+            extra = [word for word in test['extra']
+                     if not (word.startswith('+') and word[1:].split('=', 1)[0] in counts)]
+            return dict(test, extra=extra + [f'+{name}={count}' for name, count in counts.items()])
     return test
 
 
