@@ -38,6 +38,7 @@ package tmc_tests_pkg;
   `include "test_throughput.svh"
   `include "test_ratio.svh"
   `include "test_latency.svh"
+  `include "test_latency_shapes.svh"
   `include "test_detect.svh"
   `include "test_ras_base.svh"
   `include "test_ras_parity.svh"
@@ -201,6 +202,10 @@ package tmc_tests_pkg;
       end
       "latency": begin
         test_latency test = new(env);
+        return test;
+      end
+      "latency_shapes": begin
+        test_latency_shapes test = new(env);
         return test;
       end
       "detect": begin
