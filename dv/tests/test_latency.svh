@@ -333,9 +333,13 @@ class test_latency extends tb_test;
         figure($sformatf("%s, %0d bytes compressed: %0d cycles", label, stream.size(), latency));
       end
       if (found < de_pages) begin
+        if (page_kind < 2) begin
+          label = $sformatf("D tag %0d", 4 + page_kind);
+        end else begin
+          label = "E";
+        end
         tb_report::error($sformatf("only %0d of %0d %s pages found in %0d draws", found, de_pages,
-                                   page_kind < 2 ? $sformatf("D tag %0d", 4 + page_kind) : "E",
-                                   draw));
+                                   label, draw));
       end
     end
 

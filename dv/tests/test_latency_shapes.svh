@@ -33,6 +33,10 @@ class test_latency_shapes extends test_latency;
     endcase
   endfunction
 
+  function string unit_name(int shape);
+    return shape >= 3 && shape <= 5 ? "words" : "records";
+  endfunction
+
   function int unit_length(int shape);
     case (shape)
       0: return 5;
@@ -125,11 +129,11 @@ class test_latency_shapes extends test_latency;
     int offset;
     int key;
     int last;
-    int far;
+    int distant;
     string text;
     position = 0;
     last = -1;
-    far = 0;
+    distant = 0;
     text = "";
     while (position < stream.size()) begin
       token = int'(stream[position]);
@@ -155,13 +159,13 @@ class test_latency_shapes extends test_latency;
       end
       counts[key]++;
       if (offset > 128) begin
-        far++;
+        distant++;
       end
     end
     foreach (counts[k]) begin
       text = {text, $sformatf(" %0d+%0d x%0d", k / 65536, k % 65536, counts[k])};
     end
-    return $sformatf("sequences%s, last %0d literals, %0d offsets above 128", text, last, far);
+    return $sformatf("sequences%s, last %0d literals, %0d offsets above 128", text, last, distant);
   endfunction
 
   virtual task run();
@@ -214,9 +218,8 @@ class test_latency_shapes extends test_latency;
           worst = latency;
         end
         figure($sformatf("shape %s, %s, draw %0d, %0d %s, %0d bytes compressed: %0d cycles",
-                         shape_key(shape), shape_text(shape), draw, low,
-                         shape >= 3 && shape <= 5 ? "words" : "records", stream.size(),
-                         latency));
+                         shape_key(shape), shape_text(shape), draw, low, unit_name(shape),
+                         stream.size(), latency));
         figure($sformatf("shape %s, draw %0d: %s", shape_key(shape), draw,
                          stream_shape(stream)));
       end
