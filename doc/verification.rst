@@ -619,9 +619,10 @@ throughput         ``throughput``          512 corpus pages of 4 KB over four qu
                                            12 in byte mode and 26 in word mode).
 latency            ``latency``             One corpus page of each kind whose byte-mode
                                            stream is within 10% of 2,048 bytes, then
-                                           two built A pages and eight built B pages
-                                           whose streams are 2,028 to 2,068 bytes
-                                           (``dv/tests/README.rst``), one at a time on
+                                           two built A pages, eight built B pages,
+                                           four D pages and two E pages whose streams
+                                           are 2,028 to 2,068 bytes (below and
+                                           ``dv/tests/README.rst``), one at a time on
                                            an idle instance, from the cycle the
                                            ``SQ_TAIL`` write starts to the B response
                                            of the record. The start is up to two
@@ -652,6 +653,32 @@ detection          ``detect``              20,000 corrupted streams of 64 corpus
                                            miss is printed. At least 99.9% must be
                                            flagged.
 =================  ======================  ============================================
+
+The D and E pages of the latency rows are made almost wholly of short
+sequences. A D page holds 20-byte records from its start, each a random tag
+that is the same in every record followed by random bytes, and zeros after
+the last record. With a 4-byte tag it has 101 records, and nearly every
+record gives a sequence of 16 literals and a 4-byte match at offset 20. With
+a 5-byte tag it has 106 or 107 records, which give 15 literals and a 5-byte
+match.
+An E page holds 16 random words, then copies of words drawn from them up to
+2,800 to 2,860 bytes, and zeros. Its stream has about 600 sequences of a
+4-byte match without literals and a few of 8 bytes. Both streams end with
+one long match over the zeros. Each row times two D pages of each tag and
+two E pages (``+DE_PAGES=n`` sets the count of each). As for the B pages,
+each draw takes its seed from the row's seed, the row, the kind and the draw
+number, through the test's own generator, so the pages are the same in every
+simulator and differ between the two rows. A draw is kept only when the
+model's stream is 2,028 to 2,068 bytes, and a row that finds too few pages
+in 40 draws per page fails.
+
+``latency_shapes`` times half-size pages of eight other repeated shapes, two
+of each (``+PAGES=n``), and prints the sequences that each stream really
+holds, counted by literal and match length from the stream itself. It is
+not a row of ``dv/tests/top_tests.txt``. It is run by hand through the
+simulator's script ``tools/sim.sh``, with the model library and
+``+TEST=latency_shapes``. Its pages are described in ``dv/tests/README.rst``,
+and it fails when its worst page takes more than 700 cycles.
 
 ``page64_throughput``, ``page64_latency`` and ``page64_ratio`` measure the
 same quantities on 64 KB pages (8 pages, one page and 16 pages) and print
@@ -775,7 +802,8 @@ the targets on the full rows. Each ``detect`` part runs on its first 500
 pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
 and ``ratio`` run on 128 of their 512 pages, with their targets still
 checked. ``latency`` and ``pasid_latency`` time two built B pages in place
-of eight, beside their corpus and A pages. The ``top_detect``
+of eight and one D page of each tag and one E page in place of two, beside
+their corpus and A pages. The ``top_detect``
 total, which needs all 20,000 pages, is listed as not run. In the coverage
 build the full rows took about 35 CPU-minutes (``detect``) and 9
 (``throughput``). On the release RTL the short rows reached 878 of the 884
