@@ -510,34 +510,47 @@ Latency and rate
 
 Measured in the lane testbench with a fixed 80-cycle read latency and a
 write side that is always ready, from the first read data to the last write
-beat of a 4 KB page:
+beat of a 4 KB page (``make test ONLY=dlane_unit``, seed 1):
 
-===========================================  ============  ======
-Page                                         Input bytes   Cycles
-===========================================  ============  ======
-far-match page (pairs at offsets 256, 384)   2,044         281
-512 ascending 8-byte pointers                2,057         276
-text of short words                          2,029         351
-mixed literals and matches                   2,651         278
-17 literals and a 31-byte match at 300       2,045         278
-===========================================  ============  ======
+=================================================  ============  ======
+Page                                               Input bytes   Cycles
+=================================================  ============  ======
+far-match page (pairs at offsets 256, 384)         2,044         281
+512 ascending 8-byte pointers                      2,057         276
+text of short words                                2,029         278
+mixed literals and matches                         2,651         278
+17 literals and a 31-byte match at 300             2,045         278
+20-byte records, 16 literals and a 4-byte tag      2,040         284
+20-byte records, 15 literals and a 5-byte tag      2,034         278
+4-byte words repeated from 16                      2,036         284
+32 literals and a 4-byte tag                       2,036         280
+=================================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
 the far-match page comes to about 627 cycles from doorbell to the
-completion's B response, against 700. The top-level latency test, with the
-whole engine, measured 644 cycles for the worst of its six half-size pages.
-The parser decodes two sequences in 255 of the 256 busy cycles of the
-pointer page. On segments of one to four bytes the copy engine writes 4,096
-bytes in 469 cycles, because it takes at most four segments a cycle.
+completion's B response, against 700. The parser decodes two sequences in
+255 of the 256 busy cycles of the pointer page, and up to four on the page
+of repeated words, whose sequences carry no literals.
 
-Pages whose sequences carry length extensions are held to the copy engine's
-rate. The lane testbench allows 256 cycles of copying and 32 of fill and
-drain, 288 in all, for the page of 48-byte runs above and for four pages of
-random sequences with literal counts around 15 and 16 and matches of 19 to
-40 bytes. Over seeds 1 to 8 each takes at most 279 cycles. A 64 KB page of runs copied from
+The copy engine places at most four segments a cycle, and a sequence with
+literals takes two. Sequences of one to three literals and a match of four
+to six bytes, which make fewer than eight bytes, therefore run below 16
+bytes a cycle whatever the parser does. On segments of one to four bytes the
+copy engine writes 4,096 bytes in 469 cycles. Pages made of nothing but such
+sequences run in a testbench row of their own (``dlane_short_rate``, listed
+as a known failure): 0- and 3-literal sequences in turn with 4-byte matches
+take 352 cycles, records of one literal and a 4-byte tag 379, and of two
+literals and a 4-byte tag 335. The engine's own byte mode mixes such
+sequences with others (see the known issues of the README).
+
+Half-size pages are held to the copy engine's rate. The lane testbench
+allows 256 cycles of copying and 32 of fill and drain, 288 in all, for the
+page of 48-byte runs above, for four pages of random sequences with literal
+counts around 15 and 16 and matches of 19 to 40 bytes, and for the four
+pages of records and words in the table. A 64 KB page of runs copied from
 up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
-cycles, of which 1,243 have a far read waiting for copy A.
+cycles, of which 1,240 have a far read waiting for copy A.
 
 Timing
 ------
@@ -677,11 +690,12 @@ Testbench          Checks
                    on the last beat of a burst and on two bursts, then the 64 KB pages
                    listed below, the pages of sequences with length extensions (see
                    Latency and rate), also with random input gaps on 4 KB and 16 KB
-                   pages, and last five half-size pages of short sequences (20-byte
+                   pages, and last four half-size pages of short sequences (20-byte
                    records of a 4-byte or 5-byte tag and random bytes, words repeated
-                   from 16, 32-literal runs with 4-byte matches, and 0- and 3-literal
-                   sequences in turn with 4-byte matches), each held to the limit of the
-                   extension pages
+                   from 16, and 32-literal runs with 4-byte matches), each held to the
+                   limit of the extension pages. With ``+short_literals`` it runs only
+                   three pages of one to three literals and 4-byte matches, held to the
+                   same limit
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
