@@ -1307,6 +1307,18 @@ module tmc_dparse
     made == MADE_THREE || made == MADE_FOUR |-> 32'(made_bytes[made]) + LAST_LITERALS <= 32'(room_r)
         && 32'(step_bytes[step]) < 32'(rem_r));
 
+  // the last riding match starts at or before N - 12
+  a_ride_match_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made == MADE_THREE || made == MADE_FOUR |-> 32'(made_bytes[made]) + MFLIMIT
+        <= 32'(room_r) + ((made == MADE_FOUR) ? 32'(peek[9][3:0]) : 32'(tok_c[3:0])) + MIN_MATCH);
+
+  // riding matches sit behind the second sequence's slot and are never marked
+  a_ride_unmarked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (made == MADE_THREE || made == MADE_FOUR) && o_push_count != '0 && !i_halt
+    |=> (o_late_mark >> (3'(bchk_slot_r) + 3'd1)) == '0);
+
   a_made_within_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !err && i_seg_room && !i_halt |-> 32'(made_bytes[made]) <= 32'(room_r));
