@@ -609,25 +609,29 @@ are longer. The test is now the parser's registered mark, so layout reads
 one bit per slot, and the path has 14 ps in the lane. The copy engine alone
 meets the clock with 50 ps to spare beyond the margin (7 ps with the
 subtract), and the whole top with 4 ps, its latest path now lying in the
-dispatcher. The path table above and the layout below are those of the lane
-before dictionaries, which has not been laid out again.
+dispatcher. The path table above is that of the lane before dictionaries.
 
-The lane was laid out alone from the same RTL and constraints with ``make
-pnr-tmc_dlane PNR_CORES=3``, whose synthesis run gives the same netlist
-figures, and its routed netlist was proved equal to the RTL with ``make
-equiv-tmc_dlane``.
+The lane with the parser's whole sequences was laid out alone from the RTL
+of commit e2ae441 and the top-level constraints with ``make pnr-tmc_dlane
+PNR_CORES=3``, whose synthesis run gives the netlist figures above (186,242
+cells, 6 ps), and its routed netlist was proved equal to the RTL with
+``make equiv-tmc_dlane EQUIV_THREADS=3``. It meets every sign-off limit at
+the slow (WC) and the fast (BC) corner.
 
-=========  ======  ==========  ===========  =============  ============  ===  ========
-Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)  DRC  Unrouted
-=========  ======  ==========  ===========  =============  ============  ===  ========
-265,124    184     70,591      33%          278            20            0    0
-=========  ======  ==========  ===========  =============  ============  ===  ========
+=========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
+Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Unrouted
+=========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
+302,477    184     74,248      34%          209            62            1,078          24            0    0
+=========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 
-The die is 464 µm square. The worst setup path runs from ``i_wr_w_ready``
-to ``u_dwrite`` ``lines_granted_r`` and the worst hold slack is at a data
-pin of a copy B macro. Once the clock tree was built, the reset net, which
-reaches every register across the larger die, missed the clock by 457 ps
-into ``job_r``, and the timing repair of that step closed it.
+The die is 472 µm square. The worst setup path at WC runs from the reset
+input through 42 hold buffers to ``job_r``, and at BC from the input
+buffer's ``next_addr_r`` to ``o_rd_req_valid``. The least hold slack is at
+the input buffer's output slots behind a macro read at WC and at a write
+data pin of an output buffer macro, fed by the copy engine's window, at BC.
+Once the clock tree was built, 175 endpoints missed setup, the worst by
+360 ps at the copy engine's ``s3_err_r``, and the timing repair of that
+step closed them.
 
 The loops of one cycle close without an added stage. The segment queue head
 is a register, the copy layout places all four slots from clipped lengths at

@@ -144,6 +144,28 @@ copies).
 Synthesis results
 -----------------
 
+``make synth`` on three threads at commit e2ae441, whose parser decodes a
+whole sequence of 15 to 31 literals in one step and up to four short matches
+a step, meets the clock with 5 ps to spare after the 50 ps margin by the
+estimate. Its latest path runs inside the parser of a decompression lane,
+from ``u_dparse`` ``win_r[4]`` to ``rem_r[8]``, the input left. The next
+paths of the lane by the estimate also lie in the parser, from ``win_r[2]``
+to ``rem_r[6]`` and from ``room_r[2]`` to ``rem_r[12]`` (10 ps each) and
+from ``room_r[2]`` to ``win_r[88]`` (12 ps). The latest path outside the
+lanes runs in the scheduler, from the job table's ``ctl_r`` to the
+dispatcher's ``iss_lane_r`` (8 ps). The least segment is -9 ps, from the
+compression lane's ``done_port_r[90]`` to its port ``o_done[90]``, as at
+commit 3606e76, and that of the decompression lane is 0.1 ps, from
+``done_r[44]`` to ``o_done[44]``. The top has 1,588,694 cells (250,715 of
+them registers) and 590,842 µm², which is 10,349 cells and 1,486 µm² more
+than at commit eaf62fe, with the same 1,132 macros. The fan-out slack is
+-850 ps, from the copy engine's window to the write data of an output buffer
+macro. The decompression lane synthesized alone for its layout (``make
+pnr-tmc_dlane``) meets the clock with 6 ps to spare after the margin, on the
+path from an output buffer's read row to the copy engine's
+``s3_err_dict_r``, with 186,242 cells and 65,470 µm², the same figures as
+its own build (see Decompression lane, Timing).
+
 ``make synth`` on three threads at commit eaf62fe, whose parser decodes
 literal and match extensions in the steps that take the literals, meets the
 clock with 19 ps to spare after the 50 ps margin by the estimate. Its latest
@@ -665,19 +687,25 @@ file, which the final constraints of each unit still hold.
 Sign-off at both corners
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-All six children of ``tmc_top`` were laid out in one build folder from the
-RTL of commit eaf62fe, whose parser decodes literal and match extensions in
-the steps that take the literals. The other five units have the same RTL at
-that commit as at commit 3606e76. Every layout was made against the
+The decompression lane was laid out again from the RTL of commit e2ae441,
+whose parser decodes a whole sequence of 15 to 31 literals in one step and
+up to four short matches a step. Only the parser changed against the RTL of
+commit eaf62fe (release 1.3.1), so the other five children of ``tmc_top``
+keep their layouts and proofs of that commit, which were made in one build
+folder together with the lane of that release. Their RTL is the same at
+commits 3606e76, eaf62fe and e2ae441. Every layout was made against the
 constraint file of commit 18a0a19, with its minimum output delay of -24 ps,
 and judged on all four slacks by ``syn/signoff.tcl`` and
-``syn/pnr_report.py`` of commit 8e0e809. Each ran as ``make pnr-UNIT`` with
-the settings of ``syn/config.mk`` as committed, with ``PNR_CORES=3`` for the
-two lanes and 1 for the others, and each routed netlist was proved equal to
-its RTL with ``make equiv-UNIT`` on as many threads. The table gives the six
-rows that ``make pnr-report`` printed, with the macros counted in each final
-netlist and the verdict of ``make equiv-UNIT``. All six meet the sign-off
-limits at the first attempt, and no setting was changed.
+``syn/pnr_report.py`` of commit 8e0e809, and none of these files has changed
+since. Each ran as ``make pnr-UNIT`` with the settings of ``syn/config.mk``
+as committed, with ``PNR_CORES=3`` for the two lanes and 1 for the others,
+and each routed netlist was proved equal to its RTL with ``make equiv-UNIT``
+on as many threads. The table gives the rows that ``make pnr-report``
+printed at commit eaf62fe for the five units and the row that ``make
+pnr-tmc_dlane`` printed at commit e2ae441 for the lane, with the macros
+counted in each final netlist and the verdict of ``make equiv-UNIT``. All
+six meet the sign-off limits at the first attempt, and no setting was
+changed.
 
 ==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
 Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Unrouted  Equivalent
@@ -687,7 +715,7 @@ Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  WC h
 ``tmc_sched``     83,374       0      10,500          49%            158            67            888            30      0         0  proved
 ``tmc_ctl``       60,228       4       8,173          47%            167            62            835            27      0         0  proved
 ``tmc_clane``    258,757      98      82,768          32%            137            37          1,066            11      0         0  proved
-``tmc_dlane``    287,392     184      72,443          33%             52            39          1,056            16      0         0  proved
+``tmc_dlane``    302,477     184      74,248          34%            209            62          1,078            24      0         0  proved
 ==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
 
 The five units other than the decompression lane give the cells, area and
@@ -703,19 +731,25 @@ of the match measure (``u_cmf`` ``u_measure`` ``s2_pdata_r`` to
 ``s3_pdata_r``). At BC the worst setup path of every unit but the
 compression lane ends at an output port.
 
-The decompression lane has 5,291 cells and 752 µm² more than its layout of
-commit 3606e76, which predates the corrected output constraint. Its worst
-setup path at WC runs from the input ``i_rst_n`` to the lane's ``job_r``,
-as in its layout of commit 3606e76, and leaves 52 ps after the margin.
-The path passes 62 hold buffers. The repair put them on the reset input
-because the input may change 47 ps after the edge (its minimum input delay),
-before the clock reaches the registers through the tree. The repair
-inserted 21,753 hold buffers in all, in two passes after the clock tree and
-one after global routing. The least hold
-slack is 39 ps at WC, at the input buffer's output slots (``u_dibuf``
-``slots_r``) behind a macro read, and 16 ps at BC, at a write data pin of an
+The decompression lane of commit e2ae441 has 15,085 cells and 1,805 µm²
+more than its layout of commit eaf62fe, and its synthesized netlist 7,880
+cells and 665 µm² more. Its worst setup path at WC runs from the input
+``i_rst_n`` to the lane's ``job_r``, as in its layouts of commits 3606e76
+and eaf62fe, and leaves 209 ps after the margin. The path passes 42 hold
+buffers. The repair put them on the reset input because the input may
+change 47 ps after the edge (its minimum input delay), before the clock
+reaches the registers through the tree. The repair inserted 19,761 hold buffers in all, 10,803 in one
+pass after the clock tree and 8,958 after global routing. The least hold
+slack is 62 ps at WC, at the input buffer's output slots (``u_dibuf``
+``slots_r``) behind a macro read, and 24 ps at BC, at a write data pin of an
 output buffer macro fed by the copy engine's window (``u_dcopy`` ``win_r``).
 The proof compared the 184 macros at their pins.
+
+The layout of the lane from the RTL of commit eaf62fe had 287,392 cells and
+72,443 µm², with 52 ps of setup and 39 ps of hold slack at WC and 1,056 and
+16 ps at BC. Its worst setup path passed 62 hold buffers, and the repair
+inserted 21,753 in all, in two passes after the clock tree and one after
+global routing.
 
 Results
 ~~~~~~~
@@ -1015,7 +1049,10 @@ in 109 s, with the 184 macros compared at their pins. All six layouts of
 commit eaf62fe (see Sign-off at both corners) were proved equal to their
 RTL, ``tmc_dlane`` in 50 s and ``tmc_clane`` in 47 s on three threads, with
 184 and 98 macros compared at their pins, and the other four in 4 to 34 s on
-one thread.
+one thread. The layout of the decompression lane from the RTL of commit
+e2ae441 was proved equal to its RTL in 121 s on three threads (``make
+equiv-tmc_dlane EQUIV_THREADS=3``), with the 184 macros compared at their
+pins. The other five units keep their proofs of commit eaf62fe.
 
 A copy of the routed ``tmc_ctl`` of commit 1ebbc60, with the two lowest read
 address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
@@ -1102,41 +1139,57 @@ margin by 9 ps), ``make gate-reset`` passed in 8 s, ``make gate-smoke`` in
 36 s and ``make gate-top-dict_basic`` in 160 s, with up to 4.1 GB, and the
 last gave the same counts again.
 
+On the netlist of commit e2ae441 (``make synth``, which meets the held
+margin with 5 ps to spare), ``make gate-reset`` passed in 23 s, ``make
+gate-smoke`` in 59 s and ``make gate-top-latency`` in 121 s, each on one
+CPU, with up to 4.1 GB. The last runs the top-level test ``latency`` on
+seed 1, the seed of its row in ``make test`` (``GATE_SEED`` defaults to 1).
+It decompresses six corpus pages and 16 half-size pages built as A, B, D
+and E pages on an idle instance, and times each from the doorbell write to
+the record's write response. The D pages hold tagged 20-byte records and
+the E pages repeated words, so both are made almost wholly of short
+sequences. The netlist printed the figure lines below, and ``make test
+ONLY=top_latency`` on the RTL of the same commit printed the same lines.
+
+===================================================  ==========  ======
+Page                                                 Compressed  Cycles
+===================================================  ==========  ======
+Corpus page 0 (kind 6)                               1,861 B     632
+Corpus page 2 (kind 3)                               2,143 B     629
+Corpus page 9 (kind 10)                              1,964 B     632
+Corpus page 10 (kind 5)                              1,854 B     632
+Corpus page 31 (kind 8)                              2,031 B     631
+Corpus page 661 (kind 7)                             2,231 B     641
+Page A 0                                             2,045 B     629
+Page A 1                                             2,045 B     630
+Page B, runs of 8 to 40 bytes, draw 2                2,060 B     634
+Page B, runs of 8 to 40 bytes, draw 7                2,055 B     630
+Page B, runs of 8 to 40 bytes, draw 8                2,043 B     630
+Page B, runs of 8 to 40 bytes, draw 10               2,067 B     631
+Page B, runs of 6 to 24 bytes, draw 8                2,051 B     636
+Page B, runs of 6 to 24 bytes, draw 9                2,059 B     632
+Page B, runs of 6 to 24 bytes, draw 11               2,041 B     638
+Page B, runs of 6 to 24 bytes, draw 12               2,055 B     637
+Page D, tag 4, draw 0, 101 records                   2,036 B     631
+Page D, tag 4, draw 1, 101 records                   2,041 B     636
+Page D, tag 5, draw 0, 107 records                   2,050 B     628
+Page D, tag 5, draw 1, 107 records                   2,046 B     631
+Page E, draw 5, 2,828 bytes of words                 2,034 B     634
+Page E, draw 8, 2,848 bytes of words                 2,033 B     637
+===================================================  ==========  ======
+
+The worst of the six corpus pages is 641 cycles, that of the two A pages
+630, that of the eight B pages 638, that of the four D pages 636 and that
+of the two E pages 637, so the worst of all 22 pages is 641 cycles against
+the target of at most 700.
+
 On the netlist of commit eaf62fe (``make synth``, which meets the held
 margin with 19 ps to spare), ``make gate-reset`` passed in 46 s, ``make
 gate-smoke`` in 64 s and ``make gate-top-latency`` in 96 s, each on one CPU,
-with up to 4.3 GB. The last runs the top-level test ``latency`` on seed 1,
-the seed of its row in ``make test`` (``GATE_SEED`` defaults to 1). It
-decompresses six corpus pages and ten half-size pages built as A and B
-pages on an idle instance, and times each from the doorbell write to the
-record's write response. The netlist printed the figure lines below, and
-``make test ONLY=top_latency`` on the RTL of the same commit printed the
-same lines.
-
-=================================================  ==========  ======
-Page                                               Compressed  Cycles
-=================================================  ==========  ======
-Corpus page 0 (kind 6)                             1,861 B     633
-Corpus page 2 (kind 3)                             2,143 B     629
-Corpus page 9 (kind 10)                            1,964 B     644
-Corpus page 10 (kind 5)                            1,854 B     632
-Corpus page 31 (kind 8)                            2,031 B     632
-Corpus page 661 (kind 7)                           2,231 B     641
-Page A 0                                           2,045 B     629
-Page A 1                                           2,045 B     630
-Page B, runs of 8 to 40 bytes, draw 2              2,060 B     634
-Page B, runs of 8 to 40 bytes, draw 7              2,055 B     630
-Page B, runs of 8 to 40 bytes, draw 8              2,043 B     630
-Page B, runs of 8 to 40 bytes, draw 10             2,067 B     632
-Page B, runs of 6 to 24 bytes, draw 8              2,051 B     640
-Page B, runs of 6 to 24 bytes, draw 9              2,059 B     632
-Page B, runs of 6 to 24 bytes, draw 11             2,041 B     640
-Page B, runs of 6 to 24 bytes, draw 12             2,055 B     639
-=================================================  ==========  ======
-
-The worst of the six corpus pages is 644 cycles, that of the two A pages 630
-and that of the eight B pages 640, so the worst of all 16 pages is 644
-cycles against the target of at most 700.
+with up to 4.3 GB. The latency test then timed the six corpus pages and the
+A and B pages alone, and the netlist printed the same figure lines as ``make
+test ONLY=top_latency`` on the RTL of that commit, with a worst of 644
+cycles (corpus page 9) of 16 pages.
 
 Run record
 ----------
@@ -1304,6 +1357,13 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make equiv-tmc_sched PNR_CORES=1``                       eaf62fe  1        34 s      4 to 3    equivalent
 ``make pnr-report``                                        eaf62fe  1        1 s       3         six met
 ``make test ONLY=top_latency JOBS=1``                      eaf62fe  1        8 s       3         passed, 644 cycles
+``make pnr-tmc_dlane PNR_CORES=3``                         e2ae441  3        10.8 min  3 to 7    met at both corners
+``make equiv-tmc_dlane EQUIV_THREADS=3``                   e2ae441  3        121 s     7 to 9    equivalent
+``make synth SYNTH_THREADS=3``                             e2ae441  3        65 s      9 to 8    met with 5 ps (estimate)
+``make gate-reset``                                        e2ae441  1        23 s      8 to 6    passed
+``make gate-smoke``                                        e2ae441  1        59 s      8 to 6    passed
+``make gate-top-latency``                                  e2ae441  1        121 s     8 to 6    passed, 641 cycles
+``make test ONLY=top_latency JOBS=1``                      e2ae441  1        23 s      6         passed, 641 cycles
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
@@ -1364,12 +1424,22 @@ out and proved alone on three threads. The first three gate-level runs of
 that commit were started beside the lane's layout with the simulator free
 to take every CPU, and were run again held to one CPU with ``taskset``.
 
+The rows of commit e2ae441 give the layout and proof of the decompression
+lane with the parser's whole sequences, the synthesis of the top and its
+gate-level runs. They were run one at a time in the order of the table, the
+layout, the proof and the synthesis on three threads and the simulator held
+to one CPU with ``taskset``, while other work kept the machine's load
+between 3 and 9. The loads of the last four rows are the nearest readings.
+
 Not run
 -------
 
 The following steps were not run, and no figure above depends on them:
 
 - ``make pnr`` as one target (its steps were run one by one, see above);
+- layouts and proofs of the five children of ``tmc_top`` other than
+  ``tmc_dlane`` on the RTL of commit e2ae441, whose RTL is that of commit
+  eaf62fe, and ``make pnr-report`` at commit e2ae441;
 - ``make synth-units SYNTH_GOAL=speed`` on the RTL of commit 87a2e96, so
   the least periods in the unit table are those of earlier commits;
 - layout of the whole top in one run, so paths between units are timed only
