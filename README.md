@@ -60,21 +60,53 @@ writes a 16-byte completion record per job.
 
 ## Release
 
-This is release 1.3.1 (RTL of commit eaf62fe), which mends the
-decompression latency of release 1.3 on pages whose sequences carry length
-extensions. Every feature above is built and tested at the top level.
-`VERSION` reads 0x00010300 and `CAPABILITY[26]` shows per-queue preset
-dictionaries. Every child of `tmc_top` is laid out on the release RTL with
-every net routed, no router DRC violation and no negative setup or hold
-slack at the slow and the fast corner, and each routed netlist is proved
-equal to its RTL. The whole top meets 2,353 ps in synthesis with the 50 ps
-margin held back on every path. The synthesized top passes `gate-reset`,
-`gate-smoke` and the latency row. The three invariants of the design (every
-compressed page decodes to its original, decompression stays within its
-page, its dictionary, its input and a cycle bound, and every accepted
-descriptor gets exactly one completion) are checked by the tests, and the
-last two are proved at small sizes by the proofs listed below. Batched
-packing and access counters are later work.
+This is release 1.3.2 (RTL of commit 9ddaa06), which mends the
+decompression latency of release 1.3.1 on half-size pages of short
+sequences. Its synthesized logic is that of commit e2ae441, and commit
+9ddaa06 adds two parser assertions, which synthesis leaves out. Every
+feature above is built and tested at the top level. `VERSION` reads
+0x00010300 and `CAPABILITY[26]` shows per-queue preset dictionaries. Every
+child of `tmc_top` is laid out with every net routed, no router DRC
+violation and no negative setup or hold slack at the slow and the fast
+corner, and each routed netlist is proved equal to its RTL (the
+decompression lane from commit e2ae441, the other five, whose RTL is
+unchanged, from commit eaf62fe). The whole top meets 2,353 ps in synthesis
+with the 50 ps margin held back on every path. The synthesized top passes
+`gate-reset`, `gate-smoke` and the latency row. The three invariants of the
+design (every compressed page decodes to its original, decompression stays
+within its page, its dictionary, its input and a cycle bound, and every
+accepted descriptor gets exactly one completion) are checked by the tests,
+and the last two are proved at small sizes by the proofs listed below.
+Batched packing and access counters are later work.
+
+Changes of release 1.3.2 since release 1.3.1:
+
+- The decompression parser takes a whole sequence of 15 to 31 literals in
+  one step: the token, the literal extension byte, the literals in two
+  segments, the offset, the first match extension byte and the checks of
+  the match. Beside a pair of sequences it takes a third and a fourth
+  sequence without literals, where none of their checks can fail (more than
+  64 input bytes and at least 77 bytes of the page left, and an offset
+  within the output made before the step). A page of 20-byte records of 16
+  random bytes and a 4-byte tag took 711 cycles doorbell to record and now
+  takes 636, and a page of 4-byte words repeated from 16 took 786 and now
+  takes 637. The checks keep the order of the decoding rules, and every
+  status, cause, size and CRC is unchanged. Only cycle counts fell:
+  `top_latency` 644 to 641 (now over 22 pages), `top_page64_latency` 4,873
+  to 4,802.
+- `top_latency` and `top_pasid_latency` also time two pages of records with
+  a 4-byte tag, two with a 5-byte tag and two of repeated words each. The
+  parser and lane unit testbenches gained cases of literal runs of 14 to 33
+  and 46 to 49 at every source alignment and every input end, and trains of
+  zero-literal sequences with a fault on each of the first four, at the
+  input and page ends and with dictionaries. Mutant rows M79 to M90 cover
+  the changed lines. A test outside the list, `latency_shapes`, times
+  half-size pages of eight other short-sequence shapes.
+- The decompression lane was laid out again and proved equal to its RTL,
+  and the whole top synthesized and run at gate level again.
+
+Release 1.3.1 (RTL of commit eaf62fe) mended the decompression latency of
+release 1.3 on pages whose sequences carry length extensions.
 
 Changes of release 1.3.1 since release 1.3:
 
@@ -334,7 +366,7 @@ without dictionaries are those of the eight-core CI run of commit 1d9c3bb
 (release 1.2), and every one of them is the same in the two-core run of
 commit c905e1a. The dictionary rows' figures are those of `make test` on the
 feature's RTL. The decompression latency rows give `make test` on the RTL of
-release 1.3.1, where only their cycle counts changed. The synthesis, layout and gate-level figures name their
+release 1.3.2, where only their cycle counts changed. The synthesis, layout and gate-level figures name their
 commits.
 
 | Figure | Target | Measured | Measured by |
@@ -342,12 +374,12 @@ commits.
 | Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.17 | `make test`, test `top_throughput` |
 | Compression throughput, byte mode, 4 lanes, 512 corpus pages | at least 12 input bytes a cycle | 13.44 | `make test`, test `top_throughput` |
 | Compression throughput as above, every queue bound to a PASID, no walk latency | at least 26 (word) and 12 (byte) input bytes a cycle | 29.17 and 13.44 | `make test`, test `top_pasid_throughput` |
-| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 644 (worst of 16 pages: 6 corpus pages 629 to 644, 2 built A pages 629 and 630, 8 built B pages 630 to 640) | `make test`, test `top_latency` |
-| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 644 (worst of 16 pages: corpus pages each the same as untagged, A pages at most 630, B pages on other seeds at most 638) | `make test`, test `top_pasid_latency` |
+| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 641 (worst of 22 pages: 6 corpus pages 629 to 641, 2 built A pages 629 and 630, 8 built B pages 630 to 638, 4 built D pages of records 628 to 636, 2 built E pages of repeated words 634 and 637) | `make test`, test `top_latency` |
+| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 641 (worst of 22 pages: corpus pages each the same as untagged, A pages at most 630, and on other draws B pages at most 638, D pages at most 633, E pages at most 637) | `make test`, test `top_pasid_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Compression throughput, 4 lanes, 8 pages of 64 KB (each 16 consecutive corpus pages), word and byte mode | none of its own | 28.13 and 12.63 input bytes a cycle | `make test`, test `top_page64_throughput` |
-| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 4,873 cycles | `make test`, test `top_page64_latency` |
+| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 4,802 cycles | `make test`, test `top_page64_latency` |
 | Byte-mode size against the lz4 library's default compressor, 16 pages of 64 KB | none of its own | 6.4% larger (515,658 against 484,831 bytes) | `make test`, test `top_page64_ratio` |
 | Compression throughput with a cached 16 KB dictionary, 4 lanes, 512 corpus pages on one queue, byte and word mode | none of its own | 13.32 and 29.11 input bytes a cycle, no load (below the no-dictionary figures, see the known issues) | `make test`, test `top_dict_throughput_1` |
 | Compression throughput as above, four queues with 16 KB dictionaries of their own | none of its own | 12.43 and 25.70 input bytes a cycle, with 12 and 11 loads | `make test`, test `top_dict_throughput_4` |
@@ -368,13 +400,13 @@ commits.
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 19 min 55 s and 5,485 CPU-s on six cores (`taskset -c 2-7`) beside the two-core run, every step passing (commit b990fa5) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 46 min 41 s and 5,539 CPU-s, every step passing (commit b990fa5, beside the six-core run) | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 19 ps beyond the margin (commit eaf62fe), latest path in a decompression lane's parser (`win_r` to `room_r`); 1,578,345 cells, 589,356 µm², 1,132 macros, against 1,577,325 cells, 588,394 µm² and 1,132 macros in release 1.3 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 5 ps beyond the margin (commit e2ae441), latest path in a decompression lane's parser (`win_r` to `rem_r`); 1,588,694 cells, 590,842 µm², 1,132 macros, against 1,578,345 cells, 589,356 µm² and 1,132 macros in release 1.3.1 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
-| Layout at 2,353 ps of every child of `tmc_top`, 50 ps setup margin held back, minimum output delay -1% of the cycle | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and the fast (BC) corner | met by all six (commit eaf62fe): least setup 52 ps beyond the margin (`tmc_dlane`, WC), least hold 11 ps (`tmc_clane`, BC); `tmc_dlane` 52 and 39 ps at WC, 1,056 and 16 ps at BC | `make pnr-UNIT` for each unit, `make pnr-report` |
-| Routed units equal to their RTL | proof | proved for all six (commit eaf62fe), macros compared at their pins | `make equiv-UNIT` for each unit |
+| Layout at 2,353 ps of every child of `tmc_top`, 50 ps setup margin held back, minimum output delay -1% of the cycle | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and the fast (BC) corner | met by all six (`tmc_dlane` at commit e2ae441, the other five at commit eaf62fe): least setup 137 ps beyond the margin (`tmc_clane`, WC), least hold 11 ps (`tmc_clane`, BC); `tmc_dlane` 209 and 62 ps at WC, 1,078 and 24 ps at BC | `make pnr-UNIT` for each unit, `make pnr-report` |
+| Routed units equal to their RTL | proof | proved for all six (`tmc_dlane` at commit e2ae441, the other five at commit eaf62fe), macros compared at their pins | `make equiv-UNIT` for each unit |
 | Clock, each unit that dictionaries changed, alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by every one (commits 8e09fc8, 4d6a873, for `tmc_clane` dd6d944, and for `tmc_dcopy` and `tmc_dlane` 3606e76), the least by 3 ps (`tmc_cmf_hash`, `tmc_cmf_measure`), then 5 ps (`tmc_dlane`) and 8 ps (`tmc_dcopy`) | `make synth-units` |
-| Clock, decompression parser and lane alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met, `tmc_dparse` by 51 ps beyond the margin and `tmc_dlane` by 8 ps (commit eaf62fe), against 66 and 5 ps at commit 3606e76 | `make synth-units` |
-| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `gate-reset`, `gate-smoke` and `gate-top-latency` pass on the netlist of commit eaf62fe, the latency row with the RTL's figures (worst 644 cycles of 16 pages); `gate-top-dict_basic` passed on the release 1.3 netlist | `make gate-reset`, `make gate-smoke`, `make gate-top-latency` |
+| Clock, decompression parser and lane alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met, `tmc_dparse` by 17 ps beyond the margin and `tmc_dlane` by 6 ps (commit e2ae441), against 51 and 8 ps at commit eaf62fe | `make synth-units` |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `gate-reset`, `gate-smoke` and `gate-top-latency` pass on the netlist of commit e2ae441, the latency row with the RTL's figures (worst 641 cycles of 22 pages); `gate-top-dict_basic` passed on the release 1.3 netlist | `make gate-reset`, `make gate-smoke`, `make gate-top-latency` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
@@ -385,17 +417,19 @@ Each line is a missed target or a weakness found, with its reason. No
 feature is unbuilt, and no data corruption or hang is known.
 
 - The timing margins of the release are thin and move between builds. The
-  whole top meets the held 50 ps margin with 19 ps to spare (`make synth`,
-  commit eaf62fe), where release 1.3 missed it by 9 ps on a dispatcher path
+  whole top meets the held 50 ps margin with 5 ps to spare (`make synth`,
+  commit e2ae441), and release 1.3 missed it by 9 ps on a dispatcher path
   (`rr_ptr_r` to `resv_hold_r`) whose RTL has not changed since, so the
   estimate moves by about 30 ps between builds of equal RTL. Its latest path
-  now runs in a decompression lane's parser (`win_r` to `room_r`), the lane
-  alone meets the margin by 8 ps (`make synth-units`), and its least
-  segment is a compression lane's error report to its port (-16 ps). The
-  laid-out decompression lane keeps 52 ps of setup slack at WC, against
-  226 ps in release 1.3, because the hold repair put 62 buffers on its reset
-  input (`make pnr-tmc_dlane`). The least hold slack of any unit is 11 ps,
-  at a dictionary bank macro of the compression lane.
+  runs in a decompression lane's parser (`win_r` to `rem_r`). A first build
+  of the parser's new steps missed by 209 ps there, and keeping its
+  per-step position sums apart and registering its clip flags closed it.
+  The lane alone meets the margin by 6 ps and the parser by 17 ps (`make
+  synth-units`), and the top's least segment is a compression lane's error
+  report to its port (-9 ps). The laid-out decompression lane keeps 209 ps
+  of setup slack at WC, its worst path again running from the reset input
+  through hold buffers (`make pnr-tmc_dlane`). The least hold slack of any
+  unit is 11 ps, at a dictionary bank macro of the compression lane.
 - The minimum output delay was corrected to -1% of the cycle in this
   release. Every output path starts at a register, so the layouts changed
   by at most a few cells, and the least hold slack at an output is 52 ps at
@@ -407,7 +441,7 @@ feature is unbuilt, and no data corruption or hang is known.
   takes the match extension state as before. Such runs are rare in
   half-size pages.
 - A failed decompression may write other bytes of its page than in release
-  1.3, because a failing step now pushes nothing of its literals and the
+  1.3, because a failing step pushes nothing of its literals and the
   faster parser meets the error earlier. `doc/interface.rst` leaves the
   page undefined on a failed job, and statuses, causes, sizes and CRCs are
   unchanged. No port shows the input position at a failure, so the tests
@@ -423,7 +457,29 @@ feature is unbuilt, and no data corruption or hang is known.
   prints the bound's slack without failing on it. The dictionary cases of
   the parser's unit testbench judge a stream by the lz4 library, which
   accepts a zero offset and a last match past N - 5, so those causes are
-  tested with dictionaries only at the top level (`parse_ext`).
+  tested with dictionaries only at the top level (`parse_ext`). The
+  assertions of the third and fourth sequences (`a_ride_c`, `a_ride_d`)
+  repeat the terms of the decision, so they show how a step was chosen
+  rather than that its bounds suffice, which rests on the rule-10 and
+  rule-11 checks of `a_ride_match_start` and `a_ride_short_of_end`. The
+  order of the checks of a whole sequence of 15 to 31 literals is tested
+  (unit cases, `parse_ext` and about 6 million fuzzed streams against the
+  model at parser level, outside the test list), not asserted.
+- The copy engine places at most four segments a cycle, and a sequence with
+  literals takes two, so sequences of one to three literals and a match of
+  four to six bytes run below 16 bytes a cycle whatever the parser does.
+  Streams made only of them miss the lane's copy-rate limit of 288 cycles
+  (`dlane_short_rate`, a known failure of the test list): 0- and 3-literal
+  sequences in turn take 352 cycles in the lane, records of one literal and
+  a 4-byte tag 379, of two literals 335, which with the 346 or so cycles
+  spent outside the lane would pass 700 from doorbell to record. Byte mode
+  writes such sequences mixed with others, because a one-byte literal soon
+  repeats an earlier one and a tag position can lose its hash bank. On
+  half-size pages that byte mode compressed from records and words of eight
+  such shapes (`latency_shapes`, outside the test list, two pages each, seed
+  1) the worst took 686 cycles (records of a 4-byte tag and one random byte)
+  and the far-offset words 679, because at most two far matches (offset
+  above 128) are placed a cycle.
 - Each latency row judges 16 pages, and its worst built B page (640 cycles)
   leaves 60 cycles to the target. Over seeds 401 to 440 of both rows, whose
   memory delays and corpus pages follow the seed, the worst page took 694
