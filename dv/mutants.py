@@ -44,6 +44,9 @@ OPERATORS = [
     ('bitor_to_bitand', r'(?<![|])\|(?![|])', '&'),
 ]
 
+# never drawn: declarations, block ends and loop heads, but an "end else if"
+# line is a branch and is drawn
+SKIP = re.compile(r'\s*(input|output|logic|localparam|parameter|typedef|module|import|end(?!\s+else\s+if\b)|begin|for|`)')
 CONTROL = re.compile(r'\b(if|case|valid|ready|state|busy|idle|count|stop|done|grant|full|empty|abort)\b|_(en|valid|ready|state)\b')
 
 
@@ -80,7 +83,7 @@ def candidates():
                 stripped = text.split('//', 1)[0]
                 if re.search(r'`ifndef SYNTHESIS|\bassert\b|\bproperty\b|\bcover\b', stripped):
                     in_assert = True
-                if in_assert or not stripped.strip() or re.match(r'\s*(input|output|logic|localparam|parameter|typedef|module|import|end|begin|for|`)', stripped):
+                if in_assert or not stripped.strip() or re.match(SKIP, stripped):
                     continue
                 for operator, pattern, replacement in OPERATORS:
                     if re.search(pattern, stripped):
@@ -161,6 +164,9 @@ def draw(args, tests):
         for row in new:
             handle.write('\t'.join(str(row[f]) for f in FIELDS) + '\n')
     print(f'drew {len(new)} rows into {os.path.relpath(TABLE, ROOT)}')
+    for kind, missing in want.items():
+        if missing:
+            print(f'{missing} {kind} rows short: the pool holds too few {kind} lines')
 
 
 def follow():
