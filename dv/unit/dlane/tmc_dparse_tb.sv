@@ -880,6 +880,51 @@ module tmc_dparse_tb;
     room_pct = 100;
   endtask
 
+  // Sequences of 15 to 31 literals whose match meets the page end: starting
+  // 11 and 12 bytes before it, and ending 4 and 5 bytes before it, short and
+  // long, at every source alignment. The last literals fill the page, so a
+  // parser that skips the check of the sequence ends the job without error.
+  localparam int unsigned END_EXTENSIONS[4] = '{0, 1, 9, 16};
+  localparam int unsigned END_ROOM[6] = '{11, 12, 12, 12, 32, 32};
+  localparam int unsigned END_MATCH[6] = '{4, 4, 8, 7, 28, 27};
+  localparam cause_e END_CAUSE[6] = '{
+      CAUSE_END_OF_BLOCK, CAUSE_NONE, CAUSE_OUT_OVERRUN, CAUSE_NONE, CAUSE_OUT_OVERRUN, CAUSE_NONE
+  };
+
+  task automatic head_page_end();
+    for (int align = 0; align < 32; align++) begin
+      head_fixed = align;
+      beat_pct = (align % 2 == 0) ? 100 : 40;
+      foreach (END_EXTENSIONS[x]) begin
+        foreach (END_ROOM[k]) begin
+          int unsigned literals;
+          int unsigned op;
+          int cause;
+          int consumed;
+          string name;
+          literals = 15 + END_EXTENSIONS[x];
+          op = PAGE_4K - END_ROOM[k] - literals;
+          slen = 0;
+          put_seq(8, $urandom_range(1, 8), op - 8);
+          put_seq(literals, any_offset(op + literals), END_MATCH[k]);
+          put_seq(PAGE_4K - op - literals - END_MATCH[k], -1, 0);
+          name = $sformatf("literals %0d, match %0d from %0d before the page end, source at %0d",
+                           literals, END_MATCH[k], END_ROOM[k], align);
+          for (int i = 0; i < int'(slen); i++) dpi_stream_set(i, int'(stream[i]));
+          void'(dpi_model_decode(int'(slen), int'(PAGE_4K), cause, consumed));
+          checks++;
+          if (cause != int'(END_CAUSE[k])) begin
+            errors++;
+            $error("%s: model cause %0d, expected %0d", name, cause, END_CAUSE[k]);
+          end
+          run(name, PAGE_4K);
+        end
+      end
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1062,6 +1107,10 @@ module tmc_dparse_tb;
     span_cuts();
     span_offsets();
     zero_trains();
+
+    // whole sequences at the page end, drawn last
+    head_page_end();
+
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
              marks_seen, marks_wrong);
     checks++;
