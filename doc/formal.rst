@@ -1088,6 +1088,43 @@ on a shared machine (16 minutes of processor time), so the target is not part
 of ``make formal``. M01 is still listed as known in ``dv/mutants_units.txt``,
 because the two waivers that the mutant rules allow are held by M05 and M10.
 
+Mutants M80 and M81
+-------------------
+
+Mutants M80 and M81 change lines of the decompression parser
+(``tmc_dparse``), and ``dlane_parse_unit`` passes with either. ``make
+formal-m80`` and ``make formal-m81`` (``formal/dparse_equiv.sh``) build the
+mutant copy from its table row in ``build/formal`` and run eqy on the parser
+with and without the change, every register starting from its reset value.
+A partition that the sat strategy leaves open after a minute goes to ``abc
+pdr``.
+
+M80 resets ``rem_above_r`` to 1 instead of 0. The flag is read only through
+``rem_clip``, and while the parser is idle after reset every step choice and
+check that reads it is gated by the state. The state stays idle, or goes to
+the error state, until a start loads the flag. The state, the flag,
+``rem_clip`` and the nets that read it ahead of the state gate (``lits_rem``,
+``take_b_at``, ``take_b``, ``take_c_at``, ``take_c``, ``take_d``,
+``ext_ok_at``, ``head_fits_at``, ``head_whole``, ``token_starved`` and
+``token_last``) are left unmatched, so that the partitions that read them
+hold this invariant. Eqy proves all 5,693 partitions equal, 24 of them by
+pdr after sat left them open.
+
+M81 makes ``head_short`` true for a literal extension byte of 17 as well.
+That byte means 32 literals, more than any chunk, and ``head_fits_at`` is
+low for that pick, so neither ``head_chunk`` nor ``head_whole``
+changes. ``head_short``, ``head_lits``, ``head_pick`` and ``head_fits_at``
+are left unmatched, so that the two readers are proved from the window byte
+itself. Sat proves all 5,747 partitions equal.
+
+The runs took 14 and 11 minutes with one job each on a shared machine, so
+the targets are not part of ``make formal``. Each setup was also run once on
+a copy that differs in behaviour, and sat found partitions that are not
+equal: ``head_whole`` for a ``head_short`` that is false for an
+extension byte of 16 (``peek[1] < 8'(HEAD_RUNS) - 8'd1``), and ``bchk_nxt``
+and ``err`` for a start that loads ``rem_above_r`` with 1. Those runs were
+stopped there.
+
 Limits
 ------
 

@@ -87,3 +87,8 @@ formal-m01:
 .PHONY: formal-m62
 formal-m62:
 	bash formal/m62_equiv.sh $(abspath $(FORMAL_BUILD))/m62
+
+# equivalence of surviving parser mutants M80 and M81, outside make formal
+.PHONY: formal-m80 formal-m81
+formal-m80 formal-m81: formal-m%:
+	bash formal/dparse_equiv.sh M$* $(abspath $(FORMAL_BUILD))/m$*
