@@ -2124,3 +2124,67 @@ that raise missing, because the sink reports a raise only once it is late
 and nothing checked the predictions left at the end. The testbench now runs
 16 cycles past the end of every test before its final checks, and all
 top-level rows passed with it.
+
+Mutants of the whole-sequence parser
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parser of commit e2ae441 decodes a whole sequence of 15 to 31 literals in
+its token step, lets up to four short matches ride in one step and keeps the
+room and input-left clip flags in registers. Rows M67 to M78 were moved to
+their new lines and are still killed by ``dlane_unit``. The twelve rows M79
+to M90 were drawn with ``python3 dv/mutants.py draw --since main --count 12
+--seed ride --test dlane=dlane_unit``, with main at commit 77c1795, so that
+only lines of ``tmc_dparse`` changed since release 1.3.1 were candidates.
+The test of each new row was then set to ``dlane_parse_unit``, the cheapest
+testbench that reaches these steps. Before the draw, the script skipped
+every line that starts with ``end``, so the conditions of ``else if`` chains
+were never drawn, and it found two control lines among the changed ones
+where it needed six. It now takes those lines and reports a draw that
+cannot fill its control or data half.
+
+===  ====  =======  =============  ===========================================  ==================
+Row  Line  Kind     Operator       Change                                       Verdict
+===  ====  =======  =============  ===========================================  ==================
+M79  657   data     true_to_false  no end-of-block error in a whole step        killed (new cases)
+M80  1139  data     false_to_true  ``rem_above_r`` reset to 1                   proved equivalent
+M81  481   data     lt_to_le       ``head_short`` for an extension byte of 17   proved equivalent
+M82  420   data     eq_to_ne       second sequence's zero-offset test inverted  killed
+M83  660   data     true_to_false  no output overrun error in a whole step      killed (new cases)
+M84  505   data     and_to_or      whole step on fill or input left, not both   killed
+M85  647   control  eq_to_ne       whole step's zero-offset test inverted       killed
+M86  656   control  gt_to_ge       whole step's end-of-block edge a byte early  killed (new cases)
+M87  557   control  eq_to_ne       whole step's match kept on the wrong byte    killed
+M88  943   control  gt_to_ge       second literal segment at 16 literals        killed
+M89  650   control  eq_to_ne       whole step's match extension test inverted   killed
+M90  645   control  drop_not       whole step test inverted                     killed
+===  ====  =======  =============  ===========================================  ==================
+
+The 24 parser rows M67 to M90 were run in the simulator by ``dv/mutants.py
+run`` with two jobs, from a copy of the table that held only them, and the
+committed table was not narrowed. M67 to M78 were killed by ``dlane_unit``,
+five first on an assertion of the parser or the copy engine and seven on a
+status that differs from the model's. M82, M84, M85 and M87 to M90 were
+killed by ``dlane_parse_unit``, M84 on ``a_head_whole`` and the others on an
+error, a cause or a byte that differs from the model's. M79, M83 and M86
+survived, because no case put the match of a whole step near the page end.
+
+``head_page_end`` in the parser testbench now puts such a match 11 and 12
+bytes before the page end and ends it 4 and 5 bytes before, short and long,
+after 15, 16, 24 and 31 literals, at every source alignment (768 streams).
+The last literals fill the page, so a parser that skips a check ends the job
+without error. Each stream first requires the model's cause that it was
+built for. The original passes with 5,871 checks in the simulator and in
+Verilator (``make coverage ONLY=dlane_parse_unit``), and M79, M83 and M86
+fail with 248, 496 and 372 errors. M80 and M81 cannot be told from the
+original at the ports, and ``make formal-m80`` and ``make formal-m81`` prove
+them equivalent by eqy (``doc/formal.rst``). A second run of the 24 rows on
+the final tree reported ``24 passed, 0 failed`` in 80 s.
+
+The table holds 89 rows (M01 to M90 without M46). 83 are killed by their
+tests, M05 and M10 are waived, and M01, M62, M80 and M81 are proved
+equivalent, so all 89 are killed, waived or proved. Only the 24 parser rows
+were run on this RTL. The other 65 last ran in the whole-table run on the
+RTL of commit eaf62fe (``77 passed, 0 failed``). Of the RTL and the rows'
+testbenches, only ``tmc_dparse`` and the decompression lane testbenches have
+changed since, and the 13 other rows whose test is ``dlane_unit`` were not
+run again.
