@@ -100,8 +100,10 @@ Changes of release 1.3.2 since release 1.3.1:
   and 46 to 49 at every source alignment and every input end, and trains of
   zero-literal sequences with a fault on each of the first four, at the
   input and page ends and with dictionaries. Mutant rows M79 to M90 cover
-  the changed lines. A test outside the list, `latency_shapes`, times
-  half-size pages of eight other short-sequence shapes.
+  the changed lines: ten are killed, three of them by cases added for
+  whole sequences at the page end, and M80 and M81 are proved equivalent
+  by eqy. A test outside the list, `latency_shapes`, times half-size pages
+  of eight other short-sequence shapes.
 - The decompression lane was laid out again and proved equal to its RTL,
   and the whole top synthesized and run at gate level again.
 
@@ -332,7 +334,7 @@ Release 1.0.1 (RTL of commit 87a2e96) changed these since release 1.0:
 |---|---|
 | `rtl/` | SystemVerilog RTL; `rtl/tmc_top.f` lists the shipped build (written by `dv/gen_filelist.sh`) |
 | `dv/` | reference model, testbench, unit and top-level tests, test runner, seed sweep, coverage and mutant scripts, gate-level testbench |
-| `formal/` | SymbiYosys proofs, their simulation twins, and one mutant equivalence proof (eqy) |
+| `formal/` | SymbiYosys proofs, their simulation twins, and mutant equivalence proofs (eqy) |
 | `doc/` | interface specification, architecture, unit notes, design review, verification and formal records |
 | `syn/` | timing constraints, the macro list, the layout configuration and the layout report script |
 | `include/` | C register header for software |
@@ -721,8 +723,14 @@ feature is unbuilt, and no data corruption or hang is known.
   reads it (`make formal-m01`, about 30 minutes, outside CI), and M62 (the
   reset value of the copy engine's dictionary flag, which every job start
   loads before any stage reads it) by `make formal-m62` (about 9 minutes,
-  outside CI). M05 and M10 are waived as equivalent by reasoning
-  (`dv/mutants_units.txt`).
+  outside CI). M80 (the reset value of the parser's input-left clip flag,
+  read only after a start loads it) and M81 (an extension byte of 17 taken
+  as a short run, which neither reader of the flag can tell) are proved by
+  `make formal-m80` and `make formal-m81` (11 to 14 minutes each, outside
+  CI). M05 and M10 are waived as equivalent by reasoning
+  (`dv/mutants_units.txt`). The table holds 89 rows (M01 to M90 without
+  M46), of which 83 are killed by their tests. Only the 24 parser rows
+  M67 to M90 were run on the release RTL before its CI run.
 - The coverage step runs the rows that a ranking of the whole list keeps
   (`dv/coverage_skip.txt`), which was taken on the RTL of commit eaf62fe.
   A point that later loses both of its kept rows is reported as missed
