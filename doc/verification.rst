@@ -789,13 +789,33 @@ the RTL or the rows change much, because a point that loses both of its
 kept rows is reported as missed.
 
 The file in the repository was ranked from the data of ``make coverage
-COVERAGE_ALL=1`` at commit 51f7ab3, whose RTL is that of commit dd6d944, with
-the two dictionary outcome rows. It keeps 35 of the 129 rows that leave data,
-973 of their 3,869 CPU-s of runs. The whole list reached 1,062 of 1,077 line
-points (98.6%), 1,409 of 1,422 branch points (99.1%) and 275 bins with 73
-empty, and the kept rows, merged, reach exactly the same. That run took 29
-minutes and 5,254 CPU-s on four jobs. The copy engine changed after it
-(commit 3606e76), and the ranking was not taken again.
+COVERAGE_ALL=1`` at commit febe008, whose RTL is that of commit e2ae441, with
+the parser's whole sequences of 15 to 31 literals and its third and fourth
+sequences. It keeps 34 of the 130 rows that leave data, 1,721 of their 4,792
+CPU-s of runs. The whole list reached 1,119 of 1,133 line points (98.8%),
+1,484 of 1,496 branch points (99.2%) and 275 bins with 73 empty, and the kept
+rows, merged, reach exactly the same. That run took 37.5 minutes and 6,243
+CPU-s on three jobs held to three cores. ``ram_1r1w`` and the known row
+``dlane_short_rate`` leave no data, so they are not ranked and always run. A
+plain ``make coverage`` with the new file then ran the 34 kept rows and those
+two on one job, its builds taken from the whole-list run's ccache, in 43
+minutes and 2,571 CPU-s, and gave the report of the whole list, module by
+module and bin by bin. ``parse_ext``, the longest row at 762 CPU-s, stays
+among the kept rows, because it alone reaches three points of the parser: the
+saturated extension run and the output overrun checks of a match behind a
+literal run and behind an offset step.
+
+Every line and branch point on the lines of ``rtl/tmc_dparse.sv`` changed
+since commit eaf62fe is hit in that run (25 line and 60 branch points). The
+parser's two missed points are older. The else arm of the bound in
+``lit_seg`` cannot be reached, because no caller reads beyond byte 34 of the
+36 window bytes. The end-of-block check of the match extension state is
+reached by a sequence whose match nibble is 15, whose extension byte is 255
+or arrives after its token, and which starts fewer than 12 bytes before the
+page end. No row reached it. A copy of the parser testbench with one such
+stream (4,082 literals and a 4-byte match, then a token of 0x0F with offset
+1 and extension bytes 255 and 0) reached the check with the cause that the
+model gives, and the case was not added.
 
 The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
@@ -878,14 +898,14 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures are from ``make coverage`` on the RTL and tests as they stood
-when this section was written, with ``COV_JOBS=4``. The latest figures, 961
-of 975 line points, 1,221 of 1,232 branch points and 152 of 225 bins, come
-from the CI run of commit 7f3f96a (see Timing). Every one of the 44 rows
-that run RTL was built and run. 43 passed and ``regs_header`` failed in
-Verilator only, for the reason given below. From an empty build folder the run took 40 minutes
-on a machine shared with other work (load average 33 to 46 on 8 cores), of
-which the top-level build took 26 minutes and ``detect`` 12. How long the step
-takes on an idle 8-core machine, as in CI, was not measured.
+when this section was written, with ``COV_JOBS=4``. The latest figures, 1,119
+of 1,133 line points, 1,484 of 1,496 branch points and 202 of 275 bins, come
+from the whole-list run of commit febe008 (see Coverage). Every one of the 44
+rows that run RTL was built and run. 43 passed and ``regs_header`` failed in
+Verilator only, for the reason given below. From an empty build folder the run
+took 40 minutes on a machine shared with other work (load average 33 to 46 on
+8 cores), of which the top-level build took 26 minutes and ``detect`` 12. How
+long the step takes on an idle 8-core machine, as in CI, was not measured.
 
 ===================  =================  ==================
 Scope                Lines              Branches
@@ -1688,6 +1708,59 @@ draws, but the logs do not show it. The sweep ran nothing in Verilator, and
 no coverage or mutant run. Other rows that decompress, such as
 ``corners``, ``crc_check``, ``detect``, ``dict_basic``, ``dict_latency`` and
 ``page64_latency``, were not swept.
+
+Seed sweeps after the whole-sequence steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows that the parser's whole sequences of 15 to 31 literals and its
+third and fourth sequences touch were swept outside CI on commit febe008,
+whose RTL is that of commit e2ae441. Every run was in the simulator with
+``make seeds JOBS=2`` (``LIST=dv/tests.txt`` for the two unit rows), each
+simulation held to a core of its own, at a load of 2 to 25 on 8 cores. The
+seeds of ``parse_ext``, ``parse_pairs``, ``decode_causes`` and
+``lz4_decomp`` are used by no row and no sweep recorded above. The time is
+the wall time of each sweep.
+
+====================  ==========  ======  =================  ========
+Test                  Seeds       Failed  Time per seed (s)  Time (s)
+====================  ==========  ======  =================  ========
+``latency``           2 to 21     none    11 to 20           178
+``pasid_latency``     2 to 21     none    11 to 22           174
+``dlane_unit``        1 to 12     none    6 to 8             41
+``dlane_parse_unit``  1 to 12     none    2                  12
+``parse_pairs``       501 to 506  none    19 to 22           63
+``decode_causes``     501 to 504  none    2 to 3             6
+``lz4_decomp``        501 to 504  none    18 to 21           39
+``parse_ext``         501 to 506  none    193 to 213         613
+====================  ==========  ======  =================  ========
+
+All 84 runs passed, and no assertion fired. Each latency run timed 22 pages
+(6 corpus, 2 A, 8 B, 4 D and 2 E pages). The table gives the range over the
+20 seeds of the worst page of each kind in a run.
+
+==============  ============  =================
+Pages           ``latency``   ``pasid_latency``
+==============  ============  =================
+corpus          632 to 645    632 to 645
+A               629 to 630    629 to 630
+B               636 to 643    635 to 641
+D               631 to 635    631 to 636
+E               635 to 638    635 to 638
+all 22          636 to 645    636 to 645
+==============  ============  =================
+
+The worst page took 645 cycles, on seeds 18, 20 and 21 of both rows, and
+was a corpus page each time (kind 7 of 2,249 bytes on seeds 18 and 21, kind
+5 of 2,186 bytes on seed 20), 55 cycles inside the 700-cycle target. No
+built page took more than 643 cycles (a B page, seed 16 of ``latency``). In
+``dlane_unit`` the rate pages took 276 to 286 cycles against the
+testbench's limit of 288, the closest being the page of repeated words (284
+to 286). The logs of ``decode_causes``, ``lz4_decomp`` and
+``dlane_parse_unit`` print only counts, so the seeds show in them little or
+not at all. The sweep ran nothing in Verilator. The known row
+``dlane_short_rate`` was not swept. In the coverage run above it failed,
+its page of 0 and 3 literals in turn with 4-byte matches taking 352 cycles
+against the limit of 288.
 
 Seed sweeps after the timing changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
