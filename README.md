@@ -388,9 +388,9 @@ commits.
 | Byte-mode size with a 16 KB dictionary, 512 corpus pages | none of its own | 4.0% smaller than without it (988,394 against 1,030,050 bytes), 8.96% larger than the lz4 library's dictionary compressor (907,095) | `make test`, test `top_dict_ratio` |
 | Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 640 cycles with the dictionary cached, 1,496 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.7% (1,098 of 1,112 points), RTL of commit eaf62fe | `make coverage COVERAGE_ALL=1` |
-| Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (1,450 of 1,462 points), RTL of commit eaf62fe | `make coverage COVERAGE_ALL=1` |
-| Cover points of the test plan | every bin hit or given a reason | 202 of 275 hit, 73 empty, each with a reason (RTL of commit eaf62fe) | `make coverage COVERAGE_ALL=1` |
+| Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.8% (1,119 of 1,133 points), RTL of commit e2ae441 | `make coverage COVERAGE_ALL=1` |
+| Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (1,484 of 1,496 points), RTL of commit e2ae441 | `make coverage COVERAGE_ALL=1` |
+| Cover points of the test plan | every bin hit or given a reason | 202 of 275 hit, 73 empty, each with a reason (RTL of commit e2ae441) | `make coverage COVERAGE_ALL=1` |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
@@ -482,11 +482,13 @@ feature is unbuilt, and no data corruption or hang is known.
   1) the worst took 686 cycles (records of a 4-byte tag and one random byte)
   and the far-offset words 679, because at most two far matches (offset
   above 128) are placed a cycle.
-- Each latency row judges 16 pages, and its worst built B page (640 cycles)
-  leaves 60 cycles to the target. Over seeds 401 to 440 of both rows, whose
-  memory delays and corpus pages follow the seed, the worst page took 694
-  cycles (a corpus page of 2,073 bytes, seed 414), and no built page more
-  than 652 (`doc/verification.rst`).
+- Each latency row judges 22 pages, and its worst page (641 cycles) leaves
+  59 cycles to the target. Over seeds 2 to 21 of both rows, whose memory
+  delays and corpus pages follow the seed, the worst page took 645 cycles (a
+  corpus page, seeds 18, 20 and 21) and no built page more than 643 (a B
+  page, seed 16). The corpus page of 2,073 bytes that took 694 cycles on
+  seed 414 in the sweep of release 1.3.1 now takes 629, and that run's
+  worst page 639 (`doc/verification.rst`).
 - The two-core time of CI depends on the machine's speed on the day. Release
   1.3's two-core run took 99 min 4 s and 11,822 CPU-s, and on another day
   its four main steps alone took 4,630 CPU-s against 11,778, coverage
@@ -732,7 +734,7 @@ feature is unbuilt, and no data corruption or hang is known.
   M46), of which 83 are killed by their tests. Only the 24 parser rows
   M67 to M90 were run on the release RTL before its CI run.
 - The coverage step runs the rows that a ranking of the whole list keeps
-  (`dv/coverage_skip.txt`), which was taken on the RTL of commit eaf62fe.
+  (`dv/coverage_skip.txt`), which was taken on the RTL of commit e2ae441.
   A point that later loses both of its kept rows is reported as missed
   until `make coverage COVERAGE_ALL=1` and `make coverage-rank` are run
   again.
