@@ -1760,7 +1760,10 @@ to 286). The logs of ``decode_causes``, ``lz4_decomp`` and
 not at all. The sweep ran nothing in Verilator. The known row
 ``dlane_short_rate`` was not swept. In the coverage run above it failed,
 its page of 0 and 3 literals in turn with 4-byte matches taking 352 cycles
-against the limit of 288.
+against the limit of 288. Seed 414 of ``latency``, whose corpus page of
+2,073 bytes took 694 cycles in the sweep of release 1.3.1, was run again
+alone with the simulator's script: that page took 629 cycles and the worst
+of the run 639.
 
 Seed sweeps after the timing changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
