@@ -107,26 +107,52 @@ both values clipped to nine bits.
 In the token state a sequence with a literal nibble below 15 is decoded in
 one cycle: token, literals, offset, all checks of the match and, when the
 match nibble is 15, the first match extension byte if it is below 255 and
-has arrived. A second sequence is decoded in the same cycle when
-the first one is whole and the second has no extension byte, lies entirely
-in the window, is not the last sequence and passes the length and position
-checks. Otherwise it is left for the next cycle, where the full checks
-apply. The second sequence is judged for each of the 16 literal counts of
-the first at once, from the byte where its token would sit, and the literal
-count of the first picks the result. The offset of a second sequence (rules
-7 and 9) is checked in the following cycle from registers, ahead of any
-other check. A failure there takes back the segments still held at the queue
-input and ends the job with that cause, so the cause never depends on the
-pairing.
+has arrived. A second sequence is decoded in the same cycle when the first
+one is whole and the second has no extension byte, lies entirely in the
+window, is not the last sequence and passes the length and position checks.
+Otherwise it is left for the next cycle, where the full checks apply. The
+second sequence is judged for each of the 16 literal counts of the first at
+once, from the byte where its token would sit, and the literal count of the
+first picks the result.
+
+Sequences without literals can be decoded up to four a cycle. When the
+second sequence has no literals, a third one is decoded in the same cycle,
+and when the first has no literals either, a fourth, so a cycle never
+pushes more than four segments.
+Each of the two must have no literals and a match nibble below 15, and it is
+taken only where none of its checks can fail, judged from the registers and
+the window at the start of the cycle:
+
+- it lies entirely in the bytes held;
+- more than 64 input bytes are left, so it is not the last sequence and
+  ends within the stated length;
+- at least 77 bytes of the page are left, the 72 that four matches of 18
+  bytes can make and the five last literals, so every match starts at or
+  before ``N - 12`` and ends five bytes short of the page;
+- its offset is not zero and is at most the output position at the start of
+  the cycle.
+
+Such an offset passes rule 9 at any later position and never reaches before
+the page, so the match is never marked (see below). A sequence that misses a
+condition is left for the next cycle. The third sequence is judged for each
+literal count of the first, like the second.
+
+The offset of a second sequence (rules 7 and 9) is checked in the following
+cycle from registers, ahead of any other check. A failure there takes back
+the segments still held at the queue input, those of a third and a fourth
+sequence included, and ends the job with that cause, so the cause never
+depends on how the sequences were grouped.
 
 Longer sequences take these states:
 
 ===============  ==================================================================
 State            Work per cycle
 ===============  ==================================================================
-``TOKEN``        a whole sequence or two, or the token, the first literal
+``TOKEN``        one to four whole sequences, or the token, the first literal
                  extension byte and, when that byte is below 255, the literal
-                 checks and up to 15 literals
+                 checks, up to 31 literals and, when the run ends within them,
+                 the offset, the first match extension byte when the match
+                 nibble is 15, and the match checks
 ``LIT_EXT``      one literal extension byte, then the literal checks
 ``LITERALS``     up to 16 literals, and after the last chunk the offset, the first
                  match extension byte when the match nibble is 15, and the match
@@ -136,32 +162,41 @@ State            Work per cycle
 ``MATCH_EXT``    one match extension byte, then the match checks
 ===============  ==================================================================
 
-A sequence of 15 to 31 literals whose literal and match lengths each take
-one extension byte is therefore decoded in two cycles once its bytes have
-arrived. The last chunk takes the offset only when
-the offset, the extension byte and the chunk have all arrived and lie within
-the stated length. Otherwise it is pushed alone and the ``OFFSET`` state
-follows, so the checks and their order are those of a chunk followed by an
-offset step. An extension byte of 255 taken with an offset leads to
+A token with a literal nibble of 15 and an extension byte below 255 takes
+as many of its literals as have arrived, up to 31, in two segments of 16 and
+up to 15 bytes. When the run ends within them and the offset and, for a
+match nibble of 15, the first match extension byte have arrived and lie
+within the stated length, the same cycle takes them and makes the checks of
+the match. A sequence of 15 to 31 literals whose match takes at most one
+extension byte is therefore decoded in one cycle once its bytes have
+arrived, and a run of up to 47 literals with its offset in two. The runs of 15 to 31 are judged for each extension byte from 0 to 16
+at once, from the bytes where the offset would sit, and the extension byte
+picks the result. The last chunk in the ``LITERALS`` state takes the offset
+on the same terms. Otherwise the literals are pushed alone and the
+``LITERALS`` or ``OFFSET`` state follows, also when the input would end
+behind the literals, so the checks and their order never depend on how the
+input arrived. An extension byte of 255 taken with an offset leads to
 ``MATCH_EXT`` with the byte added to the run. Run lengths saturate at 17
-bits, above any page. A step that fails consumes
-nothing and pushes nothing. Each cycle that is not waiting for input or for
-queue room consumes at least one byte.
+bits, above any page. A step that fails consumes nothing and pushes nothing.
+Each cycle that is not waiting for input or for queue room consumes at least
+one byte.
 
 The step of a cycle is chosen apart from its checks. The kind of step, the
 input bytes it takes and the output bytes it makes follow from the state,
-the token nibbles, the bytes held, the input left and the judgement of the
-second sequence. They steer the window shift, the position counters and the
-segments pushed without waiting for the checks, whose only result is whether
-the step fails. A failing step holds the positions, the room and the fill,
-and its push count is zero. Its window and run length may still move,
-because neither is read again once the job has failed. The literal chunk
-(the least of 16, the run left and the bytes held) is formed from the next
-run and fill one cycle ahead and held in a register. The window is shifted
-by the chunk, or in the token state by two bytes and the first chunk, an
-amount from registers alone. Whether the step ends there or also takes the
-offset and an extension byte only picks a shift of 0, 2 or 3 bytes behind
-it.
+the token nibbles, the bytes held, the input left and the judgements of the
+sequences behind the first. They steer the window shift, the position
+counters and the segments pushed without waiting for the checks, whose only
+result is whether the step fails. A failing step holds the positions, the
+room and the fill, and its push count is zero. Its window and run length may
+still move, because neither is read again once the job has failed. The
+literal chunk (the least of 16, the run left and the bytes held) is formed
+from the next run and fill one cycle ahead and held in a register. The
+window is shifted by the chunk, or in the token state by two bytes and the
+first chunk, which follows from the fill and the extension byte, both
+registers. Whether the step ends there or also takes the offset and an
+extension byte only picks a shift of 0, 2 or 3 bytes behind it. The segments
+of a third and a fourth sequence sit where they belong whether or not they
+are taken, so only the push count waits for their judgement.
 
 The parser pushes up to four segments a cycle. A literal segment carries up
 to 16 bytes and a match segment its offset and length. The queue holds the
@@ -171,8 +206,9 @@ first source byte lies before page position 0 (``before_page``), that is,
 whose offset exceeds the output position at the match's start. It makes
 the compares a cycle after the push, from registers, and marks the pushes
 still held at the queue input, so no compare hangs on the window shift.
-The first match of a step is compared with the output position and literal
-count registered beside its offset, and the match of a second sequence
+The first match of a step sits behind up to two literal segments, in slot 0,
+1 or 2, and is compared with the output position and literal count
+registered beside its offset. The match of a second sequence is compared
 with the registers of its offset check. A job without the flag never has a
 marked match.
 
@@ -474,34 +510,47 @@ Latency and rate
 
 Measured in the lane testbench with a fixed 80-cycle read latency and a
 write side that is always ready, from the first read data to the last write
-beat of a 4 KB page:
+beat of a 4 KB page (``make test ONLY=dlane_unit``, seed 1):
 
-===========================================  ============  ======
-Page                                         Input bytes   Cycles
-===========================================  ============  ======
-far-match page (pairs at offsets 256, 384)   2,044         281
-512 ascending 8-byte pointers                2,057         276
-text of short words                          2,029         351
-mixed literals and matches                   2,651         278
-17 literals and a 31-byte match at 300       2,045         278
-===========================================  ============  ======
+=================================================  ============  ======
+Page                                               Input bytes   Cycles
+=================================================  ============  ======
+far-match page (pairs at offsets 256, 384)         2,044         281
+512 ascending 8-byte pointers                      2,057         276
+text of short words                                2,029         278
+mixed literals and matches                         2,651         278
+17 literals and a 31-byte match at 300             2,045         278
+20-byte records, 16 literals and a 4-byte tag      2,040         284
+20-byte records, 15 literals and a 5-byte tag      2,034         278
+4-byte words repeated from 16                      2,036         284
+32 literals and a 4-byte tag                       2,036         280
+=================================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
 the far-match page comes to about 627 cycles from doorbell to the
-completion's B response, against 700. The top-level latency test, with the
-whole engine, measured 644 cycles for the worst of its six half-size pages.
-The parser decodes two sequences in 255 of the 256 busy cycles of the
-pointer page. On segments of one to four bytes the copy engine writes 4,096
-bytes in 469 cycles, because it takes at most four segments a cycle.
+completion's B response, against 700. The parser decodes two sequences in
+255 of the 256 busy cycles of the pointer page, and up to four on the page
+of repeated words, whose sequences carry no literals.
 
-Pages whose sequences carry length extensions are held to the copy engine's
-rate. The lane testbench allows 256 cycles of copying and 32 of fill and
-drain, 288 in all, for the page of 48-byte runs above and for four pages of
-random sequences with literal counts around 15 and 16 and matches of 19 to
-40 bytes. Over seeds 1 to 8 each takes at most 279 cycles. A 64 KB page of runs copied from
+The copy engine places at most four segments a cycle, and a sequence with
+literals takes two. Sequences of one to three literals and a match of four
+to six bytes, which make fewer than eight bytes, therefore run below 16
+bytes a cycle whatever the parser does. On segments of one to four bytes the
+copy engine writes 4,096 bytes in 469 cycles. Pages made of nothing but such
+sequences run in a testbench row of their own (``dlane_short_rate``, listed
+as a known failure): 0- and 3-literal sequences in turn with 4-byte matches
+take 352 cycles, records of one literal and a 4-byte tag 379, and of two
+literals and a 4-byte tag 335. The engine's own byte mode mixes such
+sequences with others (see the known issues of the README).
+
+Half-size pages are held to the copy engine's rate. The lane testbench
+allows 256 cycles of copying and 32 of fill and drain, 288 in all, for the
+page of 48-byte runs above, for four pages of random sequences with literal
+counts around 15 and 16 and matches of 19 to 40 bytes, and for the four
+pages of records and words in the table. A 64 KB page of runs copied from
 up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
-cycles, of which 1,243 have a far read waiting for copy A.
+cycles, of which 1,240 have a far read waiting for copy A.
 
 Timing
 ------
@@ -544,6 +593,27 @@ built to stay off the history's read and write paths: the load's lines are
 staged in the window register, and the window load and the dictionary
 words check their SECDED flags through registered masks.
 
+With the parser's whole sequences of 15 to 31 literals and its third and
+fourth sequences the lane comes to 186,242 cells and 65,470 µm², and it
+meets the clock by the layout estimate with 6 ps to spare beyond the margin
+(``make build/synth/units-balanced/tmc_dlane/summary.txt``). Its latest
+path runs from the row select of a history bank to the error flags of the
+copy engine, and the parser's latest, with 10 ps, from the window to
+``op_r``. The parser alone meets it with 17 ps (``make
+build/synth/units-balanced/tmc_dparse/summary.txt``), its latest path
+running from ``dict_r`` through an offset check to ``o_err_cause``. The
+whole top meets it with 5 ps (``make synth``), its latest path running in a
+lane's parser from the window to ``rem_r``.
+
+A first build of these steps met the clock in the lane but missed it by
+209 ps in the whole top, from ``room_r`` through the step decision to
+``op_r``. Synthesis had shared one adder for the output position behind the
+pick of the step, so a 17-bit carry followed the decision, and the nine-bit
+clip of the room, a wide compare with a large fanout, stood at its head. The
+sums of the output position and the room for each kind of step now carry
+the keep attribute, and whether the room and the input left lie above the
+clip is kept in a register beside each.
+
 The dictionary test of a far read was first made in the layout, as a
 subtract of the offset from ``op_r`` whose sign fed the copy choice and the
 take decision. That path, from ``op_r`` through the taking chain to
@@ -552,25 +622,29 @@ are longer. The test is now the parser's registered mark, so layout reads
 one bit per slot, and the path has 14 ps in the lane. The copy engine alone
 meets the clock with 50 ps to spare beyond the margin (7 ps with the
 subtract), and the whole top with 4 ps, its latest path now lying in the
-dispatcher. The path table above and the layout below are those of the lane
-before dictionaries, which has not been laid out again.
+dispatcher. The path table above is that of the lane before dictionaries.
 
-The lane was laid out alone from the same RTL and constraints with ``make
-pnr-tmc_dlane PNR_CORES=3``, whose synthesis run gives the same netlist
-figures, and its routed netlist was proved equal to the RTL with ``make
-equiv-tmc_dlane``.
+The lane with the parser's whole sequences was laid out alone from the RTL
+of commit e2ae441 and the top-level constraints with ``make pnr-tmc_dlane
+PNR_CORES=3``, whose synthesis run gives the netlist figures above (186,242
+cells, 6 ps), and its routed netlist was proved equal to the RTL with
+``make equiv-tmc_dlane EQUIV_THREADS=3``. It meets every sign-off limit at
+the slow (WC) and the fast (BC) corner.
 
-=========  ======  ==========  ===========  =============  ============  ===  ========
-Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  BC hold (ps)  DRC  Unrouted
-=========  ======  ==========  ===========  =============  ============  ===  ========
-265,124    184     70,591      33%          278            20            0    0
-=========  ======  ==========  ===========  =============  ============  ===  ========
+=========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
+Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Unrouted
+=========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
+302,477    184     74,248      34%          209            62            1,078          24            0    0
+=========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 
-The die is 464 µm square. The worst setup path runs from ``i_wr_w_ready``
-to ``u_dwrite`` ``lines_granted_r`` and the worst hold slack is at a data
-pin of a copy B macro. Once the clock tree was built, the reset net, which
-reaches every register across the larger die, missed the clock by 457 ps
-into ``job_r``, and the timing repair of that step closed it.
+The die is 472 µm square. The worst setup path at WC runs from the reset
+input through 42 hold buffers to ``job_r``, and at BC from the input
+buffer's ``next_addr_r`` to ``o_rd_req_valid``. The least hold slack is at
+the input buffer's output slots behind a macro read at WC and at a write
+data pin of an output buffer macro, fed by the copy engine's window, at BC.
+Once the clock tree was built, 175 endpoints missed setup, the worst by
+360 ps at the copy engine's ``s3_err_r``, and the timing repair of that
+step closed them.
 
 The loops of one cycle close without an added stage. The segment queue head
 is a register, the copy layout places all four slots from clipped lengths at
@@ -595,7 +669,14 @@ Testbench          Checks
                    the input and the page ending two bytes either side, and at every
                    alignment of the source, literal runs of 15 to 17, 30 to 33 and 269 to
                    273 with match extension bytes of 255, and the input ending one to
-                   three bytes into such an extension
+                   three bytes into such an extension, then literal runs of 14 to 33 and
+                   46 to 49 with match nibbles 0, 1, 14 and 15 (extension bytes 0, 1, 254
+                   and 255) at every alignment, with the input ending at every byte of
+                   the sequence, a zero offset and an offset one beyond, and trains of
+                   eight zero-literal sequences with 4- to 18-byte matches, one of the
+                   first four replaced by a zero offset, an offset one beyond, a nibble
+                   of 15 or one literal, placed with 60 to 70 input bytes left, with 100
+                   to 140 bytes of room left and at the page start
 ``tmc_dcopy_tb``   random segment lists on 4 KB, 16 KB and 64 KB pages against a
                    byte-by-byte copy, every mix of literal and match slots, chained short
                    offsets, offsets around 16 and 128 and far ones up to 65,535, write
@@ -611,9 +692,14 @@ Testbench          Checks
                    stops, verify jobs, the latency pages, read faults on the first, a
                    middle and the last burst of an unaligned source and of a verify job,
                    on the last beat of a burst and on two bursts, then the 64 KB pages
-                   listed below, and last the pages of sequences with length extensions
-                   (see Latency and rate), also with random input gaps on 4 KB and 16 KB
-                   pages
+                   listed below, the pages of sequences with length extensions (see
+                   Latency and rate), also with random input gaps on 4 KB and 16 KB
+                   pages, and last four half-size pages of short sequences (20-byte
+                   records of a 4-byte or 5-byte tag and random bytes, words repeated
+                   from 16, and 32-literal runs with 4-byte matches), each held to the
+                   limit of the extension pages. With ``+short_literals`` it runs only
+                   three pages of one to three literals and 4-byte matches, held to the
+                   same limit
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
@@ -657,7 +743,11 @@ Testbench          Dictionary checks
                    with a match extension byte after 15 literals and after the last
                    literal chunk, and the mark of every
                    match that starts before the page, on the push or a cycle after it,
-                   which must be made on both paths and never otherwise
+                   which must be made on both paths and never otherwise, and for 64-byte
+                   and 4 KB dictionaries offsets to the first byte and one beyond after
+                   literal runs of 14 to 33 and 46 to 49, and offsets into the
+                   dictionary, to its first byte and one beyond on one of the first four
+                   sequences of a zero-literal train, each against the model's cause
 ``tmc_dcopy_tb``   pages from dictionaries of 64 bytes, 2 KB and 16 KB written to the top
                    of copy A, each starting with a copy from the dictionary into the page
                    at every output position below 16, at offsets 1 to 17, 64, 128, 129,

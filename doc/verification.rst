@@ -619,9 +619,10 @@ throughput         ``throughput``          512 corpus pages of 4 KB over four qu
                                            12 in byte mode and 26 in word mode).
 latency            ``latency``             One corpus page of each kind whose byte-mode
                                            stream is within 10% of 2,048 bytes, then
-                                           two built A pages and eight built B pages
-                                           whose streams are 2,028 to 2,068 bytes
-                                           (``dv/tests/README.rst``), one at a time on
+                                           two built A pages, eight built B pages,
+                                           four D pages and two E pages whose streams
+                                           are 2,028 to 2,068 bytes (below and
+                                           ``dv/tests/README.rst``), one at a time on
                                            an idle instance, from the cycle the
                                            ``SQ_TAIL`` write starts to the B response
                                            of the record. The start is up to two
@@ -652,6 +653,32 @@ detection          ``detect``              20,000 corrupted streams of 64 corpus
                                            miss is printed. At least 99.9% must be
                                            flagged.
 =================  ======================  ============================================
+
+The D and E pages of the latency rows are made almost wholly of short
+sequences. A D page holds 20-byte records from its start, each a random tag
+that is the same in every record followed by random bytes, and zeros after
+the last record. With a 4-byte tag it has 101 records, and nearly every
+record gives a sequence of 16 literals and a 4-byte match at offset 20. With
+a 5-byte tag it has 106 or 107 records, which give 15 literals and a 5-byte
+match.
+An E page holds 16 random words, then copies of words drawn from them up to
+2,800 to 2,860 bytes, and zeros. Its stream has about 600 sequences of a
+4-byte match without literals and a few of 8 bytes. Both streams end with
+one long match over the zeros. Each row times two D pages of each tag and
+two E pages (``+DE_PAGES=n`` sets the count of each). As for the B pages,
+each draw takes its seed from the row's seed, the row, the kind and the draw
+number, through the test's own generator, so the pages are the same in every
+simulator and differ between the two rows. A draw is kept only when the
+model's stream is 2,028 to 2,068 bytes, and a row that finds too few pages
+in 40 draws per page fails.
+
+``latency_shapes`` times half-size pages of eight other repeated shapes, two
+of each (``+PAGES=n``), and prints the sequences that each stream really
+holds, counted by literal and match length from the stream itself. It is
+not a row of ``dv/tests/top_tests.txt``. It is run by hand through the
+simulator's script ``tools/sim.sh``, with the model library and
+``+TEST=latency_shapes``. Its pages are described in ``dv/tests/README.rst``,
+and it fails when its worst page takes more than 700 cycles.
 
 ``page64_throughput``, ``page64_latency`` and ``page64_ratio`` measure the
 same quantities on 64 KB pages (8 pages, one page and 16 pages) and print
@@ -762,20 +789,41 @@ the RTL or the rows change much, because a point that loses both of its
 kept rows is reported as missed.
 
 The file in the repository was ranked from the data of ``make coverage
-COVERAGE_ALL=1`` at commit 51f7ab3, whose RTL is that of commit dd6d944, with
-the two dictionary outcome rows. It keeps 35 of the 129 rows that leave data,
-973 of their 3,869 CPU-s of runs. The whole list reached 1,062 of 1,077 line
-points (98.6%), 1,409 of 1,422 branch points (99.1%) and 275 bins with 73
-empty, and the kept rows, merged, reach exactly the same. That run took 29
-minutes and 5,254 CPU-s on four jobs. The copy engine changed after it
-(commit 3606e76), and the ranking was not taken again.
+COVERAGE_ALL=1`` at commit febe008, whose RTL is that of commit e2ae441, with
+the parser's whole sequences of 15 to 31 literals and its third and fourth
+sequences. It keeps 34 of the 130 rows that leave data, 1,721 of their 4,792
+CPU-s of runs. The whole list reached 1,119 of 1,133 line points (98.8%),
+1,484 of 1,496 branch points (99.2%) and 275 bins with 73 empty, and the kept
+rows, merged, reach exactly the same. That run took 37.5 minutes and 6,243
+CPU-s on three jobs held to three cores. ``ram_1r1w`` and the known row
+``dlane_short_rate`` leave no data, so they are not ranked and always run. A
+plain ``make coverage`` with the new file then ran the 34 kept rows and those
+two on one job, its builds taken from the whole-list run's ccache, in 43
+minutes and 2,571 CPU-s, and gave the report of the whole list, module by
+module and bin by bin. ``parse_ext``, the longest row at 762 CPU-s, stays
+among the kept rows, because it alone reaches three points of the parser: the
+saturated extension run and the output overrun checks of a match behind a
+literal run and behind an offset step.
+
+Every line and branch point on the lines of ``rtl/tmc_dparse.sv`` changed
+since commit eaf62fe is hit in that run (25 line and 60 branch points). The
+parser's two missed points are older. The else arm of the bound in
+``lit_seg`` cannot be reached, because no caller reads beyond byte 34 of the
+36 window bytes. The end-of-block check of the match extension state is
+reached by a sequence whose match nibble is 15, whose extension byte is 255
+or arrives after its token, and which starts fewer than 12 bytes before the
+page end. No row reached it. A copy of the parser testbench with one such
+stream (4,082 literals and a 4-byte match, then a token of 0x0F with offset
+1 and extension bytes 255 and 0) reached the check with the cause that the
+model gives, and the case was not added.
 
 The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
 pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
 and ``ratio`` run on 128 of their 512 pages, with their targets still
 checked. ``latency`` and ``pasid_latency`` time two built B pages in place
-of eight, beside their corpus and A pages. The ``top_detect``
+of eight and one D page of each tag and one E page in place of two, beside
+their corpus and A pages. The ``top_detect``
 total, which needs all 20,000 pages, is listed as not run. In the coverage
 build the full rows took about 35 CPU-minutes (``detect``) and 9
 (``throughput``). On the release RTL the short rows reached 878 of the 884
@@ -850,14 +898,14 @@ Measured coverage
 ~~~~~~~~~~~~~~~~~
 
 These figures are from ``make coverage`` on the RTL and tests as they stood
-when this section was written, with ``COV_JOBS=4``. The latest figures, 961
-of 975 line points, 1,221 of 1,232 branch points and 152 of 225 bins, come
-from the CI run of commit 7f3f96a (see Timing). Every one of the 44 rows
-that run RTL was built and run. 43 passed and ``regs_header`` failed in
-Verilator only, for the reason given below. From an empty build folder the run took 40 minutes
-on a machine shared with other work (load average 33 to 46 on 8 cores), of
-which the top-level build took 26 minutes and ``detect`` 12. How long the step
-takes on an idle 8-core machine, as in CI, was not measured.
+when this section was written, with ``COV_JOBS=4``. The latest figures, 1,119
+of 1,133 line points, 1,484 of 1,496 branch points and 202 of 275 bins, come
+from the whole-list run of commit febe008 (see Coverage). Every one of the 44
+rows that run RTL was built and run. 43 passed and ``regs_header`` failed in
+Verilator only, for the reason given below. From an empty build folder the run
+took 40 minutes on a machine shared with other work (load average 33 to 46 on
+8 cores), of which the top-level build took 26 minutes and ``detect`` 12. How
+long the step takes on an idle 8-core machine, as in CI, was not measured.
 
 ===================  =================  ==================
 Scope                Lines              Branches
@@ -1661,6 +1709,62 @@ no coverage or mutant run. Other rows that decompress, such as
 ``corners``, ``crc_check``, ``detect``, ``dict_basic``, ``dict_latency`` and
 ``page64_latency``, were not swept.
 
+Seed sweeps after the whole-sequence steps
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rows that the parser's whole sequences of 15 to 31 literals and its
+third and fourth sequences touch were swept outside CI on commit febe008,
+whose RTL is that of commit e2ae441. Every run was in the simulator with
+``make seeds JOBS=2`` (``LIST=dv/tests.txt`` for the two unit rows), each
+simulation held to a core of its own, at a load of 2 to 25 on 8 cores. The
+seeds of ``parse_ext``, ``parse_pairs``, ``decode_causes`` and
+``lz4_decomp`` are used by no row and no sweep recorded above. The time is
+the wall time of each sweep.
+
+====================  ==========  ======  =================  ========
+Test                  Seeds       Failed  Time per seed (s)  Time (s)
+====================  ==========  ======  =================  ========
+``latency``           2 to 21     none    11 to 20           178
+``pasid_latency``     2 to 21     none    11 to 22           174
+``dlane_unit``        1 to 12     none    6 to 8             41
+``dlane_parse_unit``  1 to 12     none    2                  12
+``parse_pairs``       501 to 506  none    19 to 22           63
+``decode_causes``     501 to 504  none    2 to 3             6
+``lz4_decomp``        501 to 504  none    18 to 21           39
+``parse_ext``         501 to 506  none    193 to 213         613
+====================  ==========  ======  =================  ========
+
+All 84 runs passed, and no assertion fired. Each latency run timed 22 pages
+(6 corpus, 2 A, 8 B, 4 D and 2 E pages). The table gives the range over the
+20 seeds of the worst page of each kind in a run.
+
+==============  ============  =================
+Pages           ``latency``   ``pasid_latency``
+==============  ============  =================
+corpus          632 to 645    632 to 645
+A               629 to 630    629 to 630
+B               636 to 643    635 to 641
+D               631 to 635    631 to 636
+E               635 to 638    635 to 638
+all 22          636 to 645    636 to 645
+==============  ============  =================
+
+The worst page took 645 cycles, on seeds 18, 20 and 21 of both rows, and
+was a corpus page each time (kind 7 of 2,249 bytes on seeds 18 and 21, kind
+5 of 2,186 bytes on seed 20), 55 cycles inside the 700-cycle target. No
+built page took more than 643 cycles (a B page, seed 16 of ``latency``). In
+``dlane_unit`` the rate pages took 276 to 286 cycles against the
+testbench's limit of 288, the closest being the page of repeated words (284
+to 286). The logs of ``decode_causes``, ``lz4_decomp`` and
+``dlane_parse_unit`` print only counts, so the seeds show in them little or
+not at all. The sweep ran nothing in Verilator. The known row
+``dlane_short_rate`` was not swept. In the coverage run above it failed,
+its page of 0 and 3 literals in turn with 4-byte matches taking 352 cycles
+against the limit of 288. Seed 414 of ``latency``, whose corpus page of
+2,073 bytes took 694 cycles in the sweep of release 1.3.1, was run again
+alone with the simulator's script: that page took 629 cycles and the worst
+of the run 639.
+
 Seed sweeps after the timing changes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2096,3 +2200,67 @@ that raise missing, because the sink reports a raise only once it is late
 and nothing checked the predictions left at the end. The testbench now runs
 16 cycles past the end of every test before its final checks, and all
 top-level rows passed with it.
+
+Mutants of the whole-sequence parser
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The parser of commit e2ae441 decodes a whole sequence of 15 to 31 literals in
+its token step, lets up to four short matches ride in one step and keeps the
+room and input-left clip flags in registers. Rows M67 to M78 were moved to
+their new lines and are still killed by ``dlane_unit``. The twelve rows M79
+to M90 were drawn with ``python3 dv/mutants.py draw --since main --count 12
+--seed ride --test dlane=dlane_unit``, with main at commit 77c1795, so that
+only lines of ``tmc_dparse`` changed since release 1.3.1 were candidates.
+The test of each new row was then set to ``dlane_parse_unit``, the cheapest
+testbench that reaches these steps. Before the draw, the script skipped
+every line that starts with ``end``, so the conditions of ``else if`` chains
+were never drawn, and it found two control lines among the changed ones
+where it needed six. It now takes those lines and reports a draw that
+cannot fill its control or data half.
+
+===  ====  =======  =============  ===========================================  ==================
+Row  Line  Kind     Operator       Change                                       Verdict
+===  ====  =======  =============  ===========================================  ==================
+M79  657   data     true_to_false  no end-of-block error in a whole step        killed (new cases)
+M80  1139  data     false_to_true  ``rem_above_r`` reset to 1                   proved equivalent
+M81  481   data     lt_to_le       ``head_short`` for an extension byte of 17   proved equivalent
+M82  420   data     eq_to_ne       second sequence's zero-offset test inverted  killed
+M83  660   data     true_to_false  no output overrun error in a whole step      killed (new cases)
+M84  505   data     and_to_or      whole step on fill or input left, not both   killed
+M85  647   control  eq_to_ne       whole step's zero-offset test inverted       killed
+M86  656   control  gt_to_ge       whole step's end-of-block edge a byte early  killed (new cases)
+M87  557   control  eq_to_ne       whole step's match kept on the wrong byte    killed
+M88  943   control  gt_to_ge       second literal segment at 16 literals        killed
+M89  650   control  eq_to_ne       whole step's match extension test inverted   killed
+M90  645   control  drop_not       whole step test inverted                     killed
+===  ====  =======  =============  ===========================================  ==================
+
+The 24 parser rows M67 to M90 were run in the simulator by ``dv/mutants.py
+run`` with two jobs, from a copy of the table that held only them, and the
+committed table was not narrowed. M67 to M78 were killed by ``dlane_unit``,
+five first on an assertion of the parser or the copy engine and seven on a
+status that differs from the model's. M82, M84, M85 and M87 to M90 were
+killed by ``dlane_parse_unit``, M84 on ``a_head_whole`` and the others on an
+error, a cause or a byte that differs from the model's. M79, M83 and M86
+survived, because no case put the match of a whole step near the page end.
+
+``head_page_end`` in the parser testbench now puts such a match 11 and 12
+bytes before the page end and ends it 4 and 5 bytes before, short and long,
+after 15, 16, 24 and 31 literals, at every source alignment (768 streams).
+The last literals fill the page, so a parser that skips a check ends the job
+without error. Each stream first requires the model's cause that it was
+built for. The original passes with 5,871 checks in the simulator and in
+Verilator (``make coverage ONLY=dlane_parse_unit``), and M79, M83 and M86
+fail with 248, 496 and 372 errors. M80 and M81 cannot be told from the
+original at the ports, and ``make formal-m80`` and ``make formal-m81`` prove
+them equivalent by eqy (``doc/formal.rst``). A second run of the 24 rows on
+the final tree reported ``24 passed, 0 failed`` in 80 s.
+
+The table holds 89 rows (M01 to M90 without M46). 83 are killed by their
+tests, M05 and M10 are waived, and M01, M62, M80 and M81 are proved
+equivalent, so all 89 are killed, waived or proved. Only the 24 parser rows
+were run on this RTL. The other 65 last ran in the whole-table run on the
+RTL of commit eaf62fe (``77 passed, 0 failed``). Of the RTL and the rows'
+testbenches, only ``tmc_dparse`` and the decompression lane testbenches have
+changed since, and the 13 other rows whose test is ``dlane_unit`` were not
+run again.

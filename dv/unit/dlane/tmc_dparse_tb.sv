@@ -466,6 +466,465 @@ module tmc_dparse_tb;
     for (int i = 0; i < int'(slen); i++) stream[i] = byte'(dpi_stream_get(i));
   endtask
 
+  // Literal runs around the token step's 31 literals, with match nibbles 0,
+  // 1 and 14, and 15 with extension bytes 0, 1, 254 and 255 (then 3).
+  localparam int unsigned SPAN_RUNS[24] = '{
+      14, 15, 16, 17, 18, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31, 32, 33, 46, 47, 48, 49
+  };
+  localparam int unsigned SPAN_MATCHES[7] = '{4, 5, 18, 19, 20, 273, 277};
+  localparam int unsigned SPAN_COMBOS = 24 * 7;
+
+  import "DPI-C" function int dpi_model_decode_dict(
+    input  int length,
+    input  int page_size,
+    input  int dict_size,
+    output int cause,
+    output int consumed
+  );
+
+  function automatic int unsigned extension_bytes(input int unsigned field);
+    return (field >= 15) ? (field - 15) / 255 + 1 : 0;
+  endfunction
+
+  function automatic int unsigned sequence_bytes(input int unsigned literals,
+                                                 input int unsigned length);
+    return 3 + literals + extension_bytes(literals) + extension_bytes(length - 4);
+  endfunction
+
+  // short, window and far offsets, as far back as the output allows
+  function automatic int unsigned any_offset(input int unsigned reach);
+    case ($urandom_range(2))
+      0: return $urandom_range(1, (reach < 15) ? reach : 15);
+      1: return $urandom_range(1, (reach < 128) ? reach : 128);
+      default: return $urandom_range(1, (reach < 65535) ? reach : 65535);
+    endcase
+  endfunction
+
+  // whole words up to 64 back, now and then one beyond the window
+  function automatic int unsigned word_offset(input int unsigned reach);
+    int unsigned offset;
+    if (reach > 128 && $urandom_range(7) == 0) begin
+      return $urandom_range(129, (reach < 1000) ? reach : 1000);
+    end
+    offset = 4 * $urandom_range(1, 16);
+    return (offset <= reach) ? offset : $urandom_range(1, reach);
+  endfunction
+
+  // one long match at offset 1 and five literals close the page
+  task automatic put_page_end(input int unsigned op, input int unsigned size);
+    put_seq(0, 1, size - op - 5);
+    put_seq(5, -1, 0);
+  endtask
+
+  // the dictionary job's cause from the model, then the job
+  task automatic run_dict_model(input string name, input int unsigned size,
+                                input int unsigned dsize, input cause_e expected);
+    int cause;
+    int consumed;
+    for (int i = 0; i < int'(slen); i++) dpi_stream_set(i, int'(stream[i]));
+    void'(dpi_model_decode_dict(int'(slen), int'(size), int'(dsize), cause, consumed));
+    checks++;
+    if (cause != int'(expected)) begin
+      errors++;
+      $error("%s: model cause %0d, expected %0d", name, cause, expected);
+    end
+    run_dict(name, size, dsize, cause_e'(cause));
+  endtask
+
+  // Every run and match of the lists at every alignment, packed into 4 KB
+  // pages in an order that starts each page on a different sequence.
+  task automatic span_grid();
+    for (int align = 0; align < 32; align++) begin
+      int unsigned op;
+      int unsigned page_count;
+      head_fixed = align;
+      beat_pct = (align % 2 == 0) ? 100 : $urandom_range(20, 100);
+      room_pct = (align % 2 == 0) ? 100 : $urandom_range(20, 100);
+      slen = 0;
+      op = 0;
+      page_count = 0;
+      for (int n = 0; n < int'(SPAN_COMBOS); n++) begin
+        int unsigned combo;
+        int unsigned literals;
+        int unsigned length;
+        combo = (25 * n + 37 * align) % SPAN_COMBOS;
+        literals = SPAN_RUNS[combo/7];
+        length = SPAN_MATCHES[combo%7];
+        if (op + literals + length > PAGE_4K - 16) begin
+          put_page_end(op, PAGE_4K);
+          run($sformatf("span page %0d, source at %0d", page_count, align), PAGE_4K);
+          page_count++;
+          slen = 0;
+          op = 0;
+        end
+        put_seq(literals, any_offset(op + literals), length);
+        op += literals + length;
+      end
+      put_page_end(op, PAGE_4K);
+      run($sformatf("span page %0d, source at %0d", page_count, align), PAGE_4K);
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+    room_pct = 100;
+  endtask
+
+  // A sequence of the lists with the input ending at the given byte of it,
+  // first in the stream or after a short sequence, at an alignment drawn
+  // from the count.
+  task automatic span_cut(input int unsigned literals, input int unsigned length,
+                          input int unsigned cut, input int unsigned count);
+    int unsigned lead;
+    int unsigned op;
+    head_fixed = count % 32;
+    beat_pct = (count % 3 == 2) ? 40 : 100;
+    slen = 0;
+    op = 0;
+    if (count % 5 >= 3) begin
+      put_seq(3, 2, 5);
+      op = 8;
+    end
+    lead = slen;
+    put_seq(literals, any_offset(op + literals), length);
+    slen = lead + cut;
+    run($sformatf("literals %0d, match %0d, input ends at byte %0d, source at %0d", literals,
+                  length, cut, head_fixed), PAGE_4K);
+  endtask
+
+  // The input ending at every byte of each run, with the match rotating over
+  // the literal bytes and every match over the offset and extension bytes.
+  task automatic span_cuts();
+    int unsigned count;
+    count = 0;
+    foreach (SPAN_RUNS[r]) begin
+      int unsigned literals;
+      int unsigned head_bytes;
+      literals = SPAN_RUNS[r];
+      head_bytes = 1 + extension_bytes(literals);
+      for (int cut = 1; cut <= int'(head_bytes + literals); cut++) begin
+        span_cut(literals, SPAN_MATCHES[(cut+r)%7], cut, count);
+        count++;
+      end
+      foreach (SPAN_MATCHES[m]) begin
+        int unsigned total;
+        total = sequence_bytes(literals, SPAN_MATCHES[m]);
+        for (int cut = head_bytes + literals + 1; cut <= int'(total); cut++) begin
+          span_cut(literals, SPAN_MATCHES[m], cut, count);
+          count++;
+        end
+      end
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+  endtask
+
+  // A zero offset and an offset one beyond the output on every sequence of
+  // the lists, and on every run offsets to the first byte of 64-byte and
+  // 4 KB dictionaries and one beyond.
+  task automatic span_offsets();
+    int unsigned count;
+    count = 0;
+    foreach (SPAN_RUNS[r]) begin
+      foreach (SPAN_MATCHES[m]) begin
+        for (int kind = 0; kind < 2; kind++) begin
+          int unsigned op;
+          head_fixed = count % 32;
+          slen = 0;
+          op = 0;
+          if (count % 5 >= 3) begin
+            put_seq(3, 2, 5);
+            op = 8;
+          end
+          put_seq(SPAN_RUNS[r], (kind == 0) ? 0 : op + SPAN_RUNS[r] + 1, SPAN_MATCHES[m]);
+          put_page_end(op + SPAN_RUNS[r] + SPAN_MATCHES[m], PAGE_4K);
+          run($sformatf("literals %0d, match %0d, %s, source at %0d", SPAN_RUNS[r],
+                        SPAN_MATCHES[m], (kind == 0) ? "zero offset" : "offset one beyond",
+                        head_fixed), PAGE_4K);
+          count++;
+        end
+      end
+      for (int d = 0; d < 4; d++) begin
+        int unsigned dsize;
+        int unsigned beyond;
+        int unsigned length;
+        int unsigned op;
+        string       name;
+        dsize = (d < 2) ? 64 : 4096;
+        beyond = d % 2;
+        length = SPAN_MATCHES[(r+d)%7];
+        head_fixed = count % 32;
+        slen = 0;
+        op = 0;
+        if (count % 5 >= 3) begin
+          put_seq(3, 2, 5);
+          op = 8;
+        end
+        put_seq(SPAN_RUNS[r], op + SPAN_RUNS[r] + dsize + beyond, length);
+        put_page_end(op + SPAN_RUNS[r] + length, PAGE_4K);
+        name = $sformatf("literals %0d, match %0d, %0d-byte dictionary, %0d beyond", SPAN_RUNS[r],
+                         length, dsize, beyond);
+        run_dict_model($sformatf("%s, source at %0d", name, head_fixed), PAGE_4K, dsize,
+                       (beyond != 0) ? CAUSE_OFFSET_BEGIN : CAUSE_NONE);
+        count++;
+      end
+    end
+    head_fixed = -1;
+  endtask
+
+  // Trains of zero-literal sequences, eight at a time, one of which is
+  // replaced by a fault: a zero offset, an offset beyond the page bytes, a
+  // nibble of 15 (match, or literal on odd counts) or one literal.
+  localparam int unsigned TRAIN = 8;
+  localparam int unsigned FAULT_ZERO = 0;
+  localparam int unsigned FAULT_BEYOND = 1;
+  localparam int unsigned FAULT_NIBBLE = 2;
+  localparam int unsigned FAULT_LITERAL = 3;
+  localparam string FAULT_NAMES[4] = '{"zero offset", "offset beyond", "nibble 15", "one literal"};
+
+  int unsigned train_literals[TRAIN];
+  int unsigned train_length  [TRAIN];
+
+  task automatic draw_train(input int unsigned fault, input int unsigned at,
+                            input int unsigned longest, input int unsigned count,
+                            output int unsigned bytes, output int unsigned made);
+    localparam int unsigned NIBBLE_LENGTHS[4] = '{19, 20, 273, 277};
+    bytes = 0;
+    made  = 0;
+    for (int i = 0; i < int'(TRAIN); i++) begin
+      train_literals[i] = 0;
+      train_length[i]   = $urandom_range(4, longest);
+      if (i == int'(at) && fault == FAULT_NIBBLE) begin
+        if (count % 2 == 1) begin
+          train_literals[i] = 15;
+        end else begin
+          train_length[i] = NIBBLE_LENGTHS[$urandom_range((longest > 8) ? 3 : 1)];
+        end
+      end
+      if (i == int'(at) && fault == FAULT_LITERAL) train_literals[i] = 1;
+      bytes += sequence_bytes(train_literals[i], train_length[i]);
+      made  += train_literals[i] + train_length[i];
+    end
+  endtask
+
+  // the drawn train from output position op; a beyond fault reaches extra
+  // bytes before page position 0
+  task automatic put_train(input int unsigned op, input int unsigned fault, input int unsigned at,
+                           input int unsigned extra);
+    for (int i = 0; i < int'(TRAIN); i++) begin
+      int unsigned reach;
+      int unsigned offset;
+      reach  = op + train_literals[i];
+      offset = word_offset(reach);
+      if (i == int'(at) && fault == FAULT_ZERO) offset = 0;
+      if (i == int'(at) && fault == FAULT_BEYOND) offset = reach + extra;
+      put_seq(train_literals[i], offset, train_length[i]);
+      op += train_literals[i] + train_length[i];
+    end
+  endtask
+
+  // Full rate or random gaps. The parity adds count / 4 and count / 16 to
+  // the count, so that every fault and place of the callers' loops meets
+  // both.
+  task automatic train_gaps(input int unsigned count);
+    bit gaps;
+    gaps = 1'((count + count / 4 + count / 16) % 2);
+    beat_pct = gaps ? $urandom_range(20, 100) : 100;
+    room_pct = gaps ? $urandom_range(20, 100) : 100;
+  endtask
+
+  task automatic check_built(input string name, input string what, input int unsigned built,
+                             input int unsigned want);
+    if (built != want) begin
+      errors++;
+      $error("%s: stream built with %0d %s, not %0d", name, built, what, want);
+    end
+  endtask
+
+  // The train starts with the given input left. A 400-byte match behind it
+  // keeps the room large, then four-byte matches and 8 to 10 literals.
+  task automatic train_input_end(input int unsigned fault, input int unsigned at,
+                                 input int unsigned left, input int unsigned count);
+    localparam int unsigned PREFIX_LITERALS[3] = '{8, 20, 40};
+    int unsigned bytes;
+    int unsigned made;
+    int unsigned rest;
+    int unsigned final_literals;
+    int unsigned fours;
+    int unsigned op;
+    int unsigned start;
+    int unsigned literals;
+    string name;
+    draw_train(fault, at, 18, count, bytes, made);
+    rest = left - bytes - sequence_bytes(0, 400);
+    final_literals = 8 + (rest - 9) % 3;
+    fours = (rest - 1 - final_literals) / 3;
+    op = PAGE_4K - made - 400 - 4 * fours - final_literals;
+    literals = PREFIX_LITERALS[count%3];
+    train_gaps(count);
+    slen = 0;
+    put_seq(literals, $urandom_range(1, literals), op - literals);
+    start = slen;
+    put_train(op, fault, at, 1);
+    op += made;
+    put_seq(0, word_offset(op), 400);
+    op += 400;
+    for (int i = 0; i < int'(fours); i++) begin
+      put_seq(0, word_offset(op), 4);
+      op += 4;
+    end
+    put_seq(final_literals, -1, 0);
+    name = $sformatf("%s on train sequence %0d, %0d input bytes left", FAULT_NAMES[fault], at + 1,
+                     left);
+    check_built(name, "input bytes left", slen - start, left);
+    run(name, PAGE_4K);
+  endtask
+
+  // The train starts with the given room left, of short matches so that the
+  // input left stays above the window.
+  task automatic train_page_end(input int unsigned fault, input int unsigned at,
+                                input int unsigned room, input int unsigned count);
+    int unsigned bytes;
+    int unsigned made;
+    int unsigned rest;
+    int unsigned final_literals;
+    int unsigned fours;
+    int unsigned op;
+    string name;
+    draw_train(fault, at, 6, count, bytes, made);
+    rest = room - made;
+    final_literals = 8 + (rest - 8) % 4;
+    fours = (rest - final_literals) / 4;
+    op = PAGE_4K - room;
+    train_gaps(count);
+    slen = 0;
+    put_seq(20, $urandom_range(1, 20), op - 20);
+    put_train(op, fault, at, 1);
+    op += made;
+    for (int i = 0; i < int'(fours); i++) begin
+      put_seq(0, word_offset(op), 4);
+      op += 4;
+    end
+    put_seq(final_literals, -1, 0);
+    name = $sformatf("%s on train sequence %0d, %0d bytes of room left", FAULT_NAMES[fault], at + 1,
+                     room);
+    check_built(name, "page bytes", op + final_literals, PAGE_4K);
+    run(name, PAGE_4K);
+  endtask
+
+  // A train near the page start whose beyond fault reaches page byte 0 or
+  // one beyond without a dictionary, and with one reaches inside it, its
+  // first byte or one beyond. Sixteen zero-literal sequences follow, so that
+  // the input left exceeds the window.
+  task automatic train_page_start(input int unsigned dsize, input int unsigned at,
+                                  input int unsigned place, input int unsigned count);
+    int unsigned bytes;
+    int unsigned made;
+    int unsigned op;
+    int unsigned extra;
+    string       name;
+    if (dsize == 0) extra = place;
+    else extra = (place == 0) ? $urandom_range(1, dsize - 1) : dsize + place - 1;
+    draw_train(FAULT_BEYOND, at, 18, count, bytes, made);
+    train_gaps(count);
+    slen = 0;
+    put_seq(12, $urandom_range(1, 12), 4);
+    op = 16;
+    put_train(op, FAULT_BEYOND, at, extra);
+    op += made;
+    for (int i = 0; i < 16; i++) begin
+      int unsigned length;
+      length = $urandom_range(4, 18);
+      put_seq(0, word_offset(op), length);
+      op += length;
+    end
+    put_page_end(op, PAGE_4K);
+    name = (dsize == 0) ? "no dictionary" : $sformatf("%0d-byte dictionary", dsize);
+    name = $sformatf("%s, train sequence %0d reaches %0d before the page", name, at + 1, extra);
+    if (dsize == 0) run(name, PAGE_4K);
+    else run_dict_model(name, PAGE_4K, dsize, (extra > dsize) ? CAUSE_OFFSET_BEGIN : CAUSE_NONE);
+  endtask
+
+  task automatic zero_trains();
+    int unsigned count;
+    count = 0;
+    for (int left = 60; left <= 70; left++) begin
+      for (int fault = 0; fault < 4; fault++) begin
+        for (int at = 0; at < 4; at++) begin
+          train_input_end(fault, at, left, count);
+          count++;
+        end
+      end
+    end
+    for (int room = 100; room <= 140; room++) begin
+      for (int at = 0; at < 4; at++) begin
+        train_page_end((room + at) % 4, at, room, count);
+        count++;
+      end
+    end
+    for (int at = 0; at < 4; at++) begin
+      for (int place = 0; place < 4; place++) begin
+        train_page_start(0, at, place / 2, count);
+        count++;
+      end
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int at = 0; at < 4; at++) begin
+        for (int place = 0; place < 3; place++) begin
+          for (int gaps = 0; gaps < 2; gaps++) begin
+            train_page_start((d == 0) ? 64 : 4096, at, place, count);
+            count++;
+          end
+        end
+      end
+    end
+    beat_pct = 100;
+    room_pct = 100;
+  endtask
+
+  // Sequences of 15 to 31 literals whose match meets the page end: starting
+  // 11 and 12 bytes before it, and ending 4 and 5 bytes before it, short and
+  // long, at every source alignment. The last literals fill the page, so a
+  // parser that skips the check of the sequence ends the job without error.
+  localparam int unsigned END_EXTENSIONS[4] = '{0, 1, 9, 16};
+  localparam int unsigned END_ROOM[6] = '{11, 12, 12, 12, 32, 32};
+  localparam int unsigned END_MATCH[6] = '{4, 4, 8, 7, 28, 27};
+  localparam cause_e END_CAUSE[6] = '{
+      CAUSE_END_OF_BLOCK, CAUSE_NONE, CAUSE_OUT_OVERRUN, CAUSE_NONE, CAUSE_OUT_OVERRUN, CAUSE_NONE
+  };
+
+  task automatic head_page_end();
+    for (int align = 0; align < 32; align++) begin
+      head_fixed = align;
+      beat_pct = (align % 2 == 0) ? 100 : 40;
+      foreach (END_EXTENSIONS[x]) begin
+        foreach (END_ROOM[k]) begin
+          int unsigned literals;
+          int unsigned op;
+          int cause;
+          int consumed;
+          string name;
+          literals = 15 + END_EXTENSIONS[x];
+          op = PAGE_4K - END_ROOM[k] - literals;
+          slen = 0;
+          put_seq(8, $urandom_range(1, 8), op - 8);
+          put_seq(literals, any_offset(op + literals), END_MATCH[k]);
+          put_seq(PAGE_4K - op - literals - END_MATCH[k], -1, 0);
+          name = $sformatf("literals %0d, match %0d from %0d before the page end, source at %0d",
+                           literals, END_MATCH[k], END_ROOM[k], align);
+          for (int i = 0; i < int'(slen); i++) dpi_stream_set(i, int'(stream[i]));
+          void'(dpi_model_decode(int'(slen), int'(PAGE_4K), cause, consumed));
+          checks++;
+          if (cause != int'(END_CAUSE[k])) begin
+            errors++;
+            $error("%s: model cause %0d, expected %0d", name, cause, END_CAUSE[k]);
+          end
+          run(name, PAGE_4K);
+        end
+      end
+    end
+    head_fixed = -1;
+    beat_pct = 100;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -641,6 +1100,17 @@ module tmc_dparse_tb;
     dict_span_edges(4096);
     dict_span_edges(DICT_MAX);
     span_alignments();
+
+    // the token step of 15 to 31 literals and the trains of zero-literal
+    // sequences, after every earlier case so that those keep their draws
+    span_grid();
+    span_cuts();
+    span_offsets();
+    zero_trains();
+
+    // whole sequences at the page end, drawn last
+    head_page_end();
+
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
              marks_seen, marks_wrong);
     checks++;
