@@ -605,14 +605,11 @@ running from ``dict_r`` through an offset check to ``o_err_cause``. The
 whole top meets it with 5 ps (``make synth``), its latest path running in a
 lane's parser from the window to ``rem_r``.
 
-A first build of these steps met the clock in the lane but missed it by
-209 ps in the whole top, from ``room_r`` through the step decision to
-``op_r``. Synthesis had shared one adder for the output position behind the
-pick of the step, so a 17-bit carry followed the decision, and the nine-bit
-clip of the room, a wide compare with a large fanout, stood at its head. The
-sums of the output position and the room for each kind of step now carry
-the keep attribute, and whether the room and the input left lie above the
-clip is kept in a register beside each.
+The sums of the output position and the room for each kind of step carry
+the keep attribute, so synthesis builds each beside the decoding instead of
+one adder behind the pick of the step. Whether the room and the input left
+lie above the nine-bit clip is kept in a register beside each, so the wide
+compare of the clip does not stand at the head of the step decision.
 
 The dictionary test of a far read was first made in the layout, as a
 subtract of the offset from ``op_r`` whose sign fed the copy choice and the

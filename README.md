@@ -423,10 +423,7 @@ feature is unbuilt, and no data corruption or hang is known.
   commit e2ae441), and release 1.3 missed it by 9 ps on a dispatcher path
   (`rr_ptr_r` to `resv_hold_r`) whose RTL has not changed since, so the
   estimate moves by about 30 ps between builds of equal RTL. Its latest path
-  runs in a decompression lane's parser (`win_r` to `rem_r`). A first build
-  of the parser's new steps missed by 209 ps there, and keeping its
-  per-step position sums apart and registering its clip flags closed it.
-  The lane alone meets the margin by 6 ps and the parser by 17 ps (`make
+  runs in a decompression lane's parser (`win_r` to `rem_r`). The lane alone meets the margin by 6 ps and the parser by 17 ps (`make
   synth-units`), and the top's least segment is a compression lane's error
   report to its port (-9 ps). The laid-out decompression lane keeps 209 ps
   of setup slack at WC, its worst path again running from the reset input
