@@ -423,14 +423,15 @@ feature is unbuilt, and no data corruption or hang is known.
   commit e2ae441), and release 1.3 missed it by 9 ps on a dispatcher path
   (`rr_ptr_r` to `resv_hold_r`) whose RTL has not changed since, so the
   estimate moves by about 30 ps between builds of equal RTL. Its latest path
-  runs in a decompression lane's parser (`win_r` to `rem_r`). The lane alone meets the margin by 6 ps and the parser by 17 ps (`make
+  runs in a decompression lane's parser (`win_r` to `rem_r`). The lane
+  alone meets the margin by 6 ps and the parser by 17 ps (`make
   synth-units`), and the top's least segment is a compression lane's error
   report to its port (-9 ps). The laid-out decompression lane keeps 209 ps
   of setup slack at WC, its worst path again running from the reset input
   through hold buffers (`make pnr-tmc_dlane`). The least hold slack of any
   unit is 11 ps, at a dictionary bank macro of the compression lane.
-- The minimum output delay was corrected to -1% of the cycle in this
-  release. Every output path starts at a register, so the layouts changed
+- The minimum output delay was corrected to -1% of the cycle in release
+  1.3.1. Every output path starts at a register, so the layouts changed
   by at most a few cells, and the least hold slack at an output is 52 ps at
   BC. The hold figures of the layout records of earlier releases were
   judged against the old sign.
