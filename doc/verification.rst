@@ -1176,6 +1176,37 @@ mutants   2,514 s, 236 s     737 s, 233 s
 whole     2,801 s, 5,539 s   1,195 s, 5,485 s
 ========  =================  =================
 
+Runs of release 1.3.2
+^^^^^^^^^^^^^^^^^^^^^
+
+Commit 15ac8e7 was run twice in clean clones with an empty ``HOME``, one run
+held to cores 0 and 1 and the other, started 45 seconds later, to cores 2 to
+7, with nothing else of the project running. Both passed every step with
+``260 passed, 3 failed``, the failures being known: ``ram_1r1w`` in
+Verilator and ``dlane_short_rate`` in both simulators. Coverage reached
+1,119 of 1,133 line points, 1,484 of 1,496 branch points and 275 bins with
+73 empty, each with its reason, the figures of the whole list, and every
+mutant row was killed, waived or proved (89 passed). The two-core run
+shared the machine with the six-core run for its first 23 minutes.
+
+========  =================  =================
+Step      2 cores wall, CPU  6 cores wall, CPU
+========  =================  =================
+lint      92 s, 19 s         38 s, 18 s
+elab      11 s, 2 s          5 s, 2 s
+formal    2,728 s, 1,412 s   911 s, 1,452 s
+test      3,640 s, 2,985 s   1,253 s, 3,046 s
+coverage  2,977 s, 2,362 s   1,402 s, 2,404 s
+mutants   3,250 s, 347 s     1,084 s, 364 s
+whole     3,645 s, 7,131 s   1,404 s, 7,290 s
+========  =================  =================
+
+Against the runs of release 1.3.1 the whole took 1,592 CPU-s more on two
+cores. The ranking keeps rows worth about 350 CPU-s more in the coverage
+step, the test step runs the new unit cases and six more latency pages per
+row, and the mutant step twelve more rows. How much of the rest is the
+machine's speed on the day was not measured.
+
 Steps of the dictionary release
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

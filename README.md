@@ -399,8 +399,8 @@ commits.
 | 16 KB and 64 KB compression jobs offered only to idle lanes, a reservation that follows the order of `doc/interface.rst` and leaves a lane of a big job once another lane holds 4 KB jobs, and no job ID offered to a lane that holds it (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | A dictionary job offered only to a lane that holds its dictionary or holds no dictionary job, a load only on a lane with no dictionary job, and the reservation of a dictionary head (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | Decompression with a 64-byte dictionary beside the 256-byte page stays in the page, the dictionary and the stated length | proof at a small size | proved without a depth bound (k-induction), every earlier bound and depth kept | `make formal-ddecode`, `make formal-ddecode_time` |
-| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 19 min 55 s and 5,485 CPU-s on six cores (`taskset -c 2-7`) beside the two-core run, every step passing (commit b990fa5) | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 46 min 41 s and 5,539 CPU-s, every step passing (commit b990fa5, beside the six-core run) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 23 min 24 s and 7,290 CPU-s on six cores (`taskset -c 2-7`) beside the two-core run, every step passing (commit 15ac8e7) | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 60 min 45 s and 7,131 CPU-s, every step passing (commit 15ac8e7, beside the six-core run for its first 23 minutes) | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 5 ps beyond the margin (commit e2ae441), latest path in a decompression lane's parser (`win_r` to `rem_r`); 1,588,694 cells, 590,842 µm², 1,132 macros, against 1,578,345 cells, 589,356 µm² and 1,132 macros in release 1.3.1 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
@@ -491,8 +491,9 @@ feature is unbuilt, and no data corruption or hang is known.
   1.3's two-core run took 99 min 4 s and 11,822 CPU-s, and on another day
   its four main steps alone took 4,630 CPU-s against 11,778, coverage
   included, whose work no change touched. The run of release 1.3.1 took
-  46 min 41 s and 5,539 CPU-s on two cores (`doc/verification.rst`),
-  within 75 minutes, but a day at half that speed would take it past 90.
+  46 min 41 s and 5,539 CPU-s on two cores, and that of release 1.3.2
+  60 min 45 s and 7,131 CPU-s (`doc/verification.rst`), within 75 minutes,
+  but a day at two thirds of that speed would take it past 90.
   Every top-level row builds the testbench again, because the simulator
   keeps no build of a testbench that loads a DPI-C library.
 - The CI schedule misses its CPU-time limit of 60% of the release 1.1
@@ -729,8 +730,8 @@ feature is unbuilt, and no data corruption or hang is known.
   `make formal-m80` and `make formal-m81` (11 to 14 minutes each, outside
   CI). M05 and M10 are waived as equivalent by reasoning
   (`dv/mutants_units.txt`). The table holds 89 rows (M01 to M90 without
-  M46), of which 83 are killed by their tests. Only the 24 parser rows
-  M67 to M90 were run on the release RTL before its CI run.
+  M46), of which 83 are killed by their tests, all run on the release RTL
+  in its CI run.
 - The coverage step runs the rows that a ranking of the whole list keeps
   (`dv/coverage_skip.txt`), which was taken on the RTL of commit e2ae441.
   A point that later loses both of its kept rows is reported as missed
