@@ -471,8 +471,9 @@ feature is unbuilt, and no data corruption or hang is known.
   Streams made only of them miss the lane's copy-rate limit of 288 cycles
   (`dlane_short_rate`, a known failure of the test list): 0- and 3-literal
   sequences in turn take 352 cycles in the lane, records of one literal and
-  a 4-byte tag 379, of two literals 335, which with the 346 or so cycles
-  spent outside the lane would pass 700 from doorbell to record. Byte mode
+  a 4-byte tag 379, of two literals 335. With the 350 or so cycles that
+  the D and E pages spend outside the lane, they would come to about 700,
+  730 and 690 from doorbell to record, estimated and not run. Byte mode
   writes such sequences mixed with others, because a one-byte literal soon
   repeats an earlier one and a tag position can lose its hash bank. On
   half-size pages that byte mode compressed from records and words of eight
