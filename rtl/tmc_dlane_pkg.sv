@@ -8,11 +8,22 @@ package tmc_dlane_pkg;
   localparam int unsigned COPY_COUNT_W = 5;
   localparam int unsigned SLOTS = 4;
   localparam int unsigned FAR_COPIES = 2;
+  // Far read ports of the history. A 4 KB job also reads two more macro
+  // rows of copy A, which hold its page again.
+  localparam int unsigned FAR_READS = 4;
+  localparam int unsigned FAR_READS_BIG = 2;
+  localparam int unsigned FAR_READ_W = 2;
+  localparam int unsigned READ_A = 0;
+  localparam int unsigned READ_B = 1;
+  localparam int unsigned READ_A1 = 2;
+  localparam int unsigned READ_A2 = 3;
+  localparam int unsigned REPLICA_ROWS = 2;
   localparam int unsigned WINDOW_BYTES = 128;
   localparam int unsigned WINDOW_IDX_W = 7;
 
   // segments from the parser
   localparam int unsigned LIT_BYTES = 16;
+  localparam int unsigned LIT_COUNT_W = 5;
   localparam int unsigned OFFSET_W = 16;
   localparam int unsigned SEGQ_DEPTH = 16;
   localparam int unsigned SEGQ_COUNT_W = 5;
@@ -61,17 +72,22 @@ package tmc_dlane_pkg;
   // D / 32 beats and at most this many cycles to a job.
   localparam int unsigned DICT_DEPTH = 16;
 
-  typedef enum logic [1:0] {
-    SRC_LANE = 2'd0,
-    SRC_WIN  = 2'd1,
-    SRC_FAR0 = 2'd2,
-    SRC_FAR1 = 2'd3
+  typedef enum logic [2:0] {
+    SRC_LANE = 3'd0,
+    SRC_WIN  = 3'd1,
+    SRC_FAR0 = 3'd4,
+    SRC_FAR1 = 3'd5,
+    SRC_FAR2 = 3'd6,
+    SRC_FAR3 = 3'd7
   } src_e;
 
+  // A segment is up to 16 literals followed by a match, or literals alone.
+  // len counts both, and lits the literals ahead of the match.
   typedef struct packed {
     logic                   is_match;
     logic                   far_match;
     logic                   before_page;
+    logic [LIT_COUNT_W-1:0] lits;
     logic [SIZE_W-1:0]      len;
     logic [OFFSET_W-1:0]    offset;
     logic [8*LIT_BYTES-1:0] data;
