@@ -116,3 +116,21 @@ int dpi_model_decode_dict(int length, int page_size, int dict_size, int *cause, 
   *consumed = (int)result.consumed;
   return (int)result.produced;
 }
+
+/* stream buffer through the reference model with the dictionary, as a job checks it */
+int dpi_model_decompress_dict(int length, int page_size, int dict_size, int check_stream_crc,
+                              int expected_stream_crc, int expected_page_crc, int *status,
+                              int *cause, int *page_crc, int *stream_crc) {
+  struct tmc_decompress_result result;
+  if (!in_range(dict_size - 1, sizeof(dict_buf)) ||
+      tmc_decompress_dict(stream_buf, (size_t)length, (size_t)page_size, dict_buf,
+                          (size_t)dict_size, check_stream_crc, (uint32_t)expected_stream_crc,
+                          (uint32_t)expected_page_crc, model_page_buf, &result)) {
+    return -1;
+  }
+  *status = result.status;
+  *cause = result.cause;
+  *page_crc = (int)result.page_crc;
+  *stream_crc = (int)result.stream_crc;
+  return (int)result.produced;
+}

@@ -61,6 +61,18 @@ module tmc_dlane_tb;
     output int page_crc,
     output int stream_crc
   );
+  import "DPI-C" function int dpi_model_decompress_dict(
+    input  int length,
+    input  int page_size,
+    input  int dict_size,
+    input  int check_stream_crc,
+    input  int expected_stream_crc,
+    input  int expected_page_crc,
+    output int status,
+    output int cause,
+    output int page_crc,
+    output int stream_crc
+  );
 
   logic       clk;
   logic       rst_n;
@@ -180,6 +192,10 @@ module tmc_dlane_tb;
   int unsigned         dict_drops;
   int                  dict_slack_max;
   int                  load_extra_max;
+  // dictionary of the next run_job, none when zero
+  int unsigned         run_dict_size;
+  bit                  run_dict_load;
+  lane_done_t          last_done;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -402,6 +418,7 @@ module tmc_dlane_tb;
 
   // stream building
   int unsigned slen;
+  int unsigned sequences;
 
   function automatic void stream_to_c(input int unsigned length);
     for (int i = 0; i < int'(length); i++) dpi_stream_set(i, int'(stream[i]));
@@ -431,17 +448,32 @@ module tmc_dlane_tb;
                                    output int page_crc, output int stream_crc);
     int produced;
     stream_to_c(length);
-    produced = dpi_model_decompress(
-        int'(length),
-        int'(size),
-        int'(crc_en),
-        int'(exp_stream),
-        int'(exp_page),
-        status,
-        cause,
-        page_crc,
-        stream_crc
-    );
+    if (run_dict_size != 0) begin
+      produced = dpi_model_decompress_dict(
+          int'(length),
+          int'(size),
+          int'(run_dict_size),
+          int'(crc_en),
+          int'(exp_stream),
+          int'(exp_page),
+          status,
+          cause,
+          page_crc,
+          stream_crc
+      );
+    end else begin
+      produced = dpi_model_decompress(
+          int'(length),
+          int'(size),
+          int'(crc_en),
+          int'(exp_stream),
+          int'(exp_page),
+          status,
+          cause,
+          page_crc,
+          stream_crc
+      );
+    end
     for (int i = 0; i < int'(size); i++) model_page[i] = byte'(dpi_model_page_get(i));
     return produced;
   endfunction
@@ -463,6 +495,7 @@ module tmc_dlane_tb;
   task automatic put_seq(input int unsigned literals, input int offset, input int unsigned length);
     int unsigned lit_nibble;
     int unsigned match_nibble;
+    sequences++;
     lit_nibble   = (literals >= 15) ? 15 : literals;
     match_nibble = (offset < 0) ? 0 : ((length - 4 >= 15) ? 15 : length - 4);
     put(lit_nibble << 4 | match_nibble);
@@ -685,6 +718,13 @@ module tmc_dlane_tb;
     job.dst_addr = cur_dst;
     job.page_crc = exp_page;
     job.stream_crc = exp_stream;
+    if (run_dict_size != 0) begin
+      job.dict = 1'b1;
+      job.dict_load = run_dict_load;
+      job.dict_cfg.base = DICT_BASE_W'(cur_dict >> 6);
+      job.dict_cfg.size = DICT_SIZE_W'(run_dict_size / 64);
+      cur_dict_len = run_dict_size;
+    end
     wait_ready(name);
     @(negedge clk);
     job_valid = 1'b0;
@@ -692,7 +732,7 @@ module tmc_dlane_tb;
     start_waits = memory_waits;
 
     stopped = 1'b0;
-    limit = job_bound(len, size, 1'b0, 0) + WATCHDOG_MARGIN;
+    limit = job_bound(len, size, run_dict_size != 0, run_dict_size) + WATCHDOG_MARGIN;
     while (!done_valid) begin
       stop_valid = 1'b0;
       if (stop_after >= 0 && cycle - start_cycle == longint'(stop_after)) begin
@@ -709,11 +749,19 @@ module tmc_dlane_tb;
       end
     end
     result = done;
-    note_slack(working_cycles(start_cycle, start_waits) - job_bound(len, size, 1'b0, 0));
+    last_done = result;
+    note_slack(working_cycles(start_cycle, start_waits) - job_bound(
+               len, size, run_dict_size != 0, run_dict_size));
     stop_valid = 1'b0;
     repeat (2) @(negedge clk);
     jobs_run++;
     checks++;
+    if (run_dict_size != 0) begin
+      cur_dict_len = 0;
+      job.dict = 1'b0;
+      job.dict_load = 1'b0;
+      job.dict_cfg = '0;
+    end
 
     // status, detail, size and crcs
     if (stopped) begin
@@ -927,6 +975,8 @@ module tmc_dlane_tb;
     cur_pasid = '0;
     stop_valid = 1'b0;
     stop_job = '0;
+    run_dict_size = 0;
+    run_dict_load = 1'b0;
     memory_defaults();
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
@@ -940,6 +990,14 @@ module tmc_dlane_tb;
                checks);
       end
       $display("TEST PASSED tmc_dlane_tb short literals, %0d checks", checks);
+      $finish;
+    end
+    if ($test$plusargs("short_fuzz")) begin
+      short_fuzz_tests();
+      if (errors != 0 || checks == 0) begin
+        $fatal(1, "TEST FAILED tmc_dlane_tb short fuzz, %0d errors in %0d checks", errors, checks);
+      end
+      $display("TEST PASSED tmc_dlane_tb short fuzz, %0d checks, %0d jobs", checks, jobs_run);
       $finish;
     end
 
@@ -1600,9 +1658,133 @@ module tmc_dlane_tb;
     rate_job("page of 32 literals and 4-byte tags");
   endtask
 
-  // Half-size pages of sequences of one to three literals and a short
-  // match, which need more than the four segments a cycle that the copy
-  // engine places. They run alone, in a row of their own.
+  // the lz4 library's page of the stream buffer
+  byte unsigned library_page[PAGE_64K];
+
+  function automatic int library_decode(input int unsigned size, input int unsigned dsize);
+    int produced;
+    stream_to_c(slen);
+    if (dsize != 0) begin
+      produced = dpi_lz4_decompress_dict(int'(slen), int'(size), int'(dsize));
+    end else begin
+      produced = dpi_lz4_decompress(int'(slen), int'(size));
+    end
+    for (int i = 0; i < int'(size); i++) library_page[i] = byte'(dpi_lz4_page_get(i));
+    return produced;
+  endfunction
+
+  task automatic compare_library_page(input string name, input int unsigned size);
+    checks++;
+    for (int i = 0; i < int'(size); i++) begin
+      if (dst_mem[int'(cur_dst-DST_BASE)+i] != library_page[i]) begin
+        errors++;
+        $error("%s: byte %0d is %h, the lz4 library gives %h", name, i,
+               dst_mem[int'(cur_dst-DST_BASE)+i], library_page[i]);
+        break;
+      end
+    end
+  endtask
+
+  // a hand-made half-size page, which the lz4 library must take, at the copy rate
+  task automatic shape_job(input string name);
+    checks++;
+    if (library_decode(PAGE_4K, 0) != PAGE_4K) begin
+      errors++;
+      $error("%s: the lz4 library does not decode the stream to a whole page", name);
+    end
+    $display("%s: %0d sequences, largest offset %0d", name, sequences, largest_offset(slen));
+    rate_job(name);
+    compare_library_page(name, PAGE_4K);
+  endtask
+
+  // records of one random byte and a 4-byte tag from a pool of eight, each
+  // coded as the byte and a match of the tag from its latest record
+  task automatic make_tag_pool_page();
+    int unsigned latest [8];
+    int unsigned record;
+    slen = 0;
+    sequences = 0;
+    for (int t = 0; t < 8; t++) latest[t] = t;
+    for (record = 8; slen + 4 + 16 <= 2050; record++) begin
+      int unsigned tag;
+      tag = $urandom_range(7);
+      put_seq((record == 8) ? 41 : 1, 5 * (record - latest[tag]), 4);
+      latest[tag] = record;
+    end
+    put_zero_tail(0, 5 * record);
+  endtask
+
+  // sequences of two literal counts in turn, each with a 4-byte match from
+  // 5 to 60 bytes back
+  task automatic make_pair_page(input int unsigned first, input int unsigned second);
+    int unsigned op;
+    slen = 0;
+    sequences = 0;
+    put_seq(64, $urandom_range(5, 60), 4);
+    op = 68;
+    for (int n = 0; slen + 6 + 16 <= 2050; n++) begin
+      int unsigned literals;
+      literals = (n % 2 == 0) ? first : second;
+      put_seq(literals, $urandom_range(5, 60), 4);
+      op += literals + 4;
+    end
+    put_zero_tail(0, op);
+  endtask
+
+  // sequences of 0 to 3 literals and a 4- to 6-byte match, at offsets of 1
+  // to 128 or, far_share times in 100, above 128
+  task automatic make_short_mix_page(input int unsigned far_share);
+    int unsigned op;
+    slen = 0;
+    sequences = 0;
+    put_seq(256, $urandom_range(1, 128), 4);
+    op = 260;
+    while (slen + 9 + 16 <= 2050) begin
+      int unsigned literals;
+      int unsigned length;
+      int unsigned offset;
+      literals = $urandom_range(0, 3);
+      length   = $urandom_range(4, 6);
+      if ($urandom_range(99) < far_share) begin
+        offset = $urandom_range(129, op + literals);
+      end else begin
+        offset = $urandom_range(1, 128);
+      end
+      put_seq(literals, offset, length);
+      op += literals + length;
+    end
+    put_zero_tail(0, op);
+  endtask
+
+  // 256 random bytes, then records of a few random bytes and a 4-byte
+  // match from first to last records back, all of them far. Where the
+  // matches reach past 256 bytes, the random bytes are first repeated up to
+  // 1,536, so that the offsets spread up to 4,000 within a half-size stream.
+  task automatic make_far_record_page(input int unsigned literals, input int unsigned first,
+                                      input int unsigned last);
+    int unsigned op;
+    int unsigned record;
+    record = literals + 4;
+    slen = 0;
+    sequences = 0;
+    put_seq(256, 4 * $urandom_range(33, 50), 4);
+    op = 260;
+    if (record * last > 256) begin
+      put_seq(0, 256, 1280);
+      op += 1280;
+    end
+    while (slen + literals + 3 + 16 <= 2050) begin
+      int unsigned reach;
+      reach = (op + literals) / record;
+      put_seq(literals, record * $urandom_range(first, (last < reach) ? last : reach), 4);
+      op += record;
+    end
+    put_zero_tail(0, op);
+  endtask
+
+  // Half-size pages made only of sequences of zero to three literals and a
+  // 4- to 6-byte match, at near and far offsets, each held to the limit of
+  // the extension pages. They run alone, in a row of their own.
   task automatic short_literal_tests();
     memory_defaults();
     make_alternating_page();
@@ -1611,6 +1793,273 @@ module tmc_dlane_tb;
     rate_job("page of 1 literal and 4-byte tags");
     make_record_page(6, 4);
     rate_job("page of 2 literals and 4-byte tags");
+
+    make_tag_pool_page();
+    shape_job("page of 1 literal and tags from a pool of 8");
+    make_pair_page(0, 1);
+    shape_job("page of 0 and 1 literals in turn");
+    make_pair_page(0, 2);
+    shape_job("page of 0 and 2 literals in turn");
+    make_pair_page(0, 3);
+    shape_job("page of 0 and 3 literals in turn, near offsets");
+    make_pair_page(1, 2);
+    shape_job("page of 1 and 2 literals in turn");
+    make_pair_page(3, 3);
+    shape_job("page of 3 literals and 4-byte matches");
+    make_short_mix_page(0);
+    shape_job("page of 0 to 3 literals and 4- to 6-byte matches");
+    make_short_mix_page(50);
+    shape_job("page of 0 to 3 literals and 4- to 6-byte matches, half far");
+
+    make_far_record_page(0, 33, 50);
+    shape_job("page of 4-byte words from 132 to 200 back");
+    make_far_record_page(0, 33, 1000);
+    shape_job("page of 4-byte words from 132 to 4,000 back");
+    make_far_record_page(1, 26, 40);
+    shape_job("page of 1 literal and 4-byte matches from 130 to 200 back");
+    make_far_record_page(1, 26, 800);
+    shape_job("page of 1 literal and 4-byte matches from 130 to 4,000 back");
+  endtask
+
+  // where the fuzz stream's sequences lie, for its corrupted copies
+  int unsigned  fuzz_offset_at[   $];
+  int unsigned  fuzz_match_at [   $];
+  bit           fuzz_short    [   $];
+  byte unsigned fuzz_stream   [MAXB];
+  int unsigned  fuzz_len;
+  int unsigned  fuzz_status   [  16];
+  int unsigned  fuzz_cause    [   8];
+  int unsigned  fuzz_riders;
+  int unsigned  fuzz_verify;
+  int unsigned  fuzz_dict;
+
+  // Random stream up to the end of a page. Most sequences have 0 to 3
+  // literals and a 4- to 18-byte match at a short (1 to 15), near or far
+  // offset, among literal runs of 14 to 33, long matches and, with a
+  // dictionary of dsize bytes, offsets that reach into it.
+  task automatic make_fuzz_stream(input int unsigned size, input int unsigned dsize);
+    int unsigned op;
+    slen = 0;
+    sequences = 0;
+    op = 0;
+    fuzz_offset_at.delete();
+    fuzz_match_at.delete();
+    fuzz_short.delete();
+    forever begin
+      int unsigned literals;
+      int unsigned length;
+      int unsigned reach;
+      int unsigned offset;
+      literals = ($urandom_range(7) == 0) ? $urandom_range(14, 33) : $urandom_range(0, 3);
+      if ($urandom_range(11) != 0) begin
+        length = $urandom_range(4, 18);
+      end else begin
+        length = ($urandom_range(3) == 0) ? $urandom_range(41, 300) : $urandom_range(19, 40);
+      end
+      if (op + literals == 0 && dsize == 0) literals = 1;
+      if (op + literals > size - 12 || op + literals + 4 > size - 5) break;
+      if (op + literals + length > size - 5) length = size - 5 - op - literals;
+      reach = op + literals + dsize;
+      if (reach > 65535) reach = 65535;
+      case ($urandom_range(
+          6
+      ))
+        0, 1: offset = $urandom_range(1, 15);
+        2, 3: offset = $urandom_range(16, 128);
+        4, 5: offset = $urandom_range(129, (reach > 129) ? reach : 129);
+        default: begin
+          if (dsize != 0) begin
+            offset = op + literals + $urandom_range(1, dsize);
+          end else begin
+            offset = $urandom_range(1, reach);
+          end
+        end
+      endcase
+      if (offset > reach) offset = $urandom_range(1, reach);
+      fuzz_short.push_back(literals <= 3 && length <= 18);
+      fuzz_match_at.push_back(op + literals);
+      fuzz_offset_at.push_back(
+          slen + 1 + literals + ((literals >= 15) ? (literals - 15) / 255 + 1 : 0));
+      put_seq(literals, offset, length);
+      op += literals + length;
+    end
+    put_seq(size - op, -1, 0);
+  endtask
+
+  // a sequence with three short ones either side, now and then among the
+  // last twelve, where the rules at the input and page end come into play
+  function automatic int unsigned pick_rider();
+    int count;
+    count = fuzz_short.size();
+    for (int tries = 0; tries < 64; tries++) begin
+      int j;
+      bit among;
+      if ($urandom_range(3) == 0) begin
+        j = $urandom_range((count > 12) ? count - 12 : 0, count - 1);
+      end else begin
+        j = $urandom_range(0, count - 1);
+      end
+      among = 1'b1;
+      for (int k = j - 3; k <= j + 3; k++) begin
+        if (k >= 0 && k < count && !fuzz_short[k]) among = 1'b0;
+      end
+      if (among) begin
+        fuzz_riders++;
+        return j;
+      end
+    end
+    return $urandom_range(0, count - 1);
+  endfunction
+
+  // a job of the stream buffer against the model, and of a valid stream
+  // also against the lz4 library's page
+  task automatic fuzz_job(input string name, input int unsigned size, input int unsigned dsize,
+                          input bit load, input bit valid, input bit verify, input bit crc_en,
+                          input logic [31:0] exp_stream, input logic [31:0] exp_page);
+    run_dict_size = dsize;
+    run_dict_load = load;
+    run_job(name, slen, size, verify, crc_en, exp_stream, exp_page, -1, valid, 1'b0);
+    run_dict_size = 0;
+    run_dict_load = 1'b0;
+    fuzz_status[last_done.status]++;
+    fuzz_verify += verify;
+    fuzz_dict += (dsize != 0);
+    if (last_done.status == ST_DECODE_ERR) fuzz_cause[last_done.detail[2:0]]++;
+    if (valid && !verify) compare_library_page(name, size);
+  endtask
+
+  // The model must give the cause that the rules give to an offset made
+  // zero or one beyond the first byte before the page.
+  task automatic check_injected_cause(input string name, input int unsigned size,
+                                      input int unsigned dsize, input cause_e cause);
+    int status;
+    int model_cause;
+    int page_crc;
+    int stream_crc;
+    run_dict_size = dsize;
+    void'(model_run(slen, size, 1'b0, 0, 0, status, model_cause, page_crc, stream_crc));
+    run_dict_size = 0;
+    checks++;
+    if (model_cause != int'(cause)) begin
+      errors++;
+      $error("%s: rules give cause %0d, model %0d", name, cause, model_cause);
+    end
+  endtask
+
+  // Fuzz of short sequences on 4 KB, 16 KB and 64 KB pages, with and without
+  // dictionaries, random read timing and write stalls. Every valid page is
+  // followed by two corrupted copies, and some pages and copies run as
+  // verify passes.
+  localparam int FUZZ_PAGES = 512;
+
+  task automatic short_fuzz_tests();
+    int unsigned     dsize;
+    longint unsigned start_cycle;
+    dsize = 0;
+    start_cycle = cycle;
+    foreach (fuzz_status[i]) fuzz_status[i] = 0;
+    foreach (fuzz_cause[i]) fuzz_cause[i] = 0;
+    fuzz_riders = 0;
+    fuzz_verify = 0;
+    fuzz_dict   = 0;
+    for (int n = 0; n < FUZZ_PAGES; n++) begin
+      int unsigned        size;
+      int unsigned        page_dict;
+      bit                 load;
+      logic        [31:0] page_crc;
+      logic        [31:0] stream_crc;
+      string              label;
+      size = (n % 16 == 15) ? PAGE_64K : ((n % 4 == 1) ? PAGE_16K : PAGE_4K);
+      page_dict = 0;
+      load = 1'b0;
+      if (size != PAGE_64K && n % 3 == 0) begin
+        if (dsize == 0 || n % 9 == 0) begin
+          case ($urandom_range(
+              2
+          ))
+            0: dsize = 64;
+            1: dsize = 64 * $urandom_range(1, 256);
+            default: dsize = DICT_MAX;
+          endcase
+          make_dict($urandom_range(2), dsize);
+          load = 1'b1;
+        end
+        page_dict = dsize;
+      end
+      if (n % 8 == 0) begin
+        memory_defaults();
+      end else begin
+        memory_random();
+      end
+      make_fuzz_stream(size, page_dict);
+      label = $sformatf("fuzz %0d (%0d KB, dictionary %0d)", n, size / 1024, page_dict);
+
+      // the valid page
+      checks++;
+      if (library_decode(size, page_dict) != int'(size)) begin
+        errors++;
+        $error("%s: the lz4 library does not decode the stream to a whole page", label);
+      end
+      for (int i = 0; i < int'(size); i++) page[i] = library_page[i];
+      page_to_c(size);
+      page_crc = dpi_page_crc32(int'(size));
+      stream_crc = dpi_stream_crc32(int'(slen));
+      fuzz_stream = stream;
+      fuzz_len = slen;
+      fuzz_job(label, size, page_dict, load, 1'b1, (n % 5 == 4), n[0], stream_crc, page_crc);
+
+      // two corrupted copies
+      for (int c = 0; c < 2; c++) begin
+        int unsigned kind;
+        string       name;
+        stream = fuzz_stream;
+        slen   = fuzz_len;
+        kind   = (2 * n + c + n / 2) % 4;
+        memory_random();
+        case (kind)
+          0: begin
+            int position;
+            position = $urandom_range(slen - 1);
+            stream[position] = stream[position] ^ (8'h01 << $urandom_range(7));
+            name = $sformatf("%s, bit flip at byte %0d", label, position);
+          end
+          1: begin
+            slen = $urandom_range(1, slen - 1);
+            name = $sformatf("%s, cut to %0d bytes", label, slen);
+          end
+          default: begin
+            int unsigned j;
+            int unsigned offset;
+            j = pick_rider();
+            offset = (kind == 2) ? 0 : fuzz_match_at[j] + page_dict + 1;
+            stream[fuzz_offset_at[j]] = byte'(offset);
+            stream[fuzz_offset_at[j]+1] = byte'(offset >> 8);
+            name = $sformatf(
+                "%s, sequence %0d of %0d at %0d with offset %0d",
+                label,
+                j,
+                fuzz_short.size(),
+                fuzz_match_at[j],
+                offset
+            );
+            check_injected_cause(name, size, page_dict,
+                                 (kind == 2) ? CAUSE_ZERO_OFFSET : CAUSE_OFFSET_BEGIN);
+          end
+        endcase
+        fuzz_job(name, size, page_dict, 1'b0, 1'b0, (c == 1 && n % 3 == 1), $urandom_range(1),
+                 stream_crc, page_crc);
+      end
+    end
+    $display("short fuzz: %0d jobs in %0d cycles, %0d with a dictionary, %0d verify passes",
+             3 * FUZZ_PAGES, cycle - start_cycle, fuzz_dict, fuzz_verify);
+    $display("short fuzz: %0d offsets made zero or one beyond among short sequences", fuzz_riders);
+    $display("watchdog: at most %0d cycles not waiting on memory past the bound, limit %0d",
+             bound_slack_max, WATCHDOG_MARGIN);
+    $display("short fuzz: %0d SUCCESS, %0d DECODE_ERR, %0d STREAM_CRC_ERR, %0d CRC_ERR",
+             fuzz_status[ST_SUCCESS], fuzz_status[ST_DECODE_ERR], fuzz_status[ST_STREAM_CRC_ERR],
+             fuzz_status[ST_CRC_ERR]);
+    $display("short fuzz: causes 1 to 6 seen %0d %0d %0d %0d %0d %0d", fuzz_cause[1],
+             fuzz_cause[2], fuzz_cause[3], fuzz_cause[4], fuzz_cause[5], fuzz_cause[6]);
   endtask
 
   // largest offset of a well-formed stream in the stream buffer
