@@ -76,10 +76,14 @@ module tmc_dparse
   localparam int unsigned HEAD_PICKS = 32;
   localparam int unsigned LONG_MATCH = 15 + MIN_MATCH;
   // Sequences c and d ride along only when the room at the step's start
-  // covers the most that a to d can make (four matches of 18) and the last
-  // literals, so no check of rules 10 and 11 can fail on them.
-  localparam int unsigned RIDE_MADE = SLOTS * (14 + MIN_MATCH);
+  // covers the most that a to d can make and the last literals, so no check
+  // of rules 10 and 11 can fail on them. Sequences a and b make up to 14
+  // literals and a match of 18 each, c and d up to 3 literals and 18.
+  localparam int unsigned RIDE_LITS = 3;
+  localparam int unsigned RIDE_MADE = 2 * (14 + 14 + MIN_MATCH) + 2 * (RIDE_LITS + 14 + MIN_MATCH);
   localparam int unsigned RIDE_ROOM = RIDE_MADE + LAST_LITERALS;
+  localparam int unsigned RIDE_FIRST = 6;
+  localparam int unsigned RIDE_SPOTS = RIDE_FIRST + 2 * 15 + 1;
   localparam int unsigned WIN_W = 8 * WIN_BYTES;
   localparam logic [RUN_W-1:0] RUN_MAX = '1;
 
@@ -182,20 +186,15 @@ module tmc_dparse
   logic                           take_b_at        [NIBBLE_VALUES];
   logic        [             5:0] bytes_two_at     [NIBBLE_VALUES];
   logic        [             5:0] lens_two_at      [NIBBLE_VALUES];
-  dseg_t                          seg_a_match;
-  dseg_t                          seg_b_match;
-  dseg_t                          seg_c_match;
-  dseg_t                          seg_d_match;
-  dseg_t                          seg_behind       [            3];
-  logic        [PUSH_COUNT_W-1:0] count_one;
-  logic        [PUSH_COUNT_W-1:0] count_two;
-  logic        [PUSH_COUNT_W-1:0] count_three;
+  dseg_t                          seg_a;
+  dseg_t                          seg_b;
+  dseg_t                          seg_c;
+  dseg_t                          seg_d;
   logic        [PUSH_COUNT_W-1:0] push_count;
   logic                           bchk_r;
   logic                           bchk_nxt;
   logic        [    OFFSET_W-1:0] bchk_off_r;
   logic        [      SIZE_W-1:0] bchk_reach_r;
-  logic        [             1:0] bchk_slot_r;
   logic                           dict_on;
   logic        [    OFFSET_W-1:0] mark_off;
   logic        [    OFFSET_W-1:0] mark_off_r;
@@ -207,13 +206,35 @@ module tmc_dparse
 
   // sequences c and d behind b
   logic                           ride_ok;
+  logic                           rider_ok_at      [   RIDE_SPOTS];
+  logic        [             1:0] rider_lits_at    [   RIDE_SPOTS];
+  logic        [             5:0] rider_end_at     [   RIDE_SPOTS];
+  logic        [             4:0] rider_out_at     [   RIDE_SPOTS];
+  logic        [            15:0] rider_off_at     [   RIDE_SPOTS];
+  logic        [            23:0] rider_data_at    [   RIDE_SPOTS];
+  logic                           pair_ok_at       [   RIDE_SPOTS];
+  logic        [             5:0] pair_end_at      [   RIDE_SPOTS];
+  logic        [             5:0] pair_out_at      [   RIDE_SPOTS];
+  logic        [             3:0] pair_more_at     [   RIDE_SPOTS];
+  logic        [             1:0] pair_lits_at     [   RIDE_SPOTS];
+  logic        [             4:0] pair_len_at      [   RIDE_SPOTS];
+  logic        [            15:0] pair_off_at      [   RIDE_SPOTS];
+  logic        [            23:0] pair_data_at     [   RIDE_SPOTS];
   logic                           take_c_at        [NIBBLE_VALUES];
-  logic        [             5:0] lens_three_at    [NIBBLE_VALUES];
+  logic                           take_d_at        [NIBBLE_VALUES];
+  logic        [             5:0] bytes_three_at   [NIBBLE_VALUES];
+  logic        [             5:0] bytes_four_at    [NIBBLE_VALUES];
+  logic        [             2:0] more_three_at    [NIBBLE_VALUES];
+  logic        [             3:0] more_four_at     [NIBBLE_VALUES];
+  logic        [             6:0] lens_three_at    [NIBBLE_VALUES];
+  logic        [             6:0] lens_four_at     [NIBBLE_VALUES];
+  logic        [     WIN_IDX_W:0] avail_three_at   [NIBBLE_VALUES];
+  logic        [     WIN_IDX_W:0] avail_four_at    [NIBBLE_VALUES];
   logic                           take_c;
   logic                           take_d;
-  logic        [             7:0] tok_c;
-  logic        [            15:0] off_c;
-  logic        [            15:0] off_d;
+  logic        [             5:0] spot_c;
+  logic        [             2:0] more_three;
+  logic        [             3:0] more_four;
   logic        [             6:0] out_three;
   logic        [             6:0] out_four;
 
@@ -248,7 +269,6 @@ module tmc_dparse
   logic        [      SIZE_W-1:0] head_len;
   logic        [             5:0] head_need;
   logic        [            15:0] span_match_off;
-  logic        [             4:0] span_first;
   logic        [             5:0] tail_need;
   logic                           tail;
   logic        [            23:0] tail_bytes;
@@ -341,30 +361,100 @@ module tmc_dparse
   // them with the full checks.
   assign ride_ok = (rem_r > LEN_W'(WIN_BYTES)) && (room_r >= SIZE_W'(RIDE_ROOM));
 
+  // A rider is judged at every window byte where its token can sit, once,
+  // with the literal nibble of that byte picking the offset and the fill it
+  // needs. Positions whose sequence runs past the peek never ride.
   always_comb begin
-    logic [ 7:0] token_b;
-    logic [ 7:0] token_c;
+    logic [ 1:0] lits;
     logic [15:0] offset;
-    for (int j = 0; j < NIBBLE_VALUES; j++) begin
-      token_b = peek[3+j];
-      token_c = peek[6+j];
-      offset = {peek[8+j], peek[7+j]};
-      take_c_at[j] = take_b_at[j] && (token_b[7:4] == '0) && (token_c[7:4] == '0)
-          && (token_c[3:0] != 4'd15) && (avail_r >= 7'(9 + j)) && (offset != '0)
+    logic [23:0] data;
+    logic        held;
+    for (int x = 0; x < RIDE_SPOTS; x++) begin
+      rider_ok_at[x]   = 1'b0;
+      rider_lits_at[x] = '0;
+      rider_end_at[x]  = '0;
+      rider_out_at[x]  = '0;
+      rider_off_at[x]  = '0;
+      rider_data_at[x] = '0;
+    end
+    for (int x = RIDE_FIRST; x + 2 < PEEK_BYTES; x++) begin
+      lits   = peek[x][5:4];
+      offset = '0;
+      data   = '0;
+      held   = 1'b0;
+      for (int l = 0; l <= RIDE_LITS; l++) begin
+        if (lits == 2'(l) && x + 2 + l < PEEK_BYTES) begin
+          offset = {peek[x+2+l], peek[x+1+l]};
+          held   = (avail_r >= 7'(x + 3 + l));
+        end
+      end
+      for (int i = 0; i < RIDE_LITS; i++) begin
+        if (x + 1 + i < PEEK_BYTES) begin
+          data[8*i+:8] = peek[x+1+i];
+        end
+      end
+      rider_ok_at[x] = held && (peek[x][7:6] == '0) && (peek[x][3:0] != 4'd15) && (offset != '0)
           && (SIZE_W'(offset) <= op_r);
-      lens_three_at[j] = 6'(j) + 6'(token_b[3:0]) + 6'(token_c[3:0]);
+      rider_lits_at[x] = lits;
+      rider_end_at[x] = 6'(x + 3) + 6'(lits);
+      rider_out_at[x] = 5'(lits) + 5'(peek[x][3:0]) + 5'(MIN_MATCH);
+      rider_off_at[x] = offset;
+      rider_data_at[x] = data;
     end
   end
 
-  assign tok_c = peek[6+lit_a];
-  assign off_c = {peek[8+lit_a], peek[7+lit_a]};
-  assign off_d = {peek[11], peek[10]};
+  // d for every place of c, picked by the literal nibble of c
+  always_comb begin
+    for (int x = 0; x < RIDE_SPOTS; x++) begin
+      pair_ok_at[x]   = 1'b0;
+      pair_end_at[x]  = '0;
+      pair_out_at[x]  = '0;
+      pair_more_at[x] = '0;
+      pair_lits_at[x] = '0;
+      pair_len_at[x]  = '0;
+      pair_off_at[x]  = '0;
+      pair_data_at[x] = '0;
+      for (int l = 0; l <= RIDE_LITS; l++) begin
+        if (rider_lits_at[x] == 2'(l) && x + 3 + l < RIDE_SPOTS) begin
+          pair_ok_at[x]   = rider_ok_at[x] && rider_ok_at[x+3+l];
+          pair_end_at[x]  = rider_end_at[x+3+l];
+          pair_out_at[x]  = 6'(rider_out_at[x]) + 6'(rider_out_at[x+3+l]);
+          pair_more_at[x] = 4'(6 + l) + 4'(rider_lits_at[x+3+l]);
+          pair_lits_at[x] = rider_lits_at[x+3+l];
+          pair_len_at[x]  = rider_out_at[x+3+l];
+          pair_off_at[x]  = rider_off_at[x+3+l];
+          pair_data_at[x] = rider_data_at[x+3+l];
+        end
+      end
+    end
+  end
+
+  // Sequence c sits at 6 + lit_a + lit_b, so the judgements are picked by
+  // the literal nibble of b for every literal count of a, then by lit_a.
+  always_comb begin
+    logic [5:0] spot;
+    for (int j = 0; j < NIBBLE_VALUES; j++) begin
+      spot = 6'(RIDE_FIRST + j) + 6'(peek[3+j][7:4]);
+      take_c_at[j] = take_b_at[j] && rider_ok_at[spot];
+      take_d_at[j] = take_b_at[j] && pair_ok_at[spot];
+      bytes_three_at[j] = rider_end_at[spot];
+      bytes_four_at[j] = pair_end_at[spot];
+      more_three_at[j] = 3'd3 + 3'(rider_lits_at[spot]);
+      more_four_at[j] = pair_more_at[spot];
+      lens_three_at[j] = 7'(lens_two_at[j]) + 7'(rider_out_at[spot]);
+      lens_four_at[j] = 7'(lens_two_at[j]) + 7'(pair_out_at[spot]);
+    end
+  end
+
   assign take_c = (lit_a != 4'd15) && take_c_at[lit_a] && ride_ok;
-  assign take_d = take_c && (lit_a == '0) && (peek[9][7:4] == '0) && (peek[9][3:0] != 4'd15)
-               && (avail_r >= 7'd12) && (off_d != '0) && (SIZE_W'(off_d) <= op_r);
-  assign out_three = 7'(lens_three_at[lit_a]) + 7'(mat_a) + 7'(3 * MIN_MATCH);
-  assign out_four = 7'(peek[0][3:0]) + 7'(peek[3][3:0]) + 7'(peek[6][3:0]) + 7'(peek[9][3:0])
-                  + 7'(4 * MIN_MATCH);
+  assign take_d = (lit_a != 4'd15) && take_d_at[lit_a] && ride_ok;
+  assign more_three = more_three_at[lit_a];
+  assign more_four = more_four_at[lit_a];
+  assign out_three = lens_three_at[lit_a] + 7'(mat_a) + 7'(2 * MIN_MATCH);
+  assign out_four = lens_four_at[lit_a] + 7'(mat_a) + 7'(2 * MIN_MATCH);
+
+  // the place of c, for the riders' segments only
+  assign spot_c = 6'(RIDE_FIRST) + 6'(lit_a) + 6'(lit_b);
 
   // An offset reaches before the page and the job's dictionary when it
   // exceeds the output position plus the dictionary's bytes. The dictionary
@@ -401,19 +491,26 @@ module tmc_dparse
   assign match_a = (mat_a == 4'd15) ? SIZE_W'(LONG_MATCH) + SIZE_W'(ext_a)
                                     : SIZE_W'(CALC_W'(mat_a) + CALC_W'(MIN_MATCH));
 
-  // Segments of a whole sequence a and of those behind it. Sequence c
-  // follows b only when b has no literals, so the segment behind b's match
-  // is c's match either way, and the count alone says how many are taken.
-  assign seg_a_match = match_seg(off_a, match_a);
-  assign seg_b_match = match_seg(off_b, SIZE_W'(CALC_W'(mat_b) + CALC_W'(MIN_MATCH)));
-  assign seg_c_match = match_seg(off_c, SIZE_W'(CALC_W'(tok_c[3:0]) + CALC_W'(MIN_MATCH)));
-  assign seg_d_match = match_seg(off_d, SIZE_W'(CALC_W'(peek[9][3:0]) + CALC_W'(MIN_MATCH)));
-  assign seg_behind[0] = (lit_b != '0) ? lit_seg(peek, 4 + int'(lit_a), 5'(lit_b)) : seg_b_match;
-  assign seg_behind[1] = (lit_b != '0) ? seg_b_match : seg_c_match;
-  assign seg_behind[2] = seg_d_match;
-  assign count_one = (lit_a != '0) ? 3'd2 : 3'd1;
-  assign count_two = count_one + ((lit_b != '0) ? 3'd2 : 3'd1);
-  assign count_three = count_one + 3'd2;
+  // one segment for each whole sequence
+  assign seg_a = seq_seg(peek, 1, 5'(lit_a), off_a, match_a);
+  assign seg_b = seq_seg(peek, 4 + int'(lit_a), 5'(lit_b), off_b,
+                         SIZE_W'(CALC_W'(mat_b) + CALC_W'(MIN_MATCH)));
+
+  always_comb begin
+    seg_c = '0;
+    seg_c.is_match = 1'b1;
+    seg_c.lits = 5'(rider_lits_at[spot_c]);
+    seg_c.len = SIZE_W'(rider_out_at[spot_c]);
+    seg_c.offset = rider_off_at[spot_c];
+    seg_c.data[23:0] = rider_data_at[spot_c];
+    seg_d = '0;
+    seg_d.is_match = 1'b1;
+    seg_d.lits = 5'(pair_lits_at[spot_c]);
+    seg_d.len = SIZE_W'(pair_len_at[spot_c]);
+    seg_d.offset = pair_off_at[spot_c];
+    seg_d.data[23:0] = pair_data_at[spot_c];
+  end
+
   // The offset of a second sequence is checked in the next cycle, before
   // anything behind it. A failure there drops the pushes still held in the
   // queue and ends the job with that sequence's cause.
@@ -424,10 +521,10 @@ module tmc_dparse
   // is marked for the copy engine, which then reads it from copy A. The
   // compares are made a cycle after the push, from registers, and mark the
   // pushes still held at the queue input, to keep them off the window path.
-  // The first match of a step sits behind up to two literal segments, so it
-  // is in slot 0, 1 or 2, and the queue drops a mark on a literal segment.
-  // Sequences c and d reach no further back than op_r, so they are never
-  // marked.
+  // The first match of a step is in slot 0, or in slot 1 behind a literal
+  // segment of 16 bytes, and the queue drops a mark on a literal segment.
+  // Sequence b is in slot 1. Sequences c and d reach no further back than
+  // op_r, so they are never marked.
   assign dict_on = (dict_r != '0);
 
   always_comb begin
@@ -451,7 +548,7 @@ module tmc_dparse
     endcase
   end
 
-  assign mark_slot = (mark_lits_r == '0) ? 2'd0 : ((mark_lits_r > 5'(LIT_BYTES)) ? 2'd2 : 2'd1);
+  assign mark_slot = (mark_lits_r > 5'(LIT_BYTES)) ? 2'd1 : 2'd0;
 
   always_comb begin
     logic first;
@@ -460,7 +557,7 @@ module tmc_dparse
     second = bchk_r && (CALC_W'(bchk_off_r) + CALC_W'(dict_r) > CALC_W'(bchk_reach_r));
     for (int s = 0; s < SLOTS; s++) begin
       o_late_mark[s] = dict_on && ((first && (mark_slot == 2'(s)))
-                                   || (second && (bchk_slot_r == 2'(s))));
+                                   || (second && (s == 1)));
     end
   end
 
@@ -540,7 +637,6 @@ module tmc_dparse
   end
 
   assign span_match_off = (state_r == PS_TOKEN) ? head_off : span_off;
-  assign span_first = (span_lits > SIZE_W'(LIT_BYTES)) ? 5'(LIT_BYTES) : 5'(span_lits);
   assign span_len = match_long ? SIZE_W'(LONG_MATCH) + SIZE_W'(span_ext)
                                : SIZE_W'(match_nibble_r) + SIZE_W'(MIN_MATCH);
 
@@ -579,25 +675,20 @@ module tmc_dparse
     endcase
   end
 
-  function automatic dseg_t lit_seg(input logic [7:0] bytes[PEEK_BYTES], input int unsigned first,
-                                    input logic [4:0] count);
+  function automatic dseg_t seq_seg(input logic [7:0] bytes[PEEK_BYTES], input int unsigned first,
+                                    input logic [4:0] lits, input logic [15:0] offset,
+                                    input logic [SIZE_W-1:0] length);
     dseg_t seg;
     seg = '0;
-    seg.len = SIZE_W'(count);
+    seg.is_match = (length != '0);
+    seg.lits = lits;
+    seg.len = SIZE_W'(lits) + length;
+    seg.offset = offset;
     for (int i = 0; i < LIT_BYTES; i++) begin
       if (first + i < PEEK_BYTES) begin
         seg.data[8*i+:8] = bytes[first+i];
       end
     end
-    return seg;
-  endfunction
-
-  function automatic dseg_t match_seg(input logic [15:0] offset, input logic [SIZE_W-1:0] length);
-    dseg_t seg;
-    seg = '0;
-    seg.is_match = 1'b1;
-    seg.len = length;
-    seg.offset = offset;
     return seg;
   endfunction
 
@@ -904,9 +995,9 @@ module tmc_dparse
     end
   end
 
-  // Segments follow from the output the step makes. Sequence b rides along
-  // when it needs no extension byte and passes its checks, and its segments
-  // sit behind a's either way, so only the count waits for that decision.
+  // Segments follow from the output the step makes. Each whole sequence is
+  // one segment in the slot of its place in the step, so only the count
+  // waits for the judgements of b, c and d.
   always_comb begin
     push_count = '0;
     for (int s = 0; s < SLOTS; s++) begin
@@ -915,39 +1006,38 @@ module tmc_dparse
     case (made)
       MADE_LITS: begin
         push_count = (lit_a != '0) ? 3'd1 : 3'd0;
-        o_push_seg[0] = lit_seg(peek, 1, 5'(lit_a));
+        o_push_seg[0] = seq_seg(peek, 1, 5'(lit_a), '0, '0);
       end
 
       MADE_ONE, MADE_TWO, MADE_THREE, MADE_FOUR: begin
         case (made)
-          MADE_TWO: push_count = count_two;
-          MADE_THREE: push_count = count_three;
-          MADE_FOUR: push_count = 3'(SLOTS);
-          default: push_count = count_one;
+          MADE_TWO: push_count = 3'd2;
+          MADE_THREE: push_count = 3'd3;
+          MADE_FOUR: push_count = 3'd4;
+          default: push_count = 3'd1;
         endcase
-        o_push_seg[0] = (lit_a != '0) ? lit_seg(peek, 1, 5'(lit_a)) : seg_a_match;
-        o_push_seg[1] = (lit_a != '0) ? seg_a_match : seg_behind[0];
-        o_push_seg[2] = (lit_a != '0) ? seg_behind[0] : seg_behind[1];
-        o_push_seg[3] = (lit_a != '0) ? seg_behind[1] : seg_behind[2];
+        o_push_seg[0] = seg_a;
+        o_push_seg[1] = seg_b;
+        o_push_seg[2] = seg_c;
+        o_push_seg[3] = seg_d;
       end
 
-      // a span's literals go in segments of 16 bytes, its match behind them
+      // a span's first 16 literals go alone when more follow in the step
       MADE_SPAN: begin
-        push_count = 3'(span_lits != '0) + 3'(span_lits > SIZE_W'(LIT_BYTES)) + 3'(span_match != '0);
-        o_push_seg[0] = lit_seg(peek, (state_r == PS_TOKEN) ? 2 : 0, span_first);
-        o_push_seg[1] = match_seg(span_match_off, span_match);
-        o_push_seg[2] = match_seg(span_match_off, span_match);
-        if (span_lits == '0) begin
-          o_push_seg[0] = match_seg(span_match_off, span_match);
-        end
+        push_count = 3'((span_lits != '0) || (span_match != '0)) + 3'(span_lits > SIZE_W'(LIT_BYTES));
         if (span_lits > SIZE_W'(LIT_BYTES)) begin
-          o_push_seg[1] = lit_seg(peek, 2 + LIT_BYTES, 5'(span_lits - SIZE_W'(LIT_BYTES)));
+          o_push_seg[0] = seq_seg(peek, 2, 5'(LIT_BYTES), '0, '0);
+          o_push_seg[1] = seq_seg(peek, 2 + LIT_BYTES, 5'(span_lits - SIZE_W'(LIT_BYTES)),
+                                  span_match_off, span_match);
+        end else begin
+          o_push_seg[0] = seq_seg(peek, (state_r == PS_TOKEN) ? 2 : 0, 5'(span_lits), span_match_off,
+                                  span_match);
         end
       end
 
       MADE_RUN: begin
         push_count = 3'd1;
-        o_push_seg[0] = match_seg(offset_r, SIZE_W'(ext_run));
+        o_push_seg[0] = seq_seg(peek, 0, '0, offset_r, SIZE_W'(ext_run));
       end
 
       default: begin
@@ -1000,8 +1090,8 @@ module tmc_dparse
     step_bytes[STEP_ONE] = 6'd3 + 6'(lit_a);
     step_bytes[STEP_TWO] = bytes_two;
     step_bytes[STEP_ONE_EXT] = 6'd4 + 6'(lit_a);
-    step_bytes[STEP_THREE] = 6'd9 + 6'(lit_a);
-    step_bytes[STEP_FOUR] = 6'd12;
+    step_bytes[STEP_THREE] = bytes_three_at[lit_a];
+    step_bytes[STEP_FOUR] = bytes_four_at[lit_a];
   end
 
   always_comb begin
@@ -1012,14 +1102,18 @@ module tmc_dparse
       avail_step[k] = avail_base - 7'(step_bytes[k]);
     end
     avail_step[STEP_TWO] = avail_two_at[lit_a];
+    avail_step[STEP_THREE] = avail_three_at[lit_a];
+    avail_step[STEP_FOUR] = avail_four_at[lit_a];
   end
 
-  // The fill after two sequences is formed for every literal count of the
-  // first, as the decision is, to keep a subtractor from following it.
+  // The fill after two to four sequences is formed for every literal count
+  // of the first, as the decision is, to keep a subtractor from following it.
   assign avail_base = avail_r + beat_bytes;
   always_comb begin
     for (int j = 0; j < NIBBLE_VALUES; j++) begin
       avail_two_at[j] = avail_base - 7'(bytes_two_at[j]);
+      avail_three_at[j] = avail_base - 7'(bytes_three_at[j]);
+      avail_four_at[j] = avail_base - 7'(bytes_four_at[j]);
     end
   end
 
@@ -1088,8 +1182,8 @@ module tmc_dparse
   assign win_last = win_merged >> (8 * (5'd1 + 5'(lit_a)));
   assign win_one = win_last >> 16;
   assign win_one_ext = win_last >> 24;
-  assign win_three = win_last >> 64;
-  assign win_four = win_merged >> 96;
+  assign win_three = win_two >> (8 * more_three);
+  assign win_four = win_two >> (8 * more_four);
   assign win_two = win_merged >> (8 * bytes_two);
 
   // The literal chunk is shifted by an amount from registers alone. The
@@ -1148,7 +1242,6 @@ module tmc_dparse
       bchk_r <= 1'b0;
       bchk_off_r <= '0;
       bchk_reach_r <= '0;
-      bchk_slot_r <= '0;
       mark_off_r <= '0;
       mark_lits_r <= '0;
       mark_op_r <= '0;
@@ -1191,7 +1284,6 @@ module tmc_dparse
       bchk_r <= bchk_nxt;
       bchk_off_r <= off_b;
       bchk_reach_r <= reach_lit_b;
-      bchk_slot_r <= 2'(count_two - 1'b1);
       mark_off_r <= mark_off;
       mark_lits_r <= mark_lits;
       mark_op_r <= op_r;
@@ -1208,6 +1300,27 @@ module tmc_dparse
   assign o_ip = ip_r;
 
 `ifndef SYNTHESIS
+  function automatic logic segments_consistent(input logic [PUSH_COUNT_W-1:0] count,
+                                               input dseg_t segs[SLOTS]);
+    logic good;
+    good = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (s < int'(count)) begin
+        good &= (32'(segs[s].lits) <= LIT_BYTES);
+        if (segs[s].is_match) begin
+          good &= (32'(segs[s].len) >= 32'(segs[s].lits) + MIN_MATCH);
+        end else begin
+          good &= (segs[s].lits != '0) && (32'(segs[s].len) == 32'(segs[s].lits));
+        end
+        // a literal-only segment ends the step's pushes
+        if (!segs[s].is_match && s + 1 < int'(count)) begin
+          good &= (32'(segs[s].lits) == LIT_BYTES);
+        end
+      end
+    end
+    return good;
+  endfunction
+
   a_ip_within_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != PS_IDLE |-> ip_r <= len_r);
 
@@ -1292,15 +1405,29 @@ module tmc_dparse
 
   a_ride_c :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step == STEP_THREE || step == STEP_FOUR |-> state_r == PS_TOKEN && take_b && lit_b == '0
-        && tok_c[7:4] == '0 && tok_c[3:0] != 4'd15 && 7'(9 + lit_a) <= avail_r
-        && 32'(rem_r) > WIN_BYTES && 32'(room_r) >= RIDE_ROOM && off_c != '0
-        && SIZE_W'(off_c) <= op_r);
+    step == STEP_THREE || step == STEP_FOUR |-> state_r == PS_TOKEN && take_b && lit_a != 4'd15
+        && mat_a != 4'd15 && spot_c == 6'(RIDE_FIRST) + 6'(lit_a) + 6'(lit_b) && peek[spot_c][7:4] <= 4'(RIDE_LITS)
+        && peek[spot_c][3:0] != 4'd15 && 32'(spot_c) + 3 + 32'(peek[spot_c][7:4]) <= 32'(avail_r)
+        && 32'(spot_c) + 3 + 32'(peek[spot_c][7:4]) <= PEEK_BYTES
+        && 32'(rem_r) > WIN_BYTES && 32'(room_r) >= RIDE_ROOM && seg_c.offset != '0
+        && SIZE_W'(seg_c.offset) <= op_r
+        && 32'(step_bytes[STEP_THREE]) == 32'(spot_c) + 3 + 32'(peek[spot_c][7:4]));
 
   a_ride_d :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    step == STEP_FOUR |-> lit_a == '0 && peek[9][7:4] == '0 && peek[9][3:0] != 4'd15
-        && avail_r >= 7'd12 && off_d != '0 && SIZE_W'(off_d) <= op_r);
+    step == STEP_FOUR |-> peek[spot_c+6'd3+6'(peek[spot_c][5:4])][7:4] <= 4'(RIDE_LITS)
+        && peek[spot_c+6'd3+6'(peek[spot_c][5:4])][3:0] != 4'd15
+        && 32'(step_bytes[STEP_FOUR]) == 32'(spot_c) + 6 + 32'(seg_c.lits) + 32'(seg_d.lits)
+        && 32'(step_bytes[STEP_FOUR]) <= 32'(avail_r) && 32'(step_bytes[STEP_FOUR]) <= PEEK_BYTES
+        && seg_d.offset != '0 && SIZE_W'(seg_d.offset) <= op_r);
+
+  // riders carry at most three literals and make what their tokens say
+  a_ride_lits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    made == MADE_THREE || made == MADE_FOUR |-> 32'(o_push_seg[2].lits) <= RIDE_LITS
+        && (made == MADE_THREE || 32'(o_push_seg[3].lits) <= RIDE_LITS)
+        && 32'(made_bytes[made]) == 32'(o_push_seg[0].len) + 32'(o_push_seg[1].len)
+           + 32'(o_push_seg[2].len) + ((made == MADE_FOUR) ? 32'(o_push_seg[3].len) : 0));
 
   a_ride_short_of_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -1310,14 +1437,24 @@ module tmc_dparse
   // the last riding match starts at or before N - 12
   a_ride_match_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    made == MADE_THREE || made == MADE_FOUR |-> 32'(made_bytes[made]) + MFLIMIT
-        <= 32'(room_r) + ((made == MADE_FOUR) ? 32'(peek[9][3:0]) : 32'(tok_c[3:0])) + MIN_MATCH);
+    made == MADE_THREE || made == MADE_FOUR |-> 32'(made_bytes[made]) + MFLIMIT <= 32'(room_r)
+        + ((made == MADE_FOUR) ? 32'(seg_d.len) - 32'(seg_d.lits) : 32'(seg_c.len) - 32'(seg_c.lits)));
 
-  // riding matches sit behind the second sequence's slot and are never marked
+  // riding matches sit in slots 2 and 3 and are never marked
   a_ride_unmarked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (made == MADE_THREE || made == MADE_FOUR) && o_push_count != '0 && !i_halt
-    |=> (o_late_mark >> (3'(bchk_slot_r) + 3'd1)) == '0);
+    |=> o_late_mark[3:2] == '0);
+
+  // every segment holds 1 to 16 literals or a match, and its length counts both
+  a_segment_lengths :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    segments_consistent(o_push_count, o_push_seg));
+
+  // the first match of a step is in slot 0, or in slot 1 behind 16 literals
+  a_mark_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_late_mark[1] && !bchk_r |-> mark_lits_r > 5'(LIT_BYTES));
 
   a_made_within_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

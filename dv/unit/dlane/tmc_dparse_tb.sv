@@ -108,6 +108,9 @@ module tmc_dparse_tb;
   int unsigned  marks_seen;
   int unsigned  marks_wrong;
   int unsigned  busy_cycles;
+  int unsigned  cycle_count;
+  int unsigned  rider_steps;
+  int unsigned  rider_literals;
   byte unsigned dict_mem    [DICT_MAX];
 
   // beats of the stream, beat 0 holding the first byte at head
@@ -135,24 +138,27 @@ module tmc_dparse_tb;
       // pushes land a cycle later, unless the parser takes them back then
       if (!retract) begin
         for (int s = 0; s < int'(held_count); s++) begin
-          if (!held_seg[s].is_match) begin
-            for (int i = 0; i < int'(held_seg[s].len); i++) begin
-              out[out_len] = held_seg[s].data[8*i+:8];
-              out_len++;
-            end
-          end else begin
+          for (int i = 0; i < int'(held_seg[s].lits); i++) begin
+            out[out_len] = held_seg[s].data[8*i+:8];
+            out_len++;
+          end
+          if (held_seg[s].is_match) begin
             // a match is marked when its first source byte lies before the page
             if ((held_seg[s].before_page || late_mark[s])
                 != (dict_bytes != 0 && int'(held_seg[s].offset) > int'(out_len))) begin
               marks_wrong++;
             end
             if (held_seg[s].before_page || late_mark[s]) marks_seen++;
-            for (int i = 0; i < int'(held_seg[s].len); i++) begin
+            for (int i = int'(held_seg[s].lits); i < int'(held_seg[s].len); i++) begin
               int from;
               from = int'(out_len) - int'(held_seg[s].offset);
               out[out_len] = (from >= 0) ? out[from] : dict_mem[int'(dict_bytes)+from];
               out_len++;
             end
+          end else if (held_seg[s].len != 17'(held_seg[s].lits)) begin
+            errors++;
+            $error("literal segment of %0d bytes counts %0d literals", held_seg[s].len,
+                   held_seg[s].lits);
           end
         end
       end
@@ -161,9 +167,15 @@ module tmc_dparse_tb;
       if (push_count != 0) begin
         busy_cycles++;
       end
-      if (push_count >= 3'd3) begin
+      if (push_count >= 3'd2) begin
         pair_cycles++;
       end
+      // third and fourth sequences behind a and b with literals
+      if (push_count >= 3'd3 && push_seg[0].is_match && push_seg[1].is_match && !err_valid) begin
+        rider_steps++;
+        if (push_seg[0].lits + push_seg[1].lits != 0 && push_seg[2].lits != 0) rider_literals++;
+      end
+      cycle_count++;
       if (err_valid) begin
         errs_seen++;
         cause_seen = err_cause;
@@ -925,6 +937,365 @@ module tmc_dparse_tb;
     beat_pct = 100;
   endtask
 
+  // Trains of short sequences behind a pair a, b of 0 to 14 literals. The
+  // first four of the train take the literal counts of a combination, one of
+  // them may be replaced by a fault, and the rest have 0 to 3 literals.
+  localparam int unsigned RIDE_NONE = 0;
+  localparam int unsigned RIDE_ZERO = 1;
+  localparam int unsigned RIDE_BEYOND = 2;
+  localparam int unsigned RIDE_NIBBLE = 3;
+  localparam int unsigned RIDE_FOUR = 4;
+  localparam int unsigned RIDE_LIT15 = 5;
+  localparam int unsigned RIDE_DICT_AT = 6;
+  localparam int unsigned RIDE_DICT_BEYOND = 7;
+  localparam int unsigned RIDE_FAULTS = 6;
+  localparam int unsigned RIDE_MOST = 14;
+  localparam string RIDE_NAMES[8] = '{
+      "no fault", "zero offset", "offset one beyond", "match nibble 15", "four literals",
+      "literal nibble 15", "offset at the dictionary's first byte", "offset one beyond the dictionary"
+  };
+
+  int unsigned ride_count;
+  int unsigned ride_literals[14];
+  int unsigned ride_length  [14];
+
+  // a and b, then the train; the fault sits on train sequence at
+  task automatic draw_ride(input int unsigned combo, input int unsigned fault, input int unsigned at,
+                           input int unsigned longest);
+    ride_count = 2 + $urandom_range(8, 12);
+    for (int i = 0; i < int'(ride_count); i++) begin
+      ride_literals[i] = (i < 2) ? $urandom_range(RIDE_MOST) : $urandom_range(3);
+      if (i >= 2 && i < 6) ride_literals[i] = (combo >> (2 * (i - 2))) % 4;
+      ride_length[i] = $urandom_range(4, longest);
+    end
+    if (fault == RIDE_NIBBLE) begin
+      ride_length[2+at] = (at % 2 == 0 || longest < 18) ? 19 : 19 + $urandom_range(1, 300);
+    end
+    if (fault == RIDE_FOUR) ride_literals[2+at] = 4;
+    if (fault == RIDE_LIT15) ride_literals[2+at] = 15 + $urandom_range(2);
+  endtask
+
+  function automatic int unsigned ride_bytes();
+    int unsigned bytes;
+    bytes = 0;
+    for (int i = 0; i < int'(ride_count); i++) begin
+      bytes += sequence_bytes(ride_literals[i], ride_length[i]);
+    end
+    return bytes;
+  endfunction
+
+  function automatic int unsigned ride_made();
+    int unsigned made;
+    made = 0;
+    for (int i = 0; i < int'(ride_count); i++) made += ride_literals[i] + ride_length[i];
+    return made;
+  endfunction
+
+  // Fewer literals in a and b, then fewer sequences, then fewer literals and
+  // shorter matches behind the fault, until the train fits. The first four
+  // lose literals only when nothing else is left.
+  function automatic bit ride_fits(input int unsigned bytes_most, input int unsigned made_most);
+    return ride_bytes() <= bytes_most && ride_made() <= made_most;
+  endfunction
+
+  task automatic shrink_ride(input int unsigned fault, input int unsigned at,
+                             input int unsigned bytes_most, input int unsigned made_most);
+    while (!ride_fits(bytes_most, made_most) && ride_literals[0] + ride_literals[1] != 0) begin
+      if (ride_literals[0] >= ride_literals[1]) ride_literals[0]--;
+      else ride_literals[1]--;
+    end
+    while (!ride_fits(bytes_most, made_most) && ride_count > 10) ride_count--;
+    for (int i = int'(ride_count) - 1; i >= 0 && !ride_fits(bytes_most, made_most); i--) begin
+      if (i >= 6) ride_literals[i] = 0;
+      if (!(i == int'(2 + at) && fault == RIDE_NIBBLE)) ride_length[i] = 4;
+    end
+    for (int i = 2; i < 6 && !ride_fits(bytes_most, made_most); i++) begin
+      if (!(i == int'(2 + at) && fault inside {RIDE_FOUR, RIDE_LIT15})) ride_literals[i] = 0;
+    end
+    if (!ride_fits(bytes_most, made_most)) begin
+      errors++;
+      $error("a train of %0d sequences does not fit %0d input and %0d page bytes", ride_count,
+             bytes_most, made_most);
+    end
+  endtask
+
+  // the drawn train from output position op; a beyond fault reaches extra
+  // bytes before page position 0, and offsets reach at least 48 back
+  task automatic put_ride(input int unsigned op, input int unsigned fault, input int unsigned at,
+                          input int unsigned extra);
+    for (int i = 0; i < int'(ride_count); i++) begin
+      int unsigned reach;
+      int unsigned offset;
+      reach  = op + ride_literals[i];
+      offset = word_offset(reach);
+      if (i == int'(2 + at) && fault == RIDE_ZERO) offset = 0;
+      if (i == int'(2 + at) && fault inside {RIDE_BEYOND, RIDE_DICT_AT, RIDE_DICT_BEYOND}) begin
+        offset = reach + extra;
+      end
+      put_seq(ride_literals[i], offset, ride_length[i]);
+      op += ride_literals[i] + ride_length[i];
+    end
+  endtask
+
+  // literals alone of exactly the given input bytes, at least five
+  task automatic put_last_bytes(input int unsigned bytes);
+    put_seq((bytes <= 16) ? bytes - 1 : bytes - 2, -1, 0);
+  endtask
+
+  // The pair a, b starts with 60 to 70 input bytes left. A long match ahead
+  // of it fills the page and the last literals take the input left.
+  task automatic ride_input_end(input int unsigned combo, input int unsigned fault,
+                                input int unsigned at, input int unsigned left,
+                                input int unsigned count);
+    int unsigned op;
+    int unsigned start;
+    int unsigned rest;
+    string name;
+    draw_ride(combo, fault, at, 18);
+    shrink_ride(fault, at, left - 6, 400);
+    rest = left - ride_bytes();
+    if (rest == 16) begin
+      if (ride_literals[0] < RIDE_MOST) ride_literals[0]++;
+      else ride_literals[0]--;
+      rest = left - ride_bytes();
+    end
+    op = PAGE_4K - ride_made() - ((rest <= 16) ? rest - 1 : rest - 2);
+    train_gaps(count);
+    slen = 0;
+    put_seq(20, $urandom_range(1, 20), op - 20);
+    start = slen;
+    put_ride(op, fault, at, 1);
+    put_last_bytes(rest);
+    name = $sformatf("%s on rider %0d of literals %0d, %0d, %0d, %0d behind %0d and %0d, %0d input bytes left",
+                     RIDE_NAMES[fault], at + 1, ride_literals[2], ride_literals[3], ride_literals[4],
+                     ride_literals[5], ride_literals[0], ride_literals[1], slen - start);
+    check_built(name, "input bytes left", slen - start, left);
+    run(name, PAGE_4K);
+  endtask
+
+  // The pair a, b starts with the given room left. Four-byte matches behind
+  // the train keep the input left above the window.
+  task automatic ride_page_end(input int unsigned combo, input int unsigned fault,
+                               input int unsigned at, input int unsigned room,
+                               input int unsigned count);
+    int unsigned made;
+    int unsigned rest;
+    int unsigned final_literals;
+    int unsigned fours;
+    int unsigned op;
+    string name;
+    draw_ride(combo, fault, at, 6);
+    shrink_ride(fault, at, 1000, room - 8);
+    made = ride_made();
+    rest = room - made;
+    final_literals = 8 + (rest - 8) % 4;
+    fours = (rest - final_literals) / 4;
+    op = PAGE_4K - room;
+    train_gaps(count);
+    slen = 0;
+    put_seq(20, $urandom_range(1, 20), op - 20);
+    put_ride(op, fault, at, 1);
+    op += made;
+    for (int i = 0; i < int'(fours); i++) begin
+      put_seq(0, word_offset(op), 4);
+      op += 4;
+    end
+    put_seq(final_literals, -1, 0);
+    name = $sformatf("%s on rider %0d of literals %0d, %0d, %0d, %0d behind %0d and %0d, %0d bytes of room left",
+                     RIDE_NAMES[fault], at + 1, ride_literals[2], ride_literals[3], ride_literals[4],
+                     ride_literals[5], ride_literals[0], ride_literals[1], room);
+    check_built(name, "page bytes", op + final_literals, PAGE_4K);
+    run(name, PAGE_4K);
+  endtask
+
+  // The pair a, b near the page start, so that offsets reach page byte 0,
+  // and with a dictionary its first byte, or one beyond.
+  task automatic ride_page_start(input int unsigned combo, input int unsigned fault,
+                                 input int unsigned at, input int unsigned dsize,
+                                 input int unsigned count);
+    int unsigned op;
+    int unsigned extra;
+    string name;
+    cause_e expected;
+    extra = 1;
+    if (fault == RIDE_DICT_AT) extra = dsize;
+    if (fault == RIDE_DICT_BEYOND) extra = dsize + 1;
+    draw_ride(combo, fault, at, 18);
+    train_gaps(count);
+    slen = 0;
+    put_seq(12, $urandom_range(1, 12), 4);
+    op = 16;
+    put_ride(op, fault, at, extra);
+    op += ride_made();
+    for (int i = 0; i < 16; i++) begin
+      int unsigned literals;
+      int unsigned length;
+      literals = $urandom_range(3);
+      length = $urandom_range(4, 18);
+      put_seq(literals, word_offset(op + literals), length);
+      op += literals + length;
+    end
+    put_page_end(op, PAGE_4K);
+    name = $sformatf("%s on rider %0d of literals %0d, %0d, %0d, %0d behind %0d and %0d at the page start",
+                     RIDE_NAMES[fault], at + 1, ride_literals[2], ride_literals[3], ride_literals[4],
+                     ride_literals[5], ride_literals[0], ride_literals[1]);
+    if (dsize == 0) begin
+      run(name, PAGE_4K);
+    end else begin
+      expected = (fault == RIDE_DICT_BEYOND) ? CAUSE_OFFSET_BEGIN : CAUSE_NONE;
+      run_dict_model($sformatf("%s, %0d-byte dictionary", name, dsize), PAGE_4K, dsize, expected);
+    end
+  endtask
+
+  // The longest a to d that can ride with the given room left: 18-byte
+  // matches and 24 literals, the most that leaves d within the 36 bytes the
+  // parser sees. Where the room is short of them and the last literals,
+  // short sequences follow so that the input left stays above the window,
+  // and the model gives the cause.
+  localparam int unsigned EDGE_A[4] = '{14, 10, 7, 12};
+  task automatic ride_room_edge(input int unsigned room, input int unsigned shorter,
+                                input int unsigned count);
+    int unsigned op;
+    int unsigned rest;
+    int unsigned made;
+    ride_count = 4;
+    ride_literals = '{EDGE_A[shorter], 18 - EDGE_A[shorter], 3, 3, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0};
+    for (int i = 0; i < 4; i++) ride_length[i] = 18;
+    made = ride_made();
+    op = PAGE_4K - room;
+    train_gaps(count);
+    slen = 0;
+    put_seq(20, $urandom_range(1, 20), op - 20);
+    put_ride(op, RIDE_NONE, 0, 1);
+    op += made;
+    rest = (room > made) ? room - made : 0;
+    if (rest < 5) begin
+      // input enough to keep more than the window left at a
+      for (int i = 0; i < 10; i++) put_seq(0, word_offset(op), 4);
+      put_seq(5, -1, 0);
+    end else if (rest < 12) begin
+      put_seq(rest, -1, 0);
+    end else begin
+      while (rest >= 12) begin
+        int unsigned length;
+        length = (rest - 8 < 18) ? rest - 8 : $urandom_range(4, 18);
+        put_seq(0, word_offset(op), length);
+        op += length;
+        rest -= length;
+      end
+      put_seq(rest, -1, 0);
+    end
+    run($sformatf("longest riders making %0d bytes, %0d bytes of room left", made, room), PAGE_4K);
+  endtask
+
+  task automatic ride_trains();
+    int unsigned count;
+    count = 0;
+    // every mix of the first four, faults and places in turn
+    for (int combo = 0; combo < 256; combo++) begin
+      for (int place = 0; place < 3; place++) begin
+        int unsigned fault;
+        int unsigned at;
+        fault = (combo + place) % RIDE_FAULTS;
+        at = (combo / RIDE_FAULTS + place) % 4;
+        case (place)
+          0: ride_input_end(combo, fault, at, 60 + (combo + count) % 11, count);
+          1: ride_page_end(combo, fault, at, 100 + (combo + count) % 41, count);
+          default: ride_page_start(combo, fault, at, 0, count);
+        endcase
+        count++;
+      end
+    end
+    // every fault and place at every input and room edge
+    for (int left = 60; left <= 70; left++) begin
+      for (int fault = 0; fault < RIDE_FAULTS; fault++) begin
+        for (int at = 0; at < 4; at++) begin
+          ride_input_end($urandom_range(255), fault, at, left, count);
+          count++;
+        end
+      end
+    end
+    for (int room = 100; room <= 140; room++) begin
+      for (int at = 0; at < 4; at++) begin
+        ride_page_end($urandom_range(255), (room + at) % RIDE_FAULTS, at, room, count);
+        count++;
+      end
+    end
+    for (int room = 80; room <= 140; room++) begin
+      for (int shorter = 0; shorter < 4; shorter++) begin
+        ride_room_edge(room, shorter, count);
+        count++;
+      end
+    end
+    // offsets to a dictionary's first byte and one beyond
+    for (int d = 0; d < 2; d++) begin
+      new_dict(DICT_MAX);
+      for (int at = 0; at < 4; at++) begin
+        for (int n = 0; n < 8; n++) begin
+          ride_page_start($urandom_range(255), RIDE_DICT_AT + n % 2, at, (d == 0) ? 64 : 4096,
+                          count);
+          count++;
+        end
+      end
+    end
+    beat_pct = 100;
+    room_pct = 100;
+  endtask
+
+  // Pages made only of sequences of 0 to 3 literals and 4- to 6-byte
+  // matches must make 16 bytes a step on average with the input and the
+  // queue always ready. A 48-literal run and a 16-byte match open the page,
+  // so that every offset can reach 48 bytes back.
+  localparam int unsigned RATE_PAGES = 7;
+  localparam int unsigned RATE_BYTES = 16;
+  localparam string RATE_NAMES[RATE_PAGES] = '{
+      "1+4", "0+4 and 1+4 in turn", "0+4 and 2+4 in turn", "3+4", "0+4 and 3+4 in turn",
+      "0 to 3 literals and 4 to 6 at random", "0+4 and 3+6 in turn"
+  };
+
+  task automatic rate_page(input int unsigned kind);
+    int unsigned op;
+    int unsigned n;
+    int unsigned start_cycle;
+    int unsigned cycles;
+    int unsigned bytes_per_step;
+    beat_pct = 100;
+    room_pct = 100;
+    slen = 0;
+    put_seq(48, 1, 16);
+    op = 64;
+    n = 0;
+    while (op + 20 < PAGE_4K) begin
+      int unsigned literals;
+      int unsigned length;
+      case (kind)
+        0: begin literals = 1; length = 4; end
+        1: begin literals = n % 2; length = 4; end
+        2: begin literals = 2 * (n % 2); length = 4; end
+        3: begin literals = 3; length = 4; end
+        4: begin literals = 3 * (n % 2); length = 4; end
+        5: begin literals = $urandom_range(3); length = $urandom_range(4, 6); end
+        default: begin literals = 3 * (n % 2); length = 4 + 2 * (n % 2); end
+      endcase
+      put_seq(literals, $urandom_range(1, op - 48), length);
+      op += literals + length;
+      n++;
+    end
+    put_page_end(op, PAGE_4K);
+    busy_cycles = 0;
+    start_cycle = cycle_count;
+    run($sformatf("rate page %s", RATE_NAMES[kind]), PAGE_4K);
+    cycles = cycle_count - start_cycle;
+    checks++;
+    $display("rate page %s: %0d sequences, %0d steps, %0d cycles, %0d.%02d bytes a step", RATE_NAMES[kind],
+             n, busy_cycles, cycles, PAGE_4K / busy_cycles, (100 * PAGE_4K / busy_cycles) % 100);
+    if (PAGE_4K < RATE_BYTES * busy_cycles) begin
+      errors++;
+      $error("rate page %s: %0d steps for %0d bytes, fewer than %0d bytes a step", RATE_NAMES[kind],
+             busy_cycles, PAGE_4K, RATE_BYTES);
+    end
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -1108,8 +1479,16 @@ module tmc_dparse_tb;
     span_offsets();
     zero_trains();
 
-    // whole sequences at the page end, drawn last
+    // whole sequences at the page end
     head_page_end();
+
+    // riders with literals and the rate of short sequences, drawn last
+    rider_steps = 0;
+    rider_literals = 0;
+    ride_trains();
+    $display("rider trains: %0d steps of three or four sequences, %0d with literals ahead of and in c",
+             rider_steps, rider_literals);
+    for (int kind = 0; kind < int'(RATE_PAGES); kind++) rate_page(kind);
 
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
              marks_seen, marks_wrong);
