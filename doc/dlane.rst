@@ -115,33 +115,35 @@ second sequence is judged for each of the 16 literal counts of the first at
 once, from the byte where its token would sit, and the literal count of the
 first picks the result.
 
-Sequences without literals can be decoded up to four a cycle. When the
-second sequence has no literals, a third one is decoded in the same cycle,
-and when the first has no literals either, a fourth, so a cycle never
-pushes more than four segments.
-Each of the two must have no literals and a match nibble below 15, and it is
-taken only where none of its checks can fail, judged from the registers and
-the window at the start of the cycle:
+Up to four whole sequences can be decoded a cycle. Behind a first and a
+second sequence with literal nibbles below 15, a third sequence (c) and a
+fourth (d) ride along when each has at most three literals and a match
+nibble below 15, and only where none of its checks can fail, judged from the
+registers and the window at the start of the cycle:
 
-- it lies entirely in the bytes held;
+- it lies entirely in the bytes held and in the first 36 bytes of the
+  window;
 - more than 64 input bytes are left, so it is not the last sequence and
   ends within the stated length;
-- at least 77 bytes of the page are left, the 72 that four matches of 18
-  bytes can make and the five last literals, so every match starts at or
-  before ``N - 12`` and ends five bytes short of the page;
+- at least 111 bytes of the page are left, the 106 that a and b (14
+  literals and a match of 18 bytes each) and c and d (3 literals and 18
+  bytes each) can make and the five last literals, so every match starts at
+  or before ``N - 12`` and ends five bytes short of the page;
 - its offset is not zero and is at most the output position at the start of
   the cycle.
 
 Such an offset passes rule 9 at any later position and never reaches before
 the page, so the match is never marked (see below). A sequence that misses a
-condition is left for the next cycle. The third sequence is judged for each
-literal count of the first, like the second.
-
-The offset of a second sequence (rules 7 and 9) is checked in the following
-cycle from registers, ahead of any other check. A failure there takes back
-the segments still held at the queue input, those of a third and a fourth
-sequence included, and ends the job with that cause, so the cause never
-depends on how the sequences were grouped.
+condition is left for the next cycle. The token of c sits at window byte
+``6 + lit_a + lit_b`` and that of d three bytes and c's literals behind it.
+Each rider is judged once at every byte where its token can sit, with the
+literal nibble of that byte selecting its offset bytes and fill, and d is
+judged behind every place of c. The literal nibble of b picks the result
+for each literal count of a, and the literal count of a picks among those.
+A page made only of sequences of 0 to 3 literals and 4- to 6-byte matches
+is therefore decoded at 16 output bytes a step or more on average once the
+input has arrived. Steps of four such sequences are not every step, because
+a beat is appended only when 32 bytes or fewer are held.
 
 Longer sequences take these states:
 
@@ -163,8 +165,7 @@ State            Work per cycle
 ===============  ==================================================================
 
 A token with a literal nibble of 15 and an extension byte below 255 takes
-as many of its literals as have arrived, up to 31, in two segments of 16 and
-up to 15 bytes. When the run ends within them and the offset and, for a
+as many of its literals as have arrived, up to 31. When the run ends within them and the offset and, for a
 match nibble of 15, the first match extension byte have arrived and lie
 within the stated length, the same cycle takes them and makes the checks of
 the match. A sequence of 15 to 31 literals whose match takes at most one
@@ -195,22 +196,46 @@ window is shifted by the chunk, or in the token state by two bytes and the
 first chunk, which follows from the fill and the extension byte, both
 registers. Whether the step ends there or also takes the offset and an
 extension byte only picks a shift of 0, 2 or 3 bytes behind it. The segments
-of a third and a fourth sequence sit where they belong whether or not they
-are taken, so only the push count waits for their judgement.
+of a second, third and fourth sequence sit where they belong whether or not
+they are taken, so only the push count waits for their judgement. The input
+bytes and output bytes of a step of three and of four sequences are formed
+for each literal count of a, as those of two are, and the window after
+them is the window after two shifted by a further 3 to 12 bytes.
 
-The parser pushes up to four segments a cycle. A literal segment carries up
-to 16 bytes and a match segment its offset and length. The queue holds the
-pushes of one cycle in a register before it writes them, and it marks a
-match as far there. The parser marks a match of a dictionary job whose
-first source byte lies before page position 0 (``before_page``), that is,
-whose offset exceeds the output position at the match's start. It makes
-the compares a cycle after the push, from registers, and marks the pushes
-still held at the queue input, so no compare hangs on the window shift.
-The first match of a step sits behind up to two literal segments, in slot 0,
-1 or 2, and is compared with the output position and literal count
-registered beside its offset. The match of a second sequence is compared
-with the registers of its offset check. A job without the flag never has a
-marked match.
+The parser pushes up to four segments a cycle, one for each whole sequence
+in the order of the stream. A segment carries up to 16 literals (``lits``)
+followed by a match, or literals alone, and ``len`` counts both.
+
+=================================  ============  ==========  =========================
+Segment                            ``is_match``  ``lits``    ``len``
+=================================  ============  ==========  =========================
+sequence of 0 to 16 literals and   1             literals    literals and match length
+its match
+match after ``MATCH_EXT``          1             0           match length
+literals alone                     0             1 to 16     ``lits``
+=================================  ============  ==========  =========================
+
+Literals go alone in the last sequence, when the offset or the first match
+extension byte has not yet arrived, and as the first 16 of a longer run in
+the same step. The token step of 17 to 31 literals pushes a 16-byte literal
+segment and then a segment of the rest with the match, and a run of 16 or
+fewer is one segment. The last chunk of the ``LITERALS`` state and its
+match are one segment. An assertion checks on every push that a match
+segment counts at least four bytes beyond its literals and a literal segment
+counts exactly its 1 to 16 literals.
+
+The queue holds the pushes of one cycle in a register before it writes them,
+and it marks a match as far there. The parser marks a match of a dictionary
+job whose first source byte lies before page position 0 (``before_page``),
+that is, whose offset exceeds the output position at the match's start, the
+segment's start plus ``lits``. It makes the compares a cycle after the push,
+from registers, and marks the pushes still held at the queue input, so no
+compare hangs on the window shift. The first match of a step is in slot 0,
+or in slot 1 behind a 16-byte literal segment, and is compared with the
+output position and literal count registered beside its offset. The match
+of a second sequence is in slot 1 and is compared with the registers of its
+offset check. A job without the flag never has a marked match, and the
+riders in slots 2 and 3 are never marked.
 
 The four head entries that the copy engine reads are registers. The next
 head is picked from eight entries that are ready at the start of the cycle
@@ -605,6 +630,12 @@ running from ``dict_r`` through an offset check to ``o_err_cause``. The
 whole top meets it with 5 ps (``make synth``), its latest path running in a
 lane's parser from the window to ``rem_r``.
 
+With one segment for each sequence and third and fourth sequences of up to
+three literals, the parser alone comes to 40,076 cells and 4,724 µm², and it
+meets the clock with 51 ps to spare beyond the margin, its latest path
+running from the window through the step choice back to the window. The
+lane and the whole top have not yet been synthesized with it.
+
 The sums of the output position and the room for each kind of step carry
 the keep attribute, so synthesis builds each beside the decoding instead of
 one adder behind the pick of the step. Whether the room and the input left
@@ -673,7 +704,14 @@ Testbench          Checks
                    eight zero-literal sequences with 4- to 18-byte matches, one of the
                    first four replaced by a zero offset, an offset one beyond, a nibble
                    of 15 or one literal, placed with 60 to 70 input bytes left, with 100
-                   to 140 bytes of room left and at the page start
+                   to 140 bytes of room left and at the page start, then trains of 8 to
+                   12 sequences of 0 to 3 literals and 4- to 18-byte matches behind two
+                   of 0 to 14 literals, in all 256 mixes of literal counts for the first
+                   four, with one of those four replaced by a zero offset, an offset one
+                   beyond the output, a match nibble of 15, four literals or a literal
+                   nibble of 15, placed in the same three ways, the longest riders with
+                   80 to 140 bytes of room left, and last seven pages of such short
+                   sequences, which must make at least 16 output bytes a step
 ``tmc_dcopy_tb``   random segment lists on 4 KB, 16 KB and 64 KB pages against a
                    byte-by-byte copy, every mix of literal and match slots, chained short
                    offsets, offsets around 16 and 128 and far ones up to 65,535, write
@@ -744,7 +782,8 @@ Testbench          Dictionary checks
                    and 4 KB dictionaries offsets to the first byte and one beyond after
                    literal runs of 14 to 33 and 46 to 49, and offsets into the
                    dictionary, to its first byte and one beyond on one of the first four
-                   sequences of a zero-literal train, each against the model's cause
+                   sequences of a zero-literal train and of a train of short sequences
+                   with literals, each against the model's cause
 ``tmc_dcopy_tb``   pages from dictionaries of 64 bytes, 2 KB and 16 KB written to the top
                    of copy A, each starting with a copy from the dictionary into the page
                    at every output position below 16, at offsets 1 to 17, 64, 128, 129,

@@ -1488,6 +1488,11 @@ module tmc_dparse_tb;
     ride_trains();
     $display("rider trains: %0d steps of three or four sequences, %0d with literals ahead of and in c",
              rider_steps, rider_literals);
+    checks++;
+    if (rider_literals == 0) begin
+      errors++;
+      $error("rider trains: no third sequence with literals rode behind literals");
+    end
     for (int kind = 0; kind < int'(RATE_PAGES); kind++) rate_page(kind);
 
     $display("dictionary matches: %0d marked as starting before the page, %0d marked wrongly",
