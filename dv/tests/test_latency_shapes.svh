@@ -107,67 +107,6 @@ class test_latency_shapes extends test_latency;
     endcase
   endfunction
 
-  static function int extension(const ref byte unsigned stream[], ref int position);
-    int sum;
-    byte unsigned value;
-    sum = 0;
-    do begin
-      value = stream[position];
-      position++;
-      sum += int'(value);
-    end while (value == 255 && position < stream.size());
-    return sum;
-  endfunction
-
-  // sequences counted by literals and match length, as the stream has them
-  static function string stream_shape(const ref byte unsigned stream[]);
-    int counts[int];
-    int position;
-    int token;
-    int literals;
-    int match_length;
-    int offset;
-    int key;
-    int last;
-    int distant;
-    string text;
-    position = 0;
-    last = -1;
-    distant = 0;
-    text = "";
-    while (position < stream.size()) begin
-      token = int'(stream[position]);
-      position++;
-      literals = token >> 4;
-      if (literals == 15) begin
-        literals += extension(stream, position);
-      end
-      position += literals;
-      if (position >= stream.size()) begin
-        last = literals;
-        break;
-      end
-      offset = int'(stream[position]) | int'(stream[position+1]) << 8;
-      position += 2;
-      match_length = (token & 15) + 4;
-      if ((token & 15) == 15) begin
-        match_length += extension(stream, position);
-      end
-      key = literals * 65536 + match_length;
-      if (!counts.exists(key)) begin
-        counts[key] = 0;
-      end
-      counts[key]++;
-      if (offset > 128) begin
-        distant++;
-      end
-    end
-    foreach (counts[k]) begin
-      text = {text, $sformatf(" %0d+%0d x%0d", k / 65536, k % 65536, counts[k])};
-    end
-    return $sformatf("sequences%s, last %0d literals, %0d offsets above 128", text, last, distant);
-  endfunction
-
   virtual task run();
     byte unsigned page[];
     byte unsigned stream[];
@@ -181,6 +120,7 @@ class test_latency_shapes extends test_latency;
     int worst;
     int worst_all;
     int measured;
+    int tagged_worst;
 
     if (!$value$plusargs("PAGES=%d", pages)) begin
       pages = 2;
@@ -232,6 +172,12 @@ class test_latency_shapes extends test_latency;
       if (worst > worst_all) begin
         worst_all = worst;
       end
+    end
+
+    // the pages F to H2 of latency, on seeds of their own
+    time_tagged(48, pages, tagged_worst, measured);
+    if (tagged_worst > worst_all) begin
+      worst_all = tagged_worst;
     end
 
     figure($sformatf("worst of all %0d pages: %0d cycles (target at most 700)", measured,
