@@ -28,7 +28,7 @@ BRANCH_GOAL = 90.0
 # one page of each kind.
 SHORT_PAGES = [(re.compile(r'top_detect_\d+$'), {'PAGES': 500}),
                (re.compile(r'top_(pasid_|dict_)?(throughput|ratio)(_\d)?$'), {'PAGES': 128}),
-               (re.compile(r'top_(pasid_)?latency$'), {'PAGES': 2, 'DE_PAGES': 1})]
+               (re.compile(r'top_(pasid_)?latency$'), {'PAGES': 2, 'DE_PAGES': 1, 'FGH_PAGES': 1})]
 
 VFLAGS = ['--binary', '--timing', '--assert', '--timescale', '1ns/1ps', '-Wno-fatal',
           '--x-initial', 'unique', '--x-assign', 'unique', '--coverage-line', '--coverage-user']
