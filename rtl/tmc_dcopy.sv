@@ -17,12 +17,13 @@ module tmc_dcopy
 
     input logic [WLINES_COUNT_W-1:0] i_line_free,
 
-    output logic                   o_rd_en       [FAR_COPIES],
-    output logic [BANK_ADDR_W-1:0] o_rd_even_addr[FAR_COPIES],
-    output logic [BANK_ADDR_W-1:0] o_rd_odd_addr [FAR_COPIES],
-    input  logic [     PAIR_W-1:0] i_rd_data     [FAR_COPIES],
-    input  logic [ PAIR_WORDS-1:0] i_rd_single   [FAR_COPIES],
-    input  logic [ PAIR_WORDS-1:0] i_rd_double   [FAR_COPIES],
+    output logic                   o_replica,
+    output logic                   o_rd_en       [FAR_READS],
+    output logic [BANK_ADDR_W-1:0] o_rd_even_addr[FAR_READS],
+    output logic [BANK_ADDR_W-1:0] o_rd_odd_addr [FAR_READS],
+    input  logic [     PAIR_W-1:0] i_rd_data     [FAR_READS],
+    input  logic [ PAIR_WORDS-1:0] i_rd_single   [FAR_READS],
+    input  logic [ PAIR_WORDS-1:0] i_rd_double   [FAR_READS],
 
     output logic                  o_line_valid,
     output logic [LINE_IDX_W-1:0] o_line_idx,
@@ -65,9 +66,11 @@ module tmc_dcopy
     logic                    valid;
     logic                    is_match;
     logic                    far_match;
-    logic                    far_copy;
+    logic                    far_read;
+    logic [FAR_READ_W-1:0]   port;
     logic [COPY_COUNT_W-1:0] kstart;
     logic [COPY_COUNT_W-1:0] count;
+    logic [COPY_COUNT_W-1:0] mstart;
     logic [OFFSET_W-1:0]     offset;
     logic [COPY_IDX_W-1:0]   lit_base;
     logic [8*LIT_BYTES-1:0]  data;
@@ -82,8 +85,9 @@ module tmc_dcopy
   logic                     active_r;
   logic  [      SIZE_W-1:0] page_r;
   logic                     big_r;
+  logic                     small_r;
   logic  [      SIZE_W-1:0] op_r;
-  logic  [  COPY_IDX_W-1:0] done_r;
+  logic  [COPY_COUNT_W-1:0] done_r;
   logic                     head_partial_r;
   logic  [      SIZE_W-1:0] head_rem_r;
   logic  [             2:0] lines_inflight_r;
@@ -106,6 +110,9 @@ module tmc_dcopy
   logic  [COPY_COUNT_W-1:0] clipped          [       SLOTS];
   logic                     take             [       SLOTS];
   logic                     far_copy         [       SLOTS];
+  logic  [  FAR_READ_W-1:0] port             [       SLOTS];
+  logic  [  FAR_READ_W-1:0] open_ahead       [       SLOTS];
+  logic  [COPY_COUNT_W-1:0] lits_left        [       SLOTS];
   logic  [      SIZE_W-1:0] pair_base        [       SLOTS];
   logic                     pair_high        [       SLOTS];
   logic                     pair_edge        [       SLOTS];
@@ -115,13 +122,13 @@ module tmc_dcopy
   logic                     line_at          [       SLOTS];
   logic                     cut_at           [       SLOTS];
   logic  [      SIZE_W-1:0] rem_after        [       SLOTS];
-  logic  [  COPY_IDX_W-1:0] done_after       [       SLOTS];
+  logic  [COPY_COUNT_W-1:0] done_after       [       SLOTS];
   logic  [      SIZE_W-1:0] cut_rem;
-  logic  [  COPY_IDX_W-1:0] cut_done;
+  logic  [COPY_COUNT_W-1:0] cut_done;
   logic                     copy_wait;
   logic  [COPY_COUNT_W-1:0] lay_count;
   logic  [PUSH_COUNT_W-1:0] lay_pops;
-  logic  [  COPY_IDX_W-1:0] lay_done;
+  logic  [COPY_COUNT_W-1:0] lay_done;
   logic                     lay_partial;
   logic  [      SIZE_W-1:0] lay_rem;
   logic                     lay_line;
@@ -142,8 +149,8 @@ module tmc_dcopy
   slot_t                    s1_slot_r        [       SLOTS];
   ref_t                     s1_ref           [  COPY_BYTES];
   logic  [             7:0] s1_lane          [  COPY_BYTES];
-  logic  [  PAIR_WORDS-1:0] s1_used          [  FAR_COPIES];
-  logic  [  PAIR_WORDS-1:0] s1_dict_words    [  FAR_COPIES];
+  logic  [  PAIR_WORDS-1:0] s1_used          [   FAR_READS];
+  logic  [  PAIR_WORDS-1:0] s1_dict_words;
 
   // compose
   logic                     s2_valid_r;
@@ -151,8 +158,8 @@ module tmc_dcopy
   logic  [COPY_COUNT_W-1:0] s2_count_r;
   ref_t                     s2_ref_r         [  COPY_BYTES];
   logic  [             7:0] s2_lane_r        [  COPY_BYTES];
-  logic  [  PAIR_WORDS-1:0] s2_used_r        [  FAR_COPIES];
-  logic  [  PAIR_WORDS-1:0] s2_dict_used_r   [  FAR_COPIES];
+  logic  [  PAIR_WORDS-1:0] s2_used_r        [   FAR_READS];
+  logic  [  PAIR_WORDS-1:0] s2_dict_used_r;
   logic                     s2_check_r;
   ref_t                     s2_final         [  COPY_BYTES];
   logic                     s2_corr;
@@ -165,7 +172,7 @@ module tmc_dcopy
   logic  [COPY_COUNT_W-1:0] s3_count_r;
   dsrc_t                    s3_src_r         [  COPY_BYTES];
   logic  [             7:0] s3_lane_r        [  COPY_BYTES];
-  logic  [             7:0] s3_far_r         [  FAR_COPIES] [WINDOW_BYTES];
+  logic  [             7:0] s3_far_r         [   FAR_READS] [WINDOW_BYTES];
   logic  [             7:0] s3_out           [  COPY_BYTES];
   logic                     s3_line;
   logic                     s3_corr_r;
@@ -179,13 +186,28 @@ module tmc_dcopy
   logic  [  LINE_IDX_W-1:0] s4_line_r;
   logic                     load_line;
 
+  // Literals of each slot still to be placed. A segment without a match is
+  // all literals, whatever its lits field holds, and done_r stops at 16, so
+  // it also tells that the head's literals are finished.
+  always_comb begin
+    logic [COPY_COUNT_W-1:0] lits;
+    for (int s = 0; s < SLOTS; s++) begin
+      lits = i_seg[s].is_match ? i_seg[s].lits : COPY_COUNT_W'(LIT_BYTES);
+      if (s == 0 && head_partial_r) begin
+        lits_left[s] = (lits > done_r) ? lits - done_r : '0;
+      end else begin
+        lits_left[s] = lits;
+      end
+    end
+  end
+
   // Far reads of a 64 KB page whose line pair reaches 16 KB must use copy A.
-  // The pair starts at op + placed - offset, so the test is split into a
-  // compare of registers and a 4-bit carry with the placement, which keeps
-  // the full-width sum off the layout chain.
+  // The pair starts at op + placed + literals left - offset, so the test is
+  // split into a compare of registers and a 4-bit carry with the placement,
+  // which keeps the full-width sum off the layout chain.
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      pair_base[s] = op_r + SIZE_W'(LINE_BYTES) - SIZE_W'(i_seg[s].offset);
+      pair_base[s] = op_r + SIZE_W'(LINE_BYTES) + SIZE_W'(lits_left[s]) - SIZE_W'(i_seg[s].offset);
       pair_high[s] = (pair_base[s] >= SIZE_W'(PAGE_16K));
       pair_edge[s] = (pair_base[s][SIZE_W-1:4] == (SIZE_W - 4)'((PAGE_16K - 16) >> 4));
     end
@@ -198,13 +220,14 @@ module tmc_dcopy
     logic [SIZE_W-1:0] rem;
     logic [5:0] sum;
     logic [1:0] far_count;
-    logic first_high;
+    logic far_full;
+    logic high_seen;
     logic taking;
     logic fits;
     logic waits;
     sum = '0;
     far_count = '0;
-    first_high = 1'b0;
+    high_seen = 1'b0;
     taking = 1'b1;
     copy_wait = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
@@ -224,12 +247,14 @@ module tmc_dcopy
                                     && (5'(pair_base[s][3:0]) + 5'(placed[s][3:0]) >= 5'd16)));
       high[s] = high[s] || in_dict[s];
       far_second[s] = i_seg[s].far_match && far_count == 2'd1;
+      // A 4 KB job has a read port for every slot. Other jobs have two.
+      far_full = !small_r && far_count == 2'd2;
       fits = taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES));
-      waits = far_second[s] && first_high && high[s];
-      take[s] = fits && !(i_seg[s].far_match && far_count == 2'd2) && !waits;
+      waits = i_seg[s].far_match && !far_full && high_seen && high[s];
+      take[s] = fits && !(i_seg[s].far_match && far_full) && !waits;
       copy_wait = copy_wait || (fits && waits);
-      if (i_seg[s].far_match && far_count == 2'd0) begin
-        first_high = high[s];
+      if (i_seg[s].far_match && high[s]) begin
+        high_seen = 1'b1;
       end
       if (i_seg[s].far_match) begin
         far_count = far_count + 1'b1;
@@ -258,12 +283,42 @@ module tmc_dcopy
     end
   end
 
+  // Ports of a 4 KB job. A marked match reads port 0, which holds the
+  // dictionary, and the others take the remaining ports in slot order. Each
+  // slot counts the unmarked far matches ahead of it from the segment flags,
+  // and whether a marked one is taken only adds one at the end.
+  always_comb begin
+    logic [FAR_READ_W-1:0] open_count;
+    logic marked_taken;
+    open_count = '0;
+    marked_taken = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      open_ahead[s] = open_count;
+      if (i_seg[s].far_match && !i_seg[s].before_page) begin
+        open_count = open_count + 1'b1;
+      end
+      if (take[s] && in_dict[s]) begin
+        marked_taken = 1'b1;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (!small_r) begin
+        port[s] = FAR_READ_W'(far_copy[s]);
+      end else if (in_dict[s]) begin
+        port[s] = FAR_READ_W'(READ_A);
+      end else begin
+        port[s] = open_ahead[s] + FAR_READ_W'(marked_taken);
+      end
+    end
+  end
+
   // Only the slot that crosses the 16th byte can be cut, and the sums alone
   // find it. Each slot forms its own remainder, the cut slot picks one, and
   // the pop decision only gates the result. Formed per taken slot instead,
   // the subtracts were shared by synthesis behind the decision.
   always_comb begin
     logic [COPY_COUNT_W-1:0] room;
+    logic [5:0] done_sum;
     cut_rem  = '0;
     cut_done = '0;
     for (int s = 0; s < SLOTS; s++) begin
@@ -271,9 +326,10 @@ module tmc_dcopy
       cut_at[s] = (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES))
                 && !(ends_in[s] && !rem_long[s]);
       rem_after[s] = rem_full[s] - SIZE_W'(room);
-      done_after[s] = ((s == 0) ? done_r : '0) + COPY_IDX_W'(room);
+      done_sum = 6'((s == 0) ? done_r : '0) + 6'(room);
+      done_after[s] = (done_sum > 6'(LIT_BYTES)) ? COPY_COUNT_W'(LIT_BYTES) : COPY_COUNT_W'(done_sum);
       cut_rem = cut_rem | (rem_after[s] & {SIZE_W{cut_at[s]}});
-      cut_done = cut_done | (done_after[s] & {COPY_IDX_W{cut_at[s]}});
+      cut_done = cut_done | (done_after[s] & {COPY_COUNT_W{cut_at[s]}});
     end
   end
 
@@ -289,11 +345,13 @@ module tmc_dcopy
         lay[s].valid = 1'b1;
         lay[s].is_match = i_seg[s].is_match;
         lay[s].far_match = i_seg[s].far_match;
-        lay[s].far_copy = far_copy[s];
+        lay[s].port = port[s];
         lay[s].kstart = COPY_COUNT_W'(placed[s]);
         lay[s].count = ends_in[s] ? rem_short[s] : room;
+        lay[s].mstart = COPY_COUNT_W'(placed[s]) + lits_left[s];
+        lay[s].far_read = i_seg[s].far_match && (lits_left[s] < lay[s].count);
         lay[s].offset = i_seg[s].offset;
-        lay[s].lit_base = (s == 0) ? done_r : '0;
+        lay[s].lit_base = (s == 0) ? COPY_IDX_W'(done_r) : '0;
         lay[s].data = i_seg[s].data;
         lay_count = clipped[s];
         if (ends_in[s] && !rem_long[s]) begin
@@ -344,14 +402,16 @@ module tmc_dcopy
   // the slot choice and the remainder lookup in parallel.
   always_comb begin
     logic [COPY_IDX_W-1:0] rel;
+    logic [COPY_IDX_W-1:0] match_rel;
     logic [COPY_IDX_W-1:0] reach;
-    logic signed [5:0] back;
+    logic signed [6:0] back;
     logic [WINDOW_IDX_W-1:0] behind;
     ref_t cand;
     logic [7:0] lane;
     logic covers;
-    for (int c = 0; c < FAR_COPIES; c++) begin
-      s1_used[c] = '0;
+    logic literal;
+    for (int p = 0; p < FAR_READS; p++) begin
+      s1_used[p] = '0;
     end
     for (int k = 0; k < COPY_BYTES; k++) begin
       s1_ref[k]  = '0;
@@ -360,17 +420,19 @@ module tmc_dcopy
         covers = s1_slot_r[s].valid && (5'(k) >= s1_slot_r[s].kstart)
                && (5'(k) < s1_slot_r[s].kstart + s1_slot_r[s].count);
         rel = 4'(5'(k) - s1_slot_r[s].kstart);
+        match_rel = 4'(5'(k) - s1_slot_r[s].mstart);
+        literal = (5'(k) < s1_slot_r[s].mstart);
         behind = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(k) - WINDOW_IDX_W'(s1_slot_r[s].offset);
-        reach = MOD_TABLE[4*{s1_slot_r[s].offset[3:0], rel}+:4];
-        back = 6'(s1_slot_r[s].kstart) - 6'(s1_slot_r[s].offset[3:0]) + 6'(reach);
+        reach = MOD_TABLE[4*{s1_slot_r[s].offset[3:0], match_rel}+:4];
+        back = 7'(s1_slot_r[s].mstart) - 7'(s1_slot_r[s].offset[3:0]) + 7'(reach);
         cand = '0;
         lane = '0;
-        if (!s1_slot_r[s].is_match) begin
+        if (literal) begin
           cand.src.src = SRC_LANE;
           cand.src.idx = WINDOW_IDX_W'(k);
           lane = s1_slot_r[s].data[8*COPY_IDX_W'(s1_slot_r[s].lit_base+rel)+:8];
         end else if (s1_slot_r[s].far_match) begin
-          cand.src.src = s1_slot_r[s].far_copy ? SRC_FAR1 : SRC_FAR0;
+          cand.src.src = src_e'({1'b1, s1_slot_r[s].port});
           cand.src.idx = behind;
         end else if (s1_slot_r[s].offset >= OFFSET_W'(COPY_BYTES)) begin
           cand.src.src = SRC_WIN;
@@ -379,6 +441,11 @@ module tmc_dcopy
           // short offset, the run repeats its last offset bytes
           cand.src.src = SRC_WIN;
           cand.src.idx = WINDOW_IDX_W'(s1_op_r) + WINDOW_IDX_W'(back);
+        end else if (back >= 7'(s1_slot_r[s].kstart)) begin
+          // The source is a literal of this slot, taken straight from its
+          // lane, so a chain stays within the two rounds of compose.
+          cand.src.src = SRC_LANE;
+          cand.src.idx = WINDOW_IDX_W'(back);
         end else begin
           cand.intra   = 1'b1;
           cand.src.idx = WINDOW_IDX_W'(back);
@@ -386,8 +453,8 @@ module tmc_dcopy
         if (covers) begin
           s1_ref[k]  = s1_ref[k] | cand;
           s1_lane[k] = s1_lane[k] | lane;
-          if (s1_slot_r[s].is_match && s1_slot_r[s].far_match) begin
-            s1_used[s1_slot_r[s].far_copy][behind[WINDOW_IDX_W-1:3]] = 1'b1;
+          if (!literal && s1_slot_r[s].far_match) begin
+            s1_used[s1_slot_r[s].port][behind[WINDOW_IDX_W-1:3]] = 1'b1;
           end
         end
       end
@@ -403,37 +470,35 @@ module tmc_dcopy
     logic [SIZE_W-1:0] odd_base;
     logic [SIZE_W-1:0] even_base;
     /* verilator lint_on UNUSEDSIGNAL */
-    for (int c = 0; c < FAR_COPIES; c++) begin
-      o_rd_en[c] = 1'b0;
-      o_rd_odd_addr[c] = '0;
-      o_rd_even_addr[c] = '0;
+    for (int p = 0; p < FAR_READS; p++) begin
+      o_rd_en[p] = 1'b0;
+      o_rd_odd_addr[p] = '0;
+      o_rd_even_addr[p] = '0;
     end
     for (int s = 0; s < SLOTS; s++) begin
-      odd_base = s1_op_r + SIZE_W'(s1_slot_r[s].kstart) - SIZE_W'(s1_slot_r[s].offset);
-      even_base = s1_op_r + (SIZE_W'(s1_slot_r[s].kstart) | SIZE_W'(LINE_BYTES))
+      odd_base = s1_op_r + SIZE_W'(s1_slot_r[s].mstart) - SIZE_W'(s1_slot_r[s].offset);
+      even_base = s1_op_r + (SIZE_W'(s1_slot_r[s].mstart) | SIZE_W'(LINE_BYTES))
                 - SIZE_W'(s1_slot_r[s].offset);
-      if (s1_slot_r[s].valid && s1_slot_r[s].far_match) begin
-        o_rd_en[s1_slot_r[s].far_copy] = s1_valid_r;
-        o_rd_odd_addr[s1_slot_r[s].far_copy] = odd_base[SIZE_W-2:7];
-        o_rd_even_addr[s1_slot_r[s].far_copy] = even_base[SIZE_W-2:7];
+      if (s1_slot_r[s].valid && s1_slot_r[s].far_read) begin
+        o_rd_en[s1_slot_r[s].port] = s1_valid_r;
+        o_rd_odd_addr[s1_slot_r[s].port] = odd_base[SIZE_W-2:7];
+        o_rd_even_addr[s1_slot_r[s].port] = even_base[SIZE_W-2:7];
       end
     end
     if (pre_read) begin
-      o_rd_en[COPY_A] = 1'b1;
-      o_rd_odd_addr[COPY_A] = '1;
-      o_rd_even_addr[COPY_A] = '1;
+      o_rd_en[READ_A] = 1'b1;
+      o_rd_odd_addr[READ_A] = '1;
+      o_rd_even_addr[READ_A] = '1;
     end
   end
 
   // In a dictionary job every line of copy A at or above 16 KB is a line of
   // the dictionary, because a 4 KB or 16 KB page ends below it.
   always_comb begin
-    for (int c = 0; c < FAR_COPIES; c++) begin
-      s1_dict_words[c] = '0;
-      if (dict_r && c == COPY_A) begin
-        s1_dict_words[c][0+:LINE_WORDS] = {LINE_WORDS{o_rd_even_addr[c][BANK_ADDR_W-1:BANK_B_ADDR_W] != '0}};
-        s1_dict_words[c][LINE_WORDS+:LINE_WORDS] = {LINE_WORDS{o_rd_odd_addr[c][BANK_ADDR_W-1:BANK_B_ADDR_W] != '0}};
-      end
+    s1_dict_words = '0;
+    if (dict_r) begin
+      s1_dict_words[0+:LINE_WORDS] = {LINE_WORDS{o_rd_even_addr[READ_A][BANK_ADDR_W-1:BANK_B_ADDR_W] != '0}};
+      s1_dict_words[LINE_WORDS+:LINE_WORDS] = {LINE_WORDS{o_rd_odd_addr[READ_A][BANK_ADDR_W-1:BANK_B_ADDR_W] != '0}};
     end
   end
 
@@ -468,16 +533,16 @@ module tmc_dcopy
     s2_corr = 1'b0;
     s2_err = 1'b0;
     s2_err_dict = 1'b0;
-    for (int c = 0; c < FAR_COPIES; c++) begin
-      if (s2_check_r && ((i_rd_single[c] & s2_used_r[c]) != '0)) begin
+    for (int p = 0; p < FAR_READS; p++) begin
+      if (s2_check_r && ((i_rd_single[p] & s2_used_r[p]) != '0)) begin
         s2_corr = 1'b1;
       end
-      if (s2_check_r && ((i_rd_double[c] & s2_used_r[c]) != '0)) begin
+      if (s2_check_r && ((i_rd_double[p] & s2_used_r[p]) != '0)) begin
         s2_err = 1'b1;
       end
-      if (s2_check_r && ((i_rd_double[c] & s2_dict_used_r[c]) != '0)) begin
-        s2_err_dict = 1'b1;
-      end
+    end
+    if (s2_check_r && ((i_rd_double[READ_A] & s2_dict_used_r) != '0)) begin
+      s2_err_dict = 1'b1;
     end
   end
 
@@ -498,8 +563,10 @@ module tmc_dcopy
       case (s3_src_r[k].src)
         SRC_LANE: s3_out[k] = s3_lane_r[s3_src_r[k].idx[COPY_IDX_W-1:0]];
         SRC_WIN:  s3_out[k] = win_r[s3_src_r[k].idx];
-        SRC_FAR0: s3_out[k] = s3_far_r[0][s3_src_r[k].idx];
-        default:  s3_out[k] = s3_far_r[1][s3_src_r[k].idx];
+        SRC_FAR0: s3_out[k] = s3_far_r[READ_A][s3_src_r[k].idx];
+        SRC_FAR1: s3_out[k] = s3_far_r[READ_B][s3_src_r[k].idx];
+        SRC_FAR2: s3_out[k] = s3_far_r[READ_A1][s3_src_r[k].idx];
+        default:  s3_out[k] = s3_far_r[READ_A2][s3_src_r[k].idx];
       endcase
     end
   end
@@ -512,6 +579,7 @@ module tmc_dcopy
       active_r <= 1'b0;
       page_r <= '0;
       big_r <= 1'b0;
+      small_r <= 1'b0;
       op_r <= '0;
       done_r <= '0;
       head_partial_r <= 1'b0;
@@ -535,6 +603,7 @@ module tmc_dcopy
       active_r <= i_start;
       page_r <= i_page_size;
       big_r <= (i_page_size > SIZE_W'(PAGE_16K));
+      small_r <= (i_page_size <= SIZE_W'(PAGE_4K));
       dict_r <= i_start && i_dict;
       dict_bytes_r <= i_dict_bytes;
       pre_data_r <= pre_read;
@@ -593,14 +662,12 @@ module tmc_dcopy
       s2_ref_r <= s1_ref;
       s2_lane_r <= s1_lane;
       s2_used_r <= s1_used;
-      for (int c = 0; c < FAR_COPIES; c++) begin
-        s2_dict_used_r[c] <= s1_used[c] & s1_dict_words[c];
-      end
+      s2_dict_used_r <= s1_used[READ_A] & s1_dict_words;
     end else if (pre_read) begin
-      s2_used_r[COPY_A] <= pre_words;
-      s2_used_r[COPY_B] <= '0;
-      s2_dict_used_r[COPY_A] <= pre_words;
-      s2_dict_used_r[COPY_B] <= '0;
+      for (int p = 0; p < FAR_READS; p++) begin
+        s2_used_r[p] <= (p == READ_A) ? pre_words : '0;
+      end
+      s2_dict_used_r <= pre_words;
     end
     if (s2_valid_r) begin
       s3_op_r <= s2_op_r;
@@ -611,15 +678,15 @@ module tmc_dcopy
       end
     end
     if (s2_valid_r || pre_data_r) begin
-      for (int c = 0; c < FAR_COPIES; c++) begin
+      for (int p = 0; p < FAR_READS; p++) begin
         for (int b = 0; b < WINDOW_BYTES; b++) begin
-          s3_far_r[c][b] <= i_rd_data[c][8*b+:8];
+          s3_far_r[p][b] <= i_rd_data[p][8*b+:8];
         end
       end
     end
     if (pre_fill_r) begin
       for (int b = 0; b < WINDOW_BYTES; b++) begin
-        win_r[b] <= s3_far_r[COPY_A][b];
+        win_r[b] <= s3_far_r[READ_A][b];
       end
     end else if (i_load_valid) begin
       for (int b = 0; b < BEAT_BYTES; b++) begin
@@ -654,6 +721,7 @@ module tmc_dcopy
   assign o_line_idx = s4_line_r;
   assign o_idle = !s1_valid_r && !s2_valid_r && !s3_valid_r && !s4_valid_r;
   assign o_op = op_r;
+  assign o_replica = small_r;
 
 `ifndef SYNTHESIS
   a_op_within_page :
@@ -689,20 +757,20 @@ module tmc_dcopy
     active_r |-> lay_line == (7'(lay_count) >= to_line_end));
 
   // remainder as the taken slots give it
-  logic [    SIZE_W-1:0] taken_rem;
-  logic [COPY_IDX_W-1:0] taken_done;
-  logic [     SLOTS-1:0] cut_slots;
+  logic [      SIZE_W-1:0] taken_rem;
+  logic [COPY_COUNT_W-1:0] taken_done;
+  logic [       SLOTS-1:0] cut_slots;
 
   always_comb begin
-    logic [COPY_COUNT_W-1:0] room;
+    int done;
     taken_rem  = '0;
     taken_done = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      room = COPY_COUNT_W'(COPY_BYTES) - COPY_COUNT_W'(placed[s]);
       cut_slots[s] = cut_at[s];
       if (take[s] && !(ends_in[s] && !rem_long[s])) begin
-        taken_rem  = rem_full[s] - SIZE_W'(room);
-        taken_done = ((s == 0) ? done_r : '0) + COPY_IDX_W'(room);
+        taken_rem = rem_full[s] - SIZE_W'(COPY_BYTES - 32'(placed[s]));
+        done = ((s == 0) ? int'(done_r) : 0) + COPY_BYTES - int'(placed[s]);
+        taken_done = COPY_COUNT_W'((done > LIT_BYTES) ? LIT_BYTES : done);
       end
     end
   end
@@ -714,95 +782,157 @@ module tmc_dcopy
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r |-> lay_rem == taken_rem && lay_done == taken_done);
 
+  a_done_saturates :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(done_r) <= LIT_BYTES);
+
+  // segment fields as the queue presents them
+  logic segs_sound;
+
+  always_comb begin
+    segs_sound = 1'b1;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (SEGQ_COUNT_W'(s) < i_seg_count) begin
+        segs_sound &= 32'(i_seg[s].lits) <= LIT_BYTES && 32'(i_seg[s].lits) <= 32'(i_seg[s].len);
+        segs_sound &= i_seg[s].is_match || 32'(i_seg[s].len) <= LIT_BYTES;
+        segs_sound &= !i_seg[s].is_match || 32'(i_seg[s].lits) < 32'(i_seg[s].len);
+      end
+    end
+  end
+
+  a_segments_sound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    active_r && !i_start && !i_flush |-> segs_sound);
+
   // copy choice, checked with full-width sums
-  logic [31:0] pair_end        [     SLOTS];
-  logic [31:0] s1_pair_end     [     SLOTS];
+  logic [31:0] pair_end        [    SLOTS];
+  logic [31:0] s1_pair_end     [    SLOTS];
   logic        wait_pair_high;
   logic        wait_marked;
   logic        marks_exact;
   logic        marks_need_dict;
-  logic        marked_copy_a;
-  logic        copies_in_order;
+  logic        marked_port_a;
+  logic        ports_in_order;
   logic        copy_b_low;
-  logic [ 2:0] far_reads       [FAR_COPIES];
+  logic        replica_low;
+  logic [ 2:0] far_reads       [FAR_READS];
+  int          far_taken;
   int          far_low;
   logic        dict_copy_a;
 
   always_comb begin
     int far_seen;
     int first;
+    logic high_before;
+    logic marked_before;
+    logic waiter;
     far_seen = 0;
+    far_taken = 0;
     first = 0;
-    wait_pair_high = 1'b1;
-    wait_marked = 1'b1;
+    high_before = 1'b0;
+    marked_before = 1'b0;
+    waiter = 1'b1;
+    wait_pair_high = 1'b0;
+    wait_marked = 1'b0;
     marks_exact = 1'b1;
     marks_need_dict = 1'b1;
-    marked_copy_a = 1'b1;
-    copies_in_order = 1'b1;
+    marked_port_a = 1'b1;
+    ports_in_order = 1'b1;
     copy_b_low = 1'b1;
-    far_reads[COPY_A] = '0;
-    far_reads[COPY_B] = '0;
+    replica_low = 1'b1;
+    for (int p = 0; p < FAR_READS; p++) begin
+      far_reads[p] = '0;
+    end
     far_low = int'(PAGE_MAX);
     dict_copy_a = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
-      pair_end[s] = 32'(op_r) + 32'(placed[s]) + LINE_BYTES - 32'(i_seg[s].offset);
-      s1_pair_end[s] = 32'(s1_op_r) + 32'(s1_slot_r[s].kstart) + LINE_BYTES
+      pair_end[s] = 32'(op_r) + 32'(placed[s]) + 32'(lits_left[s]) + LINE_BYTES
+                  - 32'(i_seg[s].offset);
+      s1_pair_end[s] = 32'(s1_op_r) + 32'(s1_slot_r[s].mstart) + LINE_BYTES
                      - 32'(s1_slot_r[s].offset);
-      if (i_seg[s].far_match && SEGQ_COUNT_W'(s) < i_seg_count && far_seen < 2) begin
-        wait_pair_high &= (pair_end[s] >= PAGE_16K);
-        wait_marked &= i_seg[s].before_page;
-        copies_in_order &= !lay[s].valid || (32'(lay[s].far_copy) == far_seen);
+      // the slot that waits, and the far reads ahead of it
+      if (i_seg[s].far_match && SEGQ_COUNT_W'(s) < i_seg_count && waiter && !take[s]) begin
+        wait_pair_high = high_before && pair_end[s] >= PAGE_16K;
+        wait_marked = marked_before && i_seg[s].before_page;
+        waiter = 1'b0;
+      end
+      if (i_seg[s].far_match && take[s]) begin
+        high_before |= (pair_end[s] >= PAGE_16K) || i_seg[s].before_page;
+        marked_before |= i_seg[s].before_page;
+        ports_in_order &= (32'(lay[s].port) == far_seen);
         far_seen++;
+        far_taken++;
       end
       // a segment's first chunk is placed at its start
       if (SEGQ_COUNT_W'(s) < i_seg_count && placed[s] < 6'(COPY_BYTES) && i_seg[s].is_match
           && !(s == 0 && head_partial_r)) begin
         marks_exact &= i_seg[s].before_page
-                    == (dict_r && int'(op_r) + int'(placed[s]) - int'(i_seg[s].offset) < 0);
+                    == (dict_r && int'(op_r) + int'(placed[s]) + int'(i_seg[s].lits)
+                                  - int'(i_seg[s].offset) < 0);
       end
       if (SEGQ_COUNT_W'(s) < i_seg_count && !dict_r) begin
         marks_need_dict &= !i_seg[s].before_page;
       end
       if (lay[s].valid && lay[s].far_match && i_seg[s].before_page) begin
-        marked_copy_a &= (lay[s].far_copy == 1'(COPY_A));
+        marked_port_a &= (lay[s].port == FAR_READ_W'(READ_A));
       end
-      if (s1_slot_r[s].valid && s1_slot_r[s].far_match && s1_slot_r[s].far_copy == 1'(COPY_B)) begin
+      if (s1_slot_r[s].valid && s1_slot_r[s].far_read && s1_slot_r[s].port == FAR_READ_W'(READ_B)) begin
         copy_b_low &= (s1_pair_end[s] < PAGE_16K);
       end
-      first = int'(s1_op_r) + int'(s1_slot_r[s].kstart) - int'(s1_slot_r[s].offset);
-      if (s1_slot_r[s].valid && s1_slot_r[s].far_match) begin
-        far_reads[s1_slot_r[s].far_copy] += 3'd1;
+      if (s1_slot_r[s].valid && s1_slot_r[s].far_read && s1_slot_r[s].port >= FAR_READ_W'(READ_A1)) begin
+        replica_low &= small_r && (s1_pair_end[s] <= PAGE_4K);
+      end
+      first = int'(s1_op_r) + int'(s1_slot_r[s].mstart) - int'(s1_slot_r[s].offset);
+      if (s1_slot_r[s].valid && s1_slot_r[s].far_read) begin
+        far_reads[s1_slot_r[s].port] += 3'd1;
         if (first < far_low) begin
           far_low = first;
         end
-        if (first < 0 && s1_slot_r[s].far_copy != 1'(COPY_A)) begin
+        if (first < 0 && s1_slot_r[s].port != FAR_READ_W'(READ_A)) begin
           dict_copy_a = 1'b0;
         end
       end
     end
   end
 
-  // Copy B holds the first 16 KB only. A 4 KB or 16 KB page keeps the copy
-  // order of a page buffer with two whole copies, and only two far reads that
-  // both reach 16 KB make the second one wait.
+  // Copy B holds the first 16 KB only, and the replica rows a 4 KB page. A
+  // 4 KB or 16 KB job without a dictionary takes its ports in slot order and
+  // never waits, and a far read waits only for another one of its cycle
+  // that also reaches 16 KB or the dictionary.
   a_copy_b_below_16k :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> copy_b_low);
 
   a_copy_b_addr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_rd_en[COPY_B] |-> 32'(o_rd_even_addr[COPY_B]) < BANK_B_DEPTH
-                        && 32'(o_rd_odd_addr[COPY_B]) < BANK_B_DEPTH);
+    o_rd_en[READ_B] |-> 32'(o_rd_even_addr[READ_B]) < BANK_B_DEPTH
+                        && 32'(o_rd_odd_addr[READ_B]) < BANK_B_DEPTH);
+
+  a_replica_in_4k :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> replica_low);
+
+  a_replica_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rd_en[READ_A1] || o_rd_en[READ_A2] |-> small_r && !pre_read
+      && 32'(o_rd_even_addr[READ_A1]) < PAGE_4K / 128 && 32'(o_rd_odd_addr[READ_A1]) < PAGE_4K / 128
+      && 32'(o_rd_even_addr[READ_A2]) < PAGE_4K / 128 && 32'(o_rd_odd_addr[READ_A2]) < PAGE_4K / 128);
+
+  a_far_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue |-> far_taken <= (small_r ? FAR_READS : FAR_READS_BIG));
 
   a_small_page_copies :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    issue && !big_r && !dict_r |-> copies_in_order && !copy_wait);
+    issue && !big_r && !dict_r |-> ports_in_order && !copy_wait);
+
+  a_big_page_ports :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !small_r |-> far_taken <= FAR_READS_BIG);
 
   a_copy_wait_high :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     issue && copy_wait |-> (big_r && wait_pair_high) || (dict_r && wait_marked));
 
   // A match is marked exactly when it starts before the page, and only in a
-  // dictionary job. Every far read of a marked match uses copy A.
+  // dictionary job. Every far read of a marked match uses port 0.
   a_marks_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     active_r && !i_start && !i_flush && op_r != page_r |-> marks_exact);
@@ -812,16 +942,17 @@ module tmc_dcopy
     active_r && !i_start && !i_flush && op_r != page_r && !dict_r |-> marks_need_dict);
 
   a_marked_copy_a :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> marked_copy_a);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> marked_port_a);
 
-  // the two far reads of a cycle never share a copy
-  a_far_copies_differ :
+  // one far read per port and cycle
+  a_far_ports_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s1_valid_r |-> far_reads[COPY_A] <= 3'd1 && far_reads[COPY_B] <= 3'd1);
+    s1_valid_r |-> far_reads[READ_A] <= 3'd1 && far_reads[READ_B] <= 3'd1
+                   && far_reads[READ_A1] <= 3'd1 && far_reads[READ_A2] <= 3'd1);
 
   // Source bytes of far reads, checked with full-width signed sums. A job
   // without a dictionary never reads before the page, and a dictionary job
-  // never before the dictionary's first byte, whose reads take copy A.
+  // never before the dictionary's first byte, whose reads take port 0.
   a_far_in_page :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r && !dict_r |-> far_low >= 0);
 
@@ -834,7 +965,7 @@ module tmc_dcopy
 
   a_dict_words_need_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_check_r && !dict_r |-> s2_dict_used_r[COPY_A] == '0 && s2_dict_used_r[COPY_B] == '0);
+    s2_check_r && !dict_r |-> s2_dict_used_r == '0);
 
   a_check_with_stage :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

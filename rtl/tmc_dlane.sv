@@ -116,16 +116,17 @@ module tmc_dlane
   logic       [  PUSH_COUNT_W-1:0] pop_count;
   logic       [WLINES_COUNT_W-1:0] line_free;
   logic       [WLINES_COUNT_W-1:0] wr_line_free;
-  logic                            rd_en           [FAR_COPIES];
-  logic       [   BANK_ADDR_W-1:0] rd_even_addr    [FAR_COPIES];
-  logic       [   BANK_ADDR_W-1:0] rd_odd_addr     [FAR_COPIES];
-  logic       [        PAIR_W-1:0] rd_data         [FAR_COPIES];
-  logic       [    PAIR_WORDS-1:0] rd_single       [FAR_COPIES];
-  logic       [    PAIR_WORDS-1:0] rd_double       [FAR_COPIES];
+  logic                            rd_en           [FAR_READS];
+  logic       [   BANK_ADDR_W-1:0] rd_even_addr    [FAR_READS];
+  logic       [   BANK_ADDR_W-1:0] rd_odd_addr     [FAR_READS];
+  logic       [        PAIR_W-1:0] rd_data         [FAR_READS];
+  logic       [    PAIR_WORDS-1:0] rd_single       [FAR_READS];
+  logic       [    PAIR_WORDS-1:0] rd_double       [FAR_READS];
   logic                            line_valid;
   logic       [    LINE_IDX_W-1:0] line_idx;
   logic       [        LINE_W-1:0] line_data;
   logic       [        PAIR_W-1:0] line_pair;
+  logic                            replica;
   logic                            ecc_corr;
   logic                            ecc_corr_r;
   logic                            ecc_err;
@@ -448,6 +449,7 @@ module tmc_dlane
       .i_seg         (seg_head),
       .o_pop_count   (pop_count),
       .i_line_free   (line_free),
+      .o_replica     (replica),
       .o_rd_en       (rd_en),
       .o_rd_even_addr(rd_even_addr),
       .o_rd_odd_addr (rd_odd_addr),
@@ -476,6 +478,7 @@ module tmc_dlane
       .i_wr_en       (line_valid || load_wr),
       .i_wr_line     (line_idx),
       .i_wr_pair     (line_pair),
+      .i_replica     (replica),
       .i_rd_en       (rd_en),
       .i_rd_even_addr(rd_even_addr),
       .i_rd_odd_addr (rd_odd_addr),

@@ -8,16 +8,20 @@ module tmc_dobuf
     input logic [LINE_IDX_W-1:0] i_wr_line,
     input logic [    PAIR_W-1:0] i_wr_pair,
 
-    input  logic                   i_rd_en       [FAR_COPIES],
-    input  logic [BANK_ADDR_W-1:0] i_rd_even_addr[FAR_COPIES],
-    input  logic [BANK_ADDR_W-1:0] i_rd_odd_addr [FAR_COPIES],
-    output logic [     PAIR_W-1:0] o_rd_data     [FAR_COPIES],
-    output logic [ PAIR_WORDS-1:0] o_rd_single   [FAR_COPIES],
-    output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_COPIES]
+    input logic i_replica,
+
+    input  logic                   i_rd_en       [FAR_READS],
+    input  logic [BANK_ADDR_W-1:0] i_rd_even_addr[FAR_READS],
+    input  logic [BANK_ADDR_W-1:0] i_rd_odd_addr [FAR_READS],
+    output logic [     PAIR_W-1:0] o_rd_data     [FAR_READS],
+    output logic [ PAIR_WORDS-1:0] o_rd_single   [FAR_READS],
+    output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_READS]
 );
 
+  localparam int unsigned ROW_ADDR_W = 6;
+
   logic [BANK_W-1:0] wr_code   [         2];
-  logic [BANK_W-1:0] rd_code   [FAR_COPIES] [2];
+  logic [BANK_W-1:0] rd_code   [ FAR_READS] [2];
   logic [       1:0] bank_wr_en[FAR_COPIES];
 
   // An even line is always in the lower half of the pair and an odd line in
@@ -49,35 +53,72 @@ module tmc_dobuf
   for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_copy
     localparam int unsigned COPY_DEPTH = (copy == COPY_A) ? BANK_DEPTH : BANK_B_DEPTH;
     localparam int unsigned COPY_ADDR_W = (copy == COPY_A) ? BANK_ADDR_W : BANK_B_ADDR_W;
+    localparam int unsigned ROW_PORTS = (copy == COPY_A) ? REPLICA_ROWS : 0;
+    localparam int unsigned ROW_PORTS_N = (ROW_PORTS > 0) ? ROW_PORTS : 1;
 
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic [BANK_ADDR_W-1:0] rd_addr;
-      logic                   rd_en;
+      logic [BANK_ADDR_W-1:0]                    rd_addr;
+      logic                                      rd_en;
+      logic [ROW_PORTS_N-1:0]                    row_rd_en;
+      logic [ROW_PORTS_N-1:0][COPY_ADDR_W-1:0] row_rd_addr;
+      logic [ROW_PORTS_N-1:0][     BANK_W-1:0] row_rd_code;
 
       assign rd_addr = (bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy];
       assign rd_en   = i_rd_en[copy]
                     && !(bank_wr_en[copy][bank] && i_wr_line[LINE_IDX_W-1:1] == rd_addr);
 
+      // The replica rows hold the lines of row 0 at the same address within
+      // the row, and a read of the line being written is skipped as above.
+      for (genvar port = 0; port < ROW_PORTS_N; port++) begin : g_row_port
+        if (port < ROW_PORTS) begin : g_used
+          localparam int unsigned READ = READ_A1 + port;
+          logic [ROW_ADDR_W-1:0] line_addr;
+
+          assign line_addr = (bank == 0) ? ROW_ADDR_W'(i_rd_even_addr[READ])
+                                         : ROW_ADDR_W'(i_rd_odd_addr[READ]);
+          assign row_rd_en[port] = i_rd_en[READ]
+              && !(bank_wr_en[copy][bank] && i_wr_line[LINE_IDX_W-1:1] == BANK_ADDR_W'(line_addr));
+          assign row_rd_addr[port] = COPY_ADDR_W'((port + 1) * (1 << ROW_ADDR_W)) | COPY_ADDR_W'(line_addr);
+        end else begin : g_none
+          assign row_rd_en[port]   = 1'b0;
+          assign row_rd_addr[port] = '0;
+        end
+      end
+
       tmc_ram_1r1w #(
           .WIDTH     (BANK_W),
           .DEPTH     (COPY_DEPTH),
-          .ROW_ONEHOT(1'b1)
+          .ROW_ONEHOT(1'b1),
+          .ROW_PORTS (ROW_PORTS)
       ) u_ram (
-          .i_clk    (i_clk),
-          .i_wr_en  (bank_wr_en[copy][bank]),
-          .i_wr_addr(i_wr_line[COPY_ADDR_W:1]),
-          .i_wr_data(wr_code[bank]),
-          .i_rd_en  (rd_en),
-          .i_rd_addr(rd_addr[COPY_ADDR_W-1:0]),
-          .o_rd_data(rd_code[copy][bank])
+          .i_clk        (i_clk),
+          .i_wr_en      (bank_wr_en[copy][bank]),
+          .i_wr_addr    (i_wr_line[COPY_ADDR_W:1]),
+          .i_wr_data    (wr_code[bank]),
+          .i_rd_en      (rd_en),
+          .i_rd_addr    (rd_addr[COPY_ADDR_W-1:0]),
+          .o_rd_data    (rd_code[copy][bank]),
+          .i_replica    (i_replica && (ROW_PORTS > 0)),
+          .i_row_rd_en  (row_rd_en),
+          .i_row_rd_addr(row_rd_addr),
+          .o_row_rd_data(row_rd_code)
       );
 
+      for (genvar port = 0; port < ROW_PORTS; port++) begin : g_row_code
+        assign rd_code[READ_A1+port][bank] = row_rd_code[port];
+      end
+    end
+  end
+
+  // SECDED on every read port
+  for (genvar read = 0; read < FAR_READS; read++) begin : g_read
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       for (genvar word = 0; word < LINE_WORDS; word++) begin : g_dec
         tmc_secded_dec u_dec (
-            .i_code      (rd_code[copy][bank][ECC_CODE_W*word+:ECC_CODE_W]),
-            .o_data      (o_rd_data[copy][LINE_W*bank+ECC_DATA_W*word+:ECC_DATA_W]),
-            .o_single_err(o_rd_single[copy][LINE_WORDS*bank+word]),
-            .o_double_err(o_rd_double[copy][LINE_WORDS*bank+word])
+            .i_code      (rd_code[read][bank][ECC_CODE_W*word+:ECC_CODE_W]),
+            .o_data      (o_rd_data[read][LINE_W*bank+ECC_DATA_W*word+:ECC_DATA_W]),
+            .o_single_err(o_rd_single[read][LINE_WORDS*bank+word]),
+            .o_double_err(o_rd_double[read][LINE_WORDS*bank+word])
         );
       end
     end
@@ -89,16 +130,36 @@ module tmc_dobuf
 
   // a far read spans two consecutive lines, so the even line is in the odd
   // line's pair or in the next pair
-  for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_check
+  for (genvar read = 0; read < FAR_READS; read++) begin : g_check
     a_rd_addr_known :
-    assert property (@(posedge i_clk) i_rd_en[copy] |-> !$isunknown(
-        {i_rd_even_addr[copy], i_rd_odd_addr[copy]}
+    assert property (@(posedge i_clk) i_rd_en[read] |-> !$isunknown(
+        {i_rd_even_addr[read], i_rd_odd_addr[read]}
     ));
 
     a_rd_lines_adjacent :
-    assert property (@(posedge i_clk) i_rd_en[copy] |->
-      i_rd_even_addr[copy] == i_rd_odd_addr[copy] ||
-      i_rd_even_addr[copy] == i_rd_odd_addr[copy] + 1'b1);
+    assert property (@(posedge i_clk) i_rd_en[read] |->
+      i_rd_even_addr[read] == i_rd_odd_addr[read] ||
+      i_rd_even_addr[read] == i_rd_odd_addr[read] + 1'b1);
+  end
+
+  // the replica ports read lines of a 4 KB page only
+  for (genvar read = READ_A1; read < FAR_READS; read++) begin : g_replica_check
+    a_replica_read :
+    assert property (@(posedge i_clk) i_rd_en[read] |-> i_replica
+      && 32'(i_rd_even_addr[read]) < PAGE_4K / (2 * LINE_BYTES)
+      && 32'(i_rd_odd_addr[read]) < PAGE_4K / (2 * LINE_BYTES));
+  end
+
+  // replica rows are written exactly when row 0 is, in a 4 KB job
+  for (genvar bank = 0; bank < 2; bank++) begin : g_replica_write
+    for (genvar row = 1; row <= REPLICA_ROWS; row++) begin : g_row
+      a_replica_write :
+      assert property (@(posedge i_clk) !$isunknown({i_wr_en, i_replica, i_wr_line})
+        |-> g_copy[COPY_A].g_bank[bank].u_ram.g_macro.g_row[row].wr_en
+        == (bank_wr_en[COPY_A][bank]
+            && (i_replica ? i_wr_line[LINE_IDX_W-1:1] < BANK_ADDR_W'(64)
+                          : 32'(i_wr_line[LINE_IDX_W-1:1]) / 64 == row)));
+    end
   end
 
 `endif

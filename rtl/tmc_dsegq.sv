@@ -163,6 +163,15 @@ module tmc_dsegq
   a_push_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_push_count) <= SLOTS);
 
+  // literals ahead of a match are at most 16 and never the whole segment
+  for (genvar s = 0; s < SLOTS; s++) begin : g_push_check
+    a_push_lits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      PUSH_COUNT_W'(s) < pend_count_r && !i_retract
+      |-> 32'(pend_seg_r[s].lits) <= LIT_BYTES && 32'(pend_seg_r[s].lits) <= 32'(pend_seg_r[s].len)
+          && (!pend_seg_r[s].is_match || pend_seg_r[s].lits != LIT_COUNT_W'(pend_seg_r[s].len)));
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_head_check
     a_head_matches :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)

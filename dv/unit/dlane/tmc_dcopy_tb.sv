@@ -17,12 +17,13 @@ module tmc_dcopy_tb;
   dseg_t                      seg         [     SLOTS];
   logic  [  PUSH_COUNT_W-1:0] pop_count;
   logic  [WLINES_COUNT_W-1:0] line_free;
-  logic                       rd_en       [FAR_COPIES];
-  logic  [   BANK_ADDR_W-1:0] rd_even_addr[FAR_COPIES];
-  logic  [   BANK_ADDR_W-1:0] rd_odd_addr [FAR_COPIES];
-  logic  [        PAIR_W-1:0] rd_data     [FAR_COPIES];
-  logic  [    PAIR_WORDS-1:0] rd_single   [FAR_COPIES];
-  logic  [    PAIR_WORDS-1:0] rd_double   [FAR_COPIES];
+  logic                       replica;
+  logic                       rd_en       [ FAR_READS];
+  logic  [   BANK_ADDR_W-1:0] rd_even_addr[ FAR_READS];
+  logic  [   BANK_ADDR_W-1:0] rd_odd_addr [ FAR_READS];
+  logic  [        PAIR_W-1:0] rd_data     [ FAR_READS];
+  logic  [    PAIR_WORDS-1:0] rd_single   [ FAR_READS];
+  logic  [    PAIR_WORDS-1:0] rd_double   [ FAR_READS];
   logic                       line_valid;
   logic  [    LINE_IDX_W-1:0] line_idx;
   logic  [        LINE_W-1:0] line_data;
@@ -45,6 +46,7 @@ module tmc_dcopy_tb;
       .i_seg         (seg),
       .o_pop_count   (pop_count),
       .i_line_free   (line_free),
+      .o_replica     (replica),
       .o_rd_en       (rd_en),
       .o_rd_even_addr(rd_even_addr),
       .o_rd_odd_addr (rd_odd_addr),
@@ -80,6 +82,7 @@ module tmc_dcopy_tb;
       .i_wr_en       (line_valid || load_wr),
       .i_wr_line     (line_idx),
       .i_wr_pair     (line_pair),
+      .i_replica     (replica),
       .i_rd_en       (rd_en),
       .i_rd_even_addr(rd_even_addr),
       .i_rd_odd_addr (rd_odd_addr),
@@ -169,7 +172,7 @@ module tmc_dcopy_tb;
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (u_dut.lay[s].valid && u_dut.lay[s].far_match && !u_dut.far_second[s]
-            && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
+            && u_dut.lay[s].port == FAR_READ_W'(READ_B)) begin
           swaps++;
         end
       end
@@ -192,14 +195,14 @@ module tmc_dcopy_tb;
           pair_end = int'(u_dut.op_r) + int'(u_dut.lay[s].kstart) + LINE_BYTES
                    - int'(u_dut.lay[s].offset);
           if (pair_end >= PAGE_16K - 8 && pair_end < PAGE_16K
-              && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
+              && u_dut.lay[s].port == FAR_READ_W'(READ_B)) begin
             edge_low++;
           end
           if (pair_end >= PAGE_16K && pair_end - int'(u_dut.lay[s].kstart) < PAGE_16K) begin
             edge_carry++;
           end
           if (far_seen == 0 && pair_end >= PAGE_16K - 16 && pair_end < PAGE_16K
-              && u_dut.lay[s].far_copy == 1'(COPY_B)) begin
+              && u_dut.lay[s].port == FAR_READ_W'(READ_B)) begin
             edge_swaps++;
           end
           if (far_seen == 0 && pair_end >= PAGE_16K && pair_end < PAGE_16K + 16) begin
@@ -258,6 +261,7 @@ module tmc_dcopy_tb;
     dseg_t s;
     s = '0;
     s.len = SIZE_W'(count);
+    s.lits = LIT_COUNT_W'(count);
     for (int i = 0; i < int'(count); i++) begin
       s.data[8*i+:8] = byte'($urandom_range(255));
       ref_page[at+i] = s.data[8*i+:8];
