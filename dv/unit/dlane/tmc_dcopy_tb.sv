@@ -114,6 +114,12 @@ module tmc_dcopy_tb;
   int unsigned  edge_waits;
   int unsigned  edge_swaps;
   bit           dict_err_seen;
+  bit           count_kinds;
+  int unsigned  kinds         [      27];
+  int unsigned  own_chains;
+  int unsigned  port_corr     [ FAR_READS];
+  int unsigned  port_err      [ FAR_READS];
+  int unsigned  port_reads    [ FAR_READS];
 
   byte unsigned ref_page      [PAGE_64K];
   byte unsigned ref_dict      [DICT_MAX];
@@ -217,6 +223,47 @@ module tmc_dcopy_tb;
     end
   end
 
+  // Pieces of the first three slots by kind (literals only, literals and a
+  // match, match only), and short offsets that reach a slot's own literals.
+  always @(posedge clk) begin
+    if (rst_n && count_kinds && u_dut.issue) begin
+      int unsigned mix;
+      mix = 0;
+      for (int s = 2; s >= 0; s--) begin
+        int unsigned kind;
+        if (!u_dut.lay[s].is_match || u_dut.lay[s].mstart >= u_dut.lay[s].kstart + u_dut.lay[s].count) begin
+          kind = 0;
+        end else if (u_dut.lay[s].mstart > u_dut.lay[s].kstart) begin
+          kind = 1;
+        end else begin
+          kind = 2;
+        end
+        mix = 3 * mix + kind;
+      end
+      if (u_dut.lay[2].valid) begin
+        kinds[mix]++;
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dut.lay[s].valid && u_dut.lay[s].is_match && u_dut.lay[s].offset < 16'(COPY_BYTES)
+            && u_dut.lay[s].mstart > u_dut.lay[s].kstart
+            && u_dut.lay[s].offset <= 16'(u_dut.lay[s].mstart - u_dut.lay[s].kstart)) begin
+          own_chains++;
+        end
+      end
+    end
+  end
+
+  // history errors by read port, on the words each cycle uses
+  always @(posedge clk) begin
+    if (rst_n && u_dut.s2_check_r) begin
+      for (int p = 0; p < FAR_READS; p++) begin
+        if (u_dut.s2_used_r[p] != '0) port_reads[p]++;
+        if ((rd_single[p] & u_dut.s2_used_r[p]) != '0) port_corr[p]++;
+        if ((rd_double[p] & u_dut.s2_used_r[p]) != '0) port_err[p]++;
+      end
+    end
+  end
+
   // lines leave through a write side that drains at random
   always @(posedge clk) begin
     if (!rst_n || start) begin
@@ -282,6 +329,29 @@ module tmc_dcopy_tb;
       int from;
       from = int'(at) + i - int'(offset);
       ref_page[at+i] = (from >= 0) ? ref_page[from] : ref_dict[int'(dict_bytes)+from];
+    end
+    return s;
+  endfunction
+
+  // a segment of literals followed by a match that starts behind them
+  function automatic dseg_t combined(input int unsigned lits, input int unsigned offset,
+                                     input int unsigned count, input int unsigned at);
+    dseg_t s;
+    s = '0;
+    s.is_match = 1'b1;
+    s.far_match = (offset > WINDOW_BYTES);
+    s.before_page = (offset > at + lits);
+    s.lits = LIT_COUNT_W'(lits);
+    s.len = SIZE_W'(lits + count);
+    s.offset = OFFSET_W'(offset);
+    for (int i = 0; i < int'(lits); i++) begin
+      s.data[8*i+:8] = byte'($urandom_range(255));
+      ref_page[at+i] = s.data[8*i+:8];
+    end
+    for (int i = 0; i < int'(count); i++) begin
+      int from;
+      from = int'(at + lits) + i - int'(offset);
+      ref_page[at+lits+i] = (from >= 0) ? ref_page[from] : ref_dict[int'(dict_bytes)+from];
     end
     return s;
   endfunction
@@ -546,6 +616,7 @@ module tmc_dcopy_tb;
   localparam int unsigned MACRO_D = 64;
   localparam int unsigned MACRO_COLUMNS = (BANK_W + MACRO_W - 1) / MACRO_W;
 
+  int unsigned flip_copy;
   int unsigned flip_bank;
   int unsigned flip_row;
   int unsigned flip_bit;
@@ -558,7 +629,8 @@ module tmc_dcopy_tb;
       for (genvar row = 0; row < MACRO_ROWS; row++) begin : g_flip_row
         for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
           always @(flip_now) begin
-            if (flip_bank == bank && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
+            if ((flip_copy == FAR_COPIES || flip_copy == copy) && flip_bank == bank
+                && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
               u_obuf.g_copy[copy].g_bank[bank].u_ram.g_macro.g_row[row].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
             end
           end
@@ -571,11 +643,28 @@ module tmc_dcopy_tb;
   task automatic flip_line(input int unsigned line, input int unsigned flips);
     for (int word = 0; word < LINE_WORDS; word++) begin
       for (int f = 0; f < int'(flips); f++) begin
+        flip_copy = FAR_COPIES;
         flip_bank = line % 2;
         flip_row  = line / 2;
         flip_bit  = ECC_CODE_W * word + 5 + 11 * f;
         ->flip_now;
         #0;
+      end
+    end
+  endtask
+
+  // the same in the replica rows of copy A, which hold a 4 KB page again
+  task automatic flip_replicas(input int unsigned line, input int unsigned flips);
+    for (int row = 1; row <= int'(REPLICA_ROWS); row++) begin
+      for (int word = 0; word < LINE_WORDS; word++) begin
+        for (int f = 0; f < int'(flips); f++) begin
+          flip_copy = COPY_A;
+          flip_bank = line % 2;
+          flip_row  = line / 2 + MACRO_D * row;
+          flip_bit  = ECC_CODE_W * word + 5 + 11 * f;
+          ->flip_now;
+          #0;
+        end
       end
     end
   endtask
@@ -721,6 +810,265 @@ module tmc_dcopy_tb;
     flush = 1'b0;
   endtask
 
+  // Random pages of combined segments: 0 to 16 literals and a match of 4 to
+  // 300 bytes, between literal-only segments, at short, window and far
+  // offsets.
+  task automatic make_combined(input int unsigned size);
+    int unsigned at;
+    queue.delete();
+    at = 0;
+    while (at < size) begin
+      int unsigned left;
+      int unsigned lits;
+      int unsigned count;
+      int unsigned offset;
+      left = size - at;
+      lits = ($urandom_range(3) == 0) ? $urandom_range(0, 16) : $urandom_range(0, 3);
+      if ($urandom_range(5) == 0 || at + lits == 0 || lits + 4 > left) begin
+        count = (left > LIT_BYTES) ? $urandom_range(1, LIT_BYTES) : left;
+        queue.push_back(lit(count, at));
+        at += count;
+        continue;
+      end
+      case ($urandom_range(
+          6
+      ))
+        0: offset = $urandom_range(1, 15);
+        1: offset = $urandom_range(1, lits + 1);
+        2: offset = $urandom_range(14, 18);
+        3: offset = $urandom_range(120, 136);
+        4: offset = $urandom_range(17, 127);
+        5: offset = $urandom_range(129, 4000);
+        default: offset = $urandom_range(129, 65535);
+      endcase
+      if (offset > at + lits) offset = at + lits;
+      case ($urandom_range(
+          2
+      ))
+        0: count = $urandom_range(4, 6);
+        1: count = $urandom_range(4, 20);
+        default: count = $urandom_range(4, 300);
+      endcase
+      if (lits + count > left) count = left - lits;
+      queue.push_back(combined(lits, offset, count, at));
+      at += lits + count;
+    end
+  endtask
+
+  task automatic run_segments(input int unsigned size, output int unsigned wait_cycles);
+    lines_seen = 0;
+    page_size  = SIZE_W'(size);
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    wait_cycles = 0;
+    while (!(queue.size() == 0 && idle && op == SIZE_W'(size))) begin
+      @(negedge clk);
+      wait_cycles++;
+      if (wait_cycles > 4 * size + 100) begin
+        errors++;
+        $error("page did not finish, op %0d", op);
+        break;
+      end
+    end
+    checks++;
+    if (lines_seen != size / LINE_BYTES) begin
+      errors++;
+      $error("%0d lines for a page of %0d", lines_seen, size);
+    end
+  endtask
+
+  // 4 KB rate pages of short sequences after 16 literals: 4-byte far
+  // matches whose sources sweep every line, 1 literal and a 4-byte match,
+  // and 0 and 1 or 0 and 2 literals in turn with 4-byte matches
+  task automatic make_rate(input int unsigned style);
+    int unsigned at;
+    int unsigned n;
+    queue.delete();
+    queue.push_back(lit(16, 0));
+    at = 16;
+    n  = 0;
+    while (at < PAGE_4K) begin
+      int unsigned lits;
+      int unsigned offset;
+      int unsigned left;
+      left = PAGE_4K - at;
+      case (style)
+        0: lits = 0;
+        1: lits = 1;
+        2: lits = n % 2;
+        default: lits = 2 * (n % 2);
+      endcase
+      if (lits + 4 > left) begin
+        queue.push_back(lit(left, at));
+        break;
+      end
+      if (style == 0) begin
+        if (at + lits < 400) begin
+          offset = $urandom_range(129, 4000);
+        end else if (n % 2 == 0) begin
+          offset = at + lits - (n * 37) % (at + lits - 129);
+        end else begin
+          offset = $urandom_range(129, 4000);
+        end
+      end else begin
+        offset = $urandom_range(1) ? $urandom_range(129, 4000) : $urandom_range(4, 128);
+      end
+      if (offset > at + lits) offset = at + lits;
+      queue.push_back(combined(lits, offset, 4, at));
+      at += lits + 4;
+      n++;
+    end
+  endtask
+
+  // Every page line is read back through the replica ports with one or two
+  // flipped bits per word in each row and copy that holds it.
+  task automatic ecc_ports(input int unsigned flips);
+    int unsigned half;
+    int unsigned at;
+    int unsigned wait_cycles;
+    half = PAGE_4K / 2;
+    queue.delete();
+    for (at = 0; at < half; at += 16) queue.push_back(lit(16, at));
+    page_size  = SIZE_W'(PAGE_4K);
+    lines_seen = 0;
+    @(negedge clk);
+    start = 1'b1;
+    @(negedge clk);
+    start = 1'b0;
+    while (!(queue.size() == 0 && idle)) @(negedge clk);
+    for (int line = 0; line < int'(half / LINE_BYTES); line++) begin
+      flip_line(line, flips);
+      flip_replicas(line, flips);
+    end
+    at = half;
+    while (at + 4 <= PAGE_4K) begin
+      queue.push_back(combined(0, at - $urandom_range(0, half - 16), 4, at));
+      at += 4;
+    end
+    wait_cycles = 0;
+    while (!(queue.size() == 0 && idle) && wait_cycles < PAGE_4K) begin
+      @(negedge clk);
+      wait_cycles++;
+    end
+    repeat (4) @(negedge clk);
+    flush = 1'b1;
+    @(negedge clk);
+    flush = 1'b0;
+  endtask
+
+  // Cycles of an ideal layout that takes four segments or 16 bytes a cycle,
+  // whichever ends first. Far reads never hold it up.
+  function automatic int unsigned layout_cycles();
+    int unsigned cycles_needed;
+    int unsigned head;
+    int unsigned rem;
+    cycles_needed = 0;
+    head = 0;
+    rem = (queue.size() > 0) ? int'(queue[0].len) : 0;
+    while (head < queue.size()) begin
+      int unsigned room;
+      int unsigned slot;
+      room = COPY_BYTES;
+      slot = 0;
+      while (room > 0 && slot < SLOTS && head < queue.size()) begin
+        if (rem <= room) begin
+          room -= rem;
+          head++;
+          rem = (head < queue.size()) ? int'(queue[head].len) : 0;
+        end else begin
+          rem -= room;
+          room = 0;
+        end
+        slot++;
+      end
+      cycles_needed++;
+    end
+    return cycles_needed;
+  endfunction
+
+  // combined segments, rate pages, errors on every port
+  task automatic combined_tests();
+    // The ideal layout's cycles (256 when four segments always hold 16
+    // bytes), and the start cycle with the four stages behind layout.
+    localparam int unsigned RATE_FILL = 6;
+    int unsigned used;
+    int unsigned ideal;
+    string names[4] = '{"4-byte far matches", "1 + 4", "0 + 4 and 1 + 4", "0 + 4 and 2 + 4"};
+    foreach (kinds[i]) kinds[i] = 0;
+    own_chains = 0;
+    chains = 0;
+    err_count = 0;
+    corr_count = 0;
+    count_kinds = 1'b1;
+    for (int n = 0; n < 24; n++) begin
+      int unsigned size;
+      size = (n % 8 == 7) ? PAGE_64K : (n % 4 == 3) ? PAGE_16K : PAGE_4K;
+      drain_pct = (n % 3 == 2) ? 15 : 100;
+      make_combined(size);
+      run_segments(size, used);
+    end
+    count_kinds = 1'b0;
+    foreach (kinds[i]) begin
+      checks++;
+      if (kinds[i] == 0) begin
+        errors++;
+        $error("piece mix %0d of the first three slots never seen", i);
+      end
+    end
+    checks++;
+    if (own_chains == 0) begin
+      errors++;
+      $error("short offsets into own literals %0d, chained hops %0d", own_chains, chains);
+    end
+    $display("combined pages: %0d short offsets into own literals, %0d cycles with three chained hops",
+             own_chains, chains);
+
+    drain_pct = 100;
+    for (int style = 0; style < 4; style++) begin
+      foreach (port_reads[p]) port_reads[p] = 0;
+      make_rate(style);
+      ideal = layout_cycles();
+      run_segments(PAGE_4K, used);
+      $display("rate page, %s: %0d cycles for 4096 bytes (ideal layout %0d), reads by port %0d %0d %0d %0d",
+               names[style], used, ideal, port_reads[0], port_reads[1], port_reads[2], port_reads[3]);
+      checks++;
+      if (used > ideal + RATE_FILL) begin
+        errors++;
+        $error("rate page %s took %0d cycles, ideal layout %0d", names[style], used, ideal);
+      end
+    end
+
+    foreach (port_corr[p]) port_corr[p] = 0;
+    foreach (port_err[p]) port_err[p] = 0;
+    corr_count = 0;
+    err_count = 0;
+    ecc_ports(1);
+    checks++;
+    if (corr_count == 0 || err_count != 0) begin
+      errors++;
+      $error("single flips on the ports: %0d corrected, %0d uncorrectable", corr_count, err_count);
+    end
+    ecc_ports(2);
+    checks++;
+    if (err_count == 0) begin
+      errors++;
+      $error("double flips on the ports were not reported");
+    end
+    $display("history errors by port: corrected %0d %0d %0d %0d, uncorrectable %0d %0d %0d %0d",
+             port_corr[0], port_corr[1], port_corr[2], port_corr[3], port_err[0], port_err[1],
+             port_err[2], port_err[3]);
+    foreach (port_corr[p]) begin
+      checks++;
+      if (port_corr[p] == 0 || port_err[p] == 0) begin
+        errors++;
+        $error("port %0d saw %0d single and %0d double errors", p, port_corr[p], port_err[p]);
+      end
+    end
+    err_count = 0;
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -744,6 +1092,7 @@ module tmc_dcopy_tb;
     load_line = '0;
     load_data = '0;
     dict_err_seen = 1'b0;
+    count_kinds = 1'b0;
     drain_pct = 100;
     rst_n = 1'b0;
     repeat (3) @(negedge clk);
@@ -846,6 +1195,8 @@ module tmc_dcopy_tb;
 
     // preset dictionaries, after every other page so that those keep their draws
     dictionary_tests();
+
+    combined_tests();
 
     if (errors != 0 || checks == 0) begin
       $fatal(1, "TEST FAILED tmc_dcopy_tb, %0d errors in %0d checks", errors, checks);
