@@ -763,6 +763,7 @@ module tmc_dcopy
 
   always_comb begin
     int done;
+    done       = 0;
     taken_rem  = '0;
     taken_done = '0;
     for (int s = 0; s < SLOTS; s++) begin

@@ -169,7 +169,7 @@ module tmc_dsegq
     assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
       PUSH_COUNT_W'(s) < pend_count_r && !i_retract
       |-> 32'(pend_seg_r[s].lits) <= LIT_BYTES && 32'(pend_seg_r[s].lits) <= 32'(pend_seg_r[s].len)
-          && (!pend_seg_r[s].is_match || pend_seg_r[s].lits != LIT_COUNT_W'(pend_seg_r[s].len)));
+          && (!pend_seg_r[s].is_match || 32'(pend_seg_r[s].lits) < 32'(pend_seg_r[s].len)));
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_head_check
