@@ -18,7 +18,10 @@ module tmc_dobuf
     output logic [ PAIR_WORDS-1:0] o_rd_double   [FAR_READS]
 );
 
-  localparam int unsigned ROW_ADDR_W = 6;
+  localparam int unsigned ROW_DEPTH = 64;
+  localparam int unsigned ROW_ADDR_W = $clog2(ROW_DEPTH);
+  localparam int unsigned ROWS_A = BANK_DEPTH / ROW_DEPTH;
+  localparam int unsigned ROW_SEL_W = BANK_ADDR_W - ROW_ADDR_W;
 
   logic [BANK_W-1:0] wr_code   [         2];
   logic [BANK_W-1:0] rd_code   [ FAR_READS] [2];
@@ -48,66 +51,106 @@ module tmc_dobuf
 
   // A far read takes a line of each bank, and one of the two may be a line
   // that the copy does not use. That line can be the one being written, a
-  // read that the macros leave undefined, so the bank skips the read and its
+  // read that the macros leave undefined, so the RAM skips the read and its
   // output keeps the earlier line.
-  for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_copy
-    localparam int unsigned COPY_DEPTH = (copy == COPY_A) ? BANK_DEPTH : BANK_B_DEPTH;
-    localparam int unsigned COPY_ADDR_W = (copy == COPY_A) ? BANK_ADDR_W : BANK_B_ADDR_W;
-    localparam int unsigned ROW_PORTS = (copy == COPY_A) ? REPLICA_ROWS : 0;
-    localparam int unsigned ROW_PORTS_N = (ROW_PORTS > 0) ? ROW_PORTS : 1;
 
-    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-      logic [BANK_ADDR_W-1:0]                    rd_addr;
-      logic                                      rd_en;
-      logic [ROW_PORTS_N-1:0]                    row_rd_en;
-      logic [ROW_PORTS_N-1:0][COPY_ADDR_W-1:0] row_rd_addr;
-      logic [ROW_PORTS_N-1:0][     BANK_W-1:0] row_rd_code;
+  // copy A
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_a
+    logic [BANK_ADDR_W-1:0]             wr_addr;
+    logic [BANK_ADDR_W-1:0]             rd_addr;
+    logic                               rd_en;
+    logic [     ROWS_A-1:0]             rd_hot_r;
+    logic [     ROWS_A-1:0][BANK_W-1:0] row_code;
+    logic [     BANK_W-1:0]             rd_data;
 
-      assign rd_addr = (bank == 0) ? i_rd_even_addr[copy] : i_rd_odd_addr[copy];
-      assign rd_en   = i_rd_en[copy]
-                    && !(bank_wr_en[copy][bank] && i_wr_line[LINE_IDX_W-1:1] == rd_addr);
+    assign wr_addr = i_wr_line[LINE_IDX_W-1:1];
+    assign rd_addr = (bank == 0) ? i_rd_even_addr[READ_A] : i_rd_odd_addr[READ_A];
+    assign rd_en   = i_rd_en[READ_A] && !(bank_wr_en[COPY_A][bank] && wr_addr == rd_addr);
 
-      // The replica rows hold the lines of row 0 at the same address within
-      // the row, and a read of the line being written is skipped as above.
-      for (genvar port = 0; port < ROW_PORTS_N; port++) begin : g_row_port
-        if (port < ROW_PORTS) begin : g_used
-          localparam int unsigned READ = READ_A1 + port;
-          logic [ROW_ADDR_W-1:0] line_addr;
+    // In a 4 KB job rows 1 and 2 hold the lines of row 0 again, at the same
+    // address within the row, and are read on ports of their own.
+    for (genvar row = 0; row < ROWS_A; row++) begin : g_row
+      logic                  wr_en;
+      logic                  row_rd_en;
+      logic [ROW_ADDR_W-1:0] row_rd_addr;
 
-          assign line_addr = (bank == 0) ? ROW_ADDR_W'(i_rd_even_addr[READ])
-                                         : ROW_ADDR_W'(i_rd_odd_addr[READ]);
-          assign row_rd_en[port] = i_rd_en[READ]
-              && !(bank_wr_en[copy][bank] && i_wr_line[LINE_IDX_W-1:1] == BANK_ADDR_W'(line_addr));
-          assign row_rd_addr[port] = COPY_ADDR_W'((port + 1) * (1 << ROW_ADDR_W)) | COPY_ADDR_W'(line_addr);
-        end else begin : g_none
-          assign row_rd_en[port]   = 1'b0;
-          assign row_rd_addr[port] = '0;
-        end
+      if (row >= 1 && row <= REPLICA_ROWS) begin : g_replica
+        localparam int unsigned READ = READ_A1 + row - 1;
+        logic [ROW_ADDR_W-1:0] replica_addr;
+
+        assign replica_addr = (bank == 0) ? ROW_ADDR_W'(i_rd_even_addr[READ])
+                                          : ROW_ADDR_W'(i_rd_odd_addr[READ]);
+        assign wr_en = bank_wr_en[COPY_A][bank] && (wr_addr[BANK_ADDR_W-1:ROW_ADDR_W] == ROW_SEL_W'(row)
+            || (i_replica && wr_addr[BANK_ADDR_W-1:ROW_ADDR_W] == '0));
+        assign row_rd_en = i_replica
+            ? i_rd_en[READ] && !(wr_en && ROW_ADDR_W'(wr_addr) == replica_addr)
+            : rd_en && rd_addr[BANK_ADDR_W-1:ROW_ADDR_W] == ROW_SEL_W'(row);
+        assign row_rd_addr = i_replica ? replica_addr : ROW_ADDR_W'(rd_addr);
+      end else begin : g_main
+        assign wr_en = bank_wr_en[COPY_A][bank] && wr_addr[BANK_ADDR_W-1:ROW_ADDR_W] == ROW_SEL_W'(row);
+        assign row_rd_en = rd_en && rd_addr[BANK_ADDR_W-1:ROW_ADDR_W] == ROW_SEL_W'(row);
+        assign row_rd_addr = ROW_ADDR_W'(rd_addr);
       end
 
       tmc_ram_1r1w #(
-          .WIDTH     (BANK_W),
-          .DEPTH     (COPY_DEPTH),
-          .ROW_ONEHOT(1'b1),
-          .ROW_PORTS (ROW_PORTS)
+          .WIDTH(BANK_W),
+          .DEPTH(ROW_DEPTH)
       ) u_ram (
-          .i_clk        (i_clk),
-          .i_wr_en      (bank_wr_en[copy][bank]),
-          .i_wr_addr    (i_wr_line[COPY_ADDR_W:1]),
-          .i_wr_data    (wr_code[bank]),
-          .i_rd_en      (rd_en),
-          .i_rd_addr    (rd_addr[COPY_ADDR_W-1:0]),
-          .o_rd_data    (rd_code[copy][bank]),
-          .i_replica    (i_replica && (ROW_PORTS > 0)),
-          .i_row_rd_en  (row_rd_en),
-          .i_row_rd_addr(row_rd_addr),
-          .o_row_rd_data(row_rd_code)
+          .i_clk    (i_clk),
+          .i_wr_en  (wr_en),
+          .i_wr_addr(ROW_ADDR_W'(wr_addr)),
+          .i_wr_data(wr_code[bank]),
+          .i_rd_en  (row_rd_en),
+          .i_rd_addr(row_rd_addr),
+          .o_rd_data(row_code[row])
       );
+    end
 
-      for (genvar port = 0; port < ROW_PORTS; port++) begin : g_row_code
-        assign rd_code[READ_A1+port][bank] = row_rd_code[port];
+    // One flop per row picks the main port's data after the edge in one
+    // and-or level, with no decoder in front of the data.
+    always_ff @(posedge i_clk) begin
+      if (rd_en) begin
+        for (int row = 0; row < ROWS_A; row++) begin
+          rd_hot_r[row] <= (rd_addr[BANK_ADDR_W-1:ROW_ADDR_W] == ROW_SEL_W'(row));
+        end
       end
     end
+
+    always_comb begin
+      rd_data = '0;
+      for (int row = 0; row < ROWS_A; row++) begin
+        rd_data = rd_data | (row_code[row] & {BANK_W{rd_hot_r[row]}});
+      end
+    end
+
+    assign rd_code[READ_A][bank] = rd_data;
+    for (genvar port = 0; port < REPLICA_ROWS; port++) begin : g_replica_code
+      assign rd_code[READ_A1+port][bank] = row_code[port+1];
+    end
+  end
+
+  // copy B
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank_b
+    logic [BANK_ADDR_W-1:0] rd_addr;
+    logic                   rd_en;
+
+    assign rd_addr = (bank == 0) ? i_rd_even_addr[READ_B] : i_rd_odd_addr[READ_B];
+    assign rd_en   = i_rd_en[READ_B]
+                  && !(bank_wr_en[COPY_B][bank] && i_wr_line[LINE_IDX_W-1:1] == rd_addr);
+
+    tmc_ram_1r1w #(
+        .WIDTH     (BANK_W),
+        .DEPTH     (BANK_B_DEPTH),
+        .ROW_ONEHOT(1'b1)
+    ) u_ram (
+        .i_clk    (i_clk),
+        .i_wr_en  (bank_wr_en[COPY_B][bank]),
+        .i_wr_addr(i_wr_line[BANK_B_ADDR_W:1]),
+        .i_wr_data(wr_code[bank]),
+        .i_rd_en  (rd_en),
+        .i_rd_addr(rd_addr[BANK_B_ADDR_W-1:0]),
+        .o_rd_data(rd_code[READ_B][bank])
+    );
   end
 
   // SECDED on every read port
@@ -155,12 +198,18 @@ module tmc_dobuf
     for (genvar row = 1; row <= REPLICA_ROWS; row++) begin : g_row
       a_replica_write :
       assert property (@(posedge i_clk) !$isunknown({i_wr_en, i_replica, i_wr_line})
-        |-> g_copy[COPY_A].g_bank[bank].u_ram.g_macro.g_row[row].wr_en
+        |-> g_bank_a[bank].g_row[row].wr_en
         == (bank_wr_en[COPY_A][bank]
-            && (i_replica ? i_wr_line[LINE_IDX_W-1:1] < BANK_ADDR_W'(64)
-                          : 32'(i_wr_line[LINE_IDX_W-1:1]) / 64 == row)));
+            && (i_replica ? i_wr_line[LINE_IDX_W-1:1] < BANK_ADDR_W'(ROW_DEPTH)
+                          : 32'(i_wr_line[LINE_IDX_W-1:1]) / ROW_DEPTH == row)));
     end
   end
+
+  // the main port leaves the replica rows to their own ports
+  a_main_not_replica :
+  assert property (@(posedge i_clk) i_replica && i_rd_en[READ_A] |->
+    (32'(i_rd_even_addr[READ_A]) / ROW_DEPTH == 0 || 32'(i_rd_even_addr[READ_A]) / ROW_DEPTH > REPLICA_ROWS)
+    && (32'(i_rd_odd_addr[READ_A]) / ROW_DEPTH == 0 || 32'(i_rd_odd_addr[READ_A]) / ROW_DEPTH > REPLICA_ROWS));
 
 `endif
 

@@ -4,23 +4,15 @@ module tmc_ram_1r1w
     parameter int unsigned WIDTH = 64,
     parameter int unsigned DEPTH = 64,
     // read rows picked by a one-hot register instead of a binary mux
-    parameter bit ROW_ONEHOT = 1'b0,
-    // Macro rows 1 to ROW_PORTS can be read on ports of their own, and
-    // written together with row 0 to hold a second copy of its lines.
-    parameter int unsigned ROW_PORTS = 0,
-    localparam int unsigned ROW_PORTS_N = (ROW_PORTS > 0) ? ROW_PORTS : 1
+    parameter bit ROW_ONEHOT = 1'b0
 ) (
-    input  logic                                     i_clk,
-    input  logic                                     i_wr_en,
-    input  logic [               $clog2(DEPTH)-1:0]  i_wr_addr,
-    input  logic [                       WIDTH-1:0]  i_wr_data,
-    input  logic                                     i_rd_en,
-    input  logic [               $clog2(DEPTH)-1:0]  i_rd_addr,
-    output logic [                       WIDTH-1:0]  o_rd_data,
-    input  logic                                     i_replica = 1'b0,
-    input  logic [ ROW_PORTS_N-1:0]                  i_row_rd_en = '0,
-    input  logic [ ROW_PORTS_N-1:0][$clog2(DEPTH)-1:0] i_row_rd_addr = '0,
-    output logic [ ROW_PORTS_N-1:0][       WIDTH-1:0] o_row_rd_data
+    input  logic                     i_clk,
+    input  logic                     i_wr_en,
+    input  logic [$clog2(DEPTH)-1:0] i_wr_addr,
+    input  logic [        WIDTH-1:0] i_wr_data,
+    input  logic                     i_rd_en,
+    input  logic [$clog2(DEPTH)-1:0] i_rd_addr,
+    output logic [        WIDTH-1:0] o_rd_data
 );
 
   localparam ram_macro_e MACRO = ram_1r1w_macro(WIDTH, DEPTH);
@@ -48,7 +40,6 @@ module tmc_ram_1r1w
     end
 
     assign o_rd_data = rd_data_r;
-    assign o_row_rd_data = '0;
 
   end else begin : g_macro
     localparam int unsigned MACRO_W = ram_macro_width(MACRO);
@@ -72,22 +63,11 @@ module tmc_ram_1r1w
     assign wr_data = TILE_W'(i_wr_data);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic                    wr_en;
-      logic                    rd_en;
-      logic [MACRO_ADDR_W-1:0] rd_addr;
+      logic wr_en;
+      logic rd_en;
 
-      // A row port takes over its row's read while the replica is on, and
-      // the row is then written with row 0.
-      if (row >= 1 && row <= ROW_PORTS) begin : g_port
-        assign wr_en = i_wr_en && (wr_row == ROW_W'(row) || (i_replica && wr_row == '0));
-        assign rd_en = i_replica ? i_row_rd_en[row-1] : (i_rd_en && rd_row == ROW_W'(row));
-        assign rd_addr = i_replica ? MACRO_ADDR_W'(i_row_rd_addr[row-1]) : rd_macro_addr;
-        assign o_row_rd_data[row-1] = WIDTH'(row_rd_data[row]);
-      end else begin : g_main
-        assign wr_en = i_wr_en && wr_row == ROW_W'(row);
-        assign rd_en = i_rd_en && rd_row == ROW_W'(row);
-        assign rd_addr = rd_macro_addr;
-      end
+      assign wr_en = i_wr_en && wr_row == ROW_W'(row);
+      assign rd_en = i_rd_en && rd_row == ROW_W'(row);
 
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         if (MACRO == RAM_FAKEREGFILE_64X64) begin : g_rf64x64
@@ -96,7 +76,7 @@ module tmc_ram_1r1w
               .wclk     (i_clk),
               .ren_in   (rd_en),
               .wen_in   (wr_en),
-              .raddr_in (rd_addr),
+              .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data[MACRO_W*column+:MACRO_W]),
               .wmask_in ('1),
@@ -108,7 +88,7 @@ module tmc_ram_1r1w
               .wclk     (i_clk),
               .ren_in   (rd_en),
               .wen_in   (wr_en),
-              .raddr_in (rd_addr),
+              .raddr_in (rd_macro_addr),
               .waddr_in (wr_macro_addr),
               .wdata_in (wr_data[MACRO_W*column+:MACRO_W]),
               .wmask_in ('1),
@@ -116,10 +96,6 @@ module tmc_ram_1r1w
           );
         end
       end
-    end
-
-    if (ROW_PORTS == 0) begin : g_no_ports
-      assign o_row_rd_data = '0;
     end
 
     if (ROWS == 1) begin : g_one_row
@@ -183,25 +159,6 @@ module tmc_ram_1r1w
   // the macros leave a read of the address being written undefined
   a_no_same_address :
   assert property (@(posedge i_clk) i_wr_en && i_rd_en |-> i_wr_addr != i_rd_addr);
-
-  if (ROW_PORTS > 0) begin : g_row_checks
-    localparam int unsigned ROW_D = ram_macro_depth(MACRO);
-
-    // the main port never reads a row that a row port holds
-    a_rows_not_shared :
-    assert property (@(posedge i_clk) i_replica && i_rd_en
-      |-> (32'(i_rd_addr) / ROW_D == 0 || 32'(i_rd_addr) / ROW_D > ROW_PORTS));
-
-    for (genvar port = 0; port < ROW_PORTS; port++) begin : g_port_check
-      a_row_addr_in_row :
-      assert property (@(posedge i_clk) i_replica && i_row_rd_en[port]
-        |-> !$isunknown(i_row_rd_addr[port]) && 32'(i_row_rd_addr[port]) / ROW_D == port + 1);
-
-      a_row_no_same_address :
-      assert property (@(posedge i_clk) i_replica && i_row_rd_en[port] && i_wr_en
-        && 32'(i_wr_addr) < ROW_D |-> 32'(i_wr_addr) != 32'(i_row_rd_addr[port]) % ROW_D);
-    end
-  end
 `endif
 
 endmodule

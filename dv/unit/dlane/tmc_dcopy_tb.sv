@@ -622,17 +622,23 @@ module tmc_dcopy_tb;
   int unsigned flip_bit;
   event        flip_now;
 
-  for (genvar copy = 0; copy < FAR_COPIES; copy++) begin : g_flip_copy
-    localparam int unsigned MACRO_ROWS = ((copy == COPY_A) ? BANK_DEPTH : BANK_B_DEPTH) / MACRO_D;
+  // copy A is one RAM per macro row, copy B one RAM of two rows
+  for (genvar bank = 0; bank < 2; bank++) begin : g_flip_bank
+    for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
+      for (genvar row = 0; row < BANK_DEPTH / MACRO_D; row++) begin : g_flip_a
+        always @(flip_now) begin
+          if ((flip_copy == FAR_COPIES || flip_copy == COPY_A) && flip_bank == bank
+              && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
+            u_obuf.g_bank_a[bank].g_row[row].u_ram.g_macro.g_row[0].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
+          end
+        end
+      end
 
-    for (genvar bank = 0; bank < 2; bank++) begin : g_flip_bank
-      for (genvar row = 0; row < MACRO_ROWS; row++) begin : g_flip_row
-        for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
-          always @(flip_now) begin
-            if ((flip_copy == FAR_COPIES || flip_copy == copy) && flip_bank == bank
-                && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
-              u_obuf.g_copy[copy].g_bank[bank].u_ram.g_macro.g_row[row].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
-            end
+      for (genvar row = 0; row < BANK_B_DEPTH / MACRO_D; row++) begin : g_flip_b
+        always @(flip_now) begin
+          if ((flip_copy == FAR_COPIES || flip_copy == COPY_B) && flip_bank == bank
+              && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
+            u_obuf.g_bank_b[bank].u_ram.g_macro.g_row[row].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
           end
         end
       end

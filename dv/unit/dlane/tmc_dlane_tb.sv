@@ -1756,7 +1756,7 @@ module tmc_dlane_tb;
       for (genvar column = 0; column < MACRO_COLUMNS; column++) begin : g_flip_column
         always @(flip_now) begin
           if (flip_bank == bank && flip_row / MACRO_D == row && flip_bit / MACRO_W == column) begin
-            u_dut.u_dobuf.g_copy[tmc_dlane_pkg::COPY_A].g_bank[bank].u_ram.g_macro.g_row[row].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
+            u_dut.u_dobuf.g_bank_a[bank].g_row[row].u_ram.g_macro.g_row[0].g_column[column].g_rf64x64.u_macro.mem_r[flip_row%MACRO_D][flip_bit%MACRO_W] ^= 1'b1;
           end
         end
       end
