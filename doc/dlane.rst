@@ -220,13 +220,40 @@ steers the eight entries, so it does not wait for the wide mux. The parser's
 room flag is kept in a register for every count of held pushes and picked by
 the held count, so the parser's push count goes straight into a register.
 
+Segments
+--------
+
+A segment (``dseg_t``) is a run of literals followed by an optional match.
+A sequence with at most 16 literals is one segment, and a longer run of
+literals goes ahead of it as 16-byte literal-only segments. The match
+starts at the segment's start plus ``lits``, and its offset check and its
+dictionary mark are about that position.
+
+===============  ==================================================================
+Field            Meaning
+===============  ==================================================================
+``is_match``     the segment ends in a match
+``far_match``    set by the queue when ``is_match`` and the offset is above 128
+``before_page``  set by the queue from the parser's late mark on a match segment
+``lits``         literal bytes ahead of the match, 0 to 16
+``len``          all output bytes of the segment, ``lits`` plus the match length
+``offset``       offset of the match, counted from the match's first byte
+``data``         literal ``i`` in ``data[8*i +: 8]``, for ``i`` below ``lits``
+===============  ==================================================================
+
+A match segment has ``lits`` below ``len``, and a literal-only segment has
+1 to 16 bytes. The copy engine takes every byte of a segment with
+``is_match`` clear as a literal, whatever its ``lits`` field holds.
+
 Copy engine
 -----------
 
 The copy engine writes 16 bytes a cycle from up to four segments of the
-queue. A segment may be split across cycles. At most two segments of one
-cycle may be far matches (offset above 128), and in a 64 KB job two far
-matches may take one cycle only when the copy rule below allows it.
+queue. A segment may be split across cycles anywhere, in its literals or in
+its match. The head's done count stops at 16, so it also tells whether the
+literals of the head segment are finished. A 4 KB job can place up to four
+far matches (offset above 128) a cycle, and jobs of 16 KB and 64 KB two,
+where a 64 KB job places two only when the copy rule below allows it.
 
 =====  ===========  ==================================================================
 Stage  Name         Work
@@ -243,17 +270,19 @@ S4     line         finished line written to the history, the write side and the
 
 Layout places every segment from the lengths of the segments ahead of it,
 each clipped to 16 bytes, so the placement, the byte count and the pop count
-of every slot are formed side by side. In the resolve stage every slot forms
-a candidate source for each of the 16 bytes, and the slot that covers the
-byte selects it.
+of every slot are formed side by side. Each slot places its literals left
+and then its match bytes, and the match's start in the cycle is kept in the
+slot register. In the resolve stage every slot forms a candidate source for
+each of the 16 bytes, and the slot that covers the byte selects it.
 
 A byte of a match with an offset of 16 or more comes from an earlier cycle.
 It is read from the window when the offset is at most 128 and from the
 history otherwise. A byte of a match with an offset from 1 to 15 is reduced
 with a constant remainder table to the first ``offset`` bytes before the
-segment, which are either in the window or earlier in the same cycle. Two
-rounds of pointer following resolve the three hops that four segments can
-chain. This covers runs that cross a 16-byte copy boundary.
+match's piece in this cycle, which are the slot's own literals, earlier
+slots or the window. Two rounds of pointer following resolve the three hops
+that four segments can chain. This covers runs that cross a 16-byte copy
+boundary.
 
 The window is a 128-byte circular register indexed by output position. It
 also stages the lines, so a line is written from its half of the window in
@@ -263,21 +292,38 @@ bytes back. A far match reads at least 129 bytes back, so no far read meets a
 line still in flight. Layout stalls only for write room, and the stages
 behind it never stall.
 
-Far reads and the two copies. A far read takes the pair of adjacent lines
-that holds its 16 source bytes, one line from each bank of its copy. The
-first far match of a cycle reads copy A and the second reads copy B. In a
-64 KB job a far read whose line pair reaches line 256 (16 KB) or above must
-read copy A. If only the second far match of the cycle reaches 16 KB, the
-two swap copies. If both reach it, they would meet on both banks of copy A,
-so layout ends the cycle before the second one, which is placed first in
-the next cycle. Each far read takes a line from both banks, so two reads of
-copy A always share a bank. The test is made at layout from the output
-position, the offset and the slot's place in the cycle. Jobs of 4 KB and
-16 KB never reach 16 KB, so they keep the copy order and timing of a
+Far reads. A far read takes the pair of adjacent lines that holds its 16
+source bytes, one line from each bank, and starts at the match's first byte
+in the cycle, so it never begins before the match's first source byte.
+There are four read ports.
+
+===========  =====================================================  =======
+Port         Reads                                                  Jobs
+===========  =====================================================  =======
+``READ_A``   copy A, any line, the dictionary and the window load   all
+``READ_B``   copy B                                                 all
+``READ_A1``  macro row 1 of copy A, a second copy of a 4 KB page    4 KB
+``READ_A2``  macro row 2 of copy A, a third copy of a 4 KB page     4 KB
+===========  =====================================================  =======
+
+In a 4 KB job a far match marked ``before_page`` takes ``READ_A``, and a
+second marked far match of the cycle waits, so layout ends the cycle before
+it. Unmarked far matches take the free ports in slot order.
+
+In jobs of 16 KB and 64 KB the first far match of a cycle reads copy A and
+the second reads copy B. In a 64 KB job a far read whose line pair reaches
+line 256 (16 KB) or above must read copy A. If only the second far match of
+the cycle reaches 16 KB, the two swap copies. If both reach it, they would
+meet on both banks of copy A, so layout ends the cycle before the second
+one, which is placed first in the next cycle. The test is made at layout
+from the output position, the offset and the slot's place in the cycle. A
+16 KB job never reaches 16 KB, so it keeps the copy order and timing of a
 history with two whole copies. Assertions in the copy engine check that
-copy B is never read at or above 16 KB, that 4 KB and 16 KB jobs keep that
-order, and that a far read waits only when both far reads of the cycle
-reach 16 KB.
+copy B is never read at or above 16 KB, that ``READ_A1`` and ``READ_A2``
+are used only in 4 KB jobs and for lines below 4 KB, that a marked far read
+is always on ``READ_A``, that each port takes at most one read a cycle, and
+that a far read of a 16 KB or 64 KB job waits only when both far reads of
+the cycle reach 16 KB.
 
 Output history
 --------------
@@ -285,25 +331,39 @@ Output history
 The history holds the page as 64-byte lines with SECDED on every 64-bit
 word. Copy A holds the whole page and copy B the lines below 16 KB. Every
 line is written to copy A, and a line below 16 KB to copy B as well. Each
-copy is split into an even-line and an odd-line bank. The 16 source bytes of
-one far match lie in at most two adjacent lines, one in each bank, so each
-of the two far matches of a cycle reads its own copy, and only a 64 KB job
-can wait for a bank, as described above.
+copy is split into an even-line and an odd-line bank, so the 16 source
+bytes of one far read are one line of each bank.
+
+A bank of copy A is eight RAMs of 64 lines, one macro row each, with a read
+enable and address of their own. In a 4 KB job (``i_replica``) rows 1 and 2
+are written together with row 0, at the same address within the row, and
+are read on ``READ_A1`` and ``READ_A2``. A 4 KB page uses only row 0, and a
+dictionary lies at or above 48 KB (rows 6 and 7), so the replicas never
+overwrite a line in use. In other jobs rows 1 and 2 serve ``READ_A`` like
+the other rows. The data of ``READ_A`` is picked after the edge by a one-hot
+row register, one flop per row, in one and-or level. Copy B is one RAM with
+the same one-hot row select (the ``ROW_ONEHOT`` option of ``tmc_ram_1r1w``).
 
 =====================  ============  ========  ========  ============  ======
 RAM                    Organization  Ports     Per lane  Per instance  Macros
 =====================  ============  ========  ========  ============  ======
 Input buffer           64 x 256      1R1W      1         4             4
-History bank, copy A   512 x 576     1R1W      2         8             72
+History row, copy A    64 x 576      1R1W      16        9             144
 History bank, copy B   128 x 576     1R1W      2         8             18
 =====================  ============  ========  ========  ============  ======
 
 The macros column gives the ``fakeregfile_64x64`` tiles of one RAM, 184 in
-a lane. A bank of copy A is eight rows of macros deep, so its read data is
-picked by a one-hot row register (the ``ROW_ONEHOT`` option of
-``tmc_ram_1r1w``) in one and-or level, and copy B does the same.
+a lane.
 
-Errors are taken only from the words that the cycle uses. The copy engine
+A far read takes a line of each bank, and one of the two may be a line that
+the read does not use. That line can be the one being written, a read that
+the macros leave undefined, so each RAM skips a read of the line being
+written in it and its output keeps the earlier line. An assertion checks
+that ``READ_A`` never reads rows 1 and 2 in a 4 KB job, and another that
+the replica rows are written exactly when row 0 is in a 4 KB job.
+
+Errors are taken only from the words that the cycle uses, on all four
+ports, and dictionary words only on ``READ_A`` (``o_ecc_dict``). The copy engine
 registers the error flags in the gather stage, so the history read and the
 SECDED check do not lie on a path into the lane state. A single-bit error is
 corrected and pulses ``o_ecc_corr`` two cycles after the read data arrives.
@@ -378,7 +438,9 @@ dict_cfg.size`` bytes (64 to 16,384) that lies before the page, as
 in the last ``D`` bytes of history copy A, so dictionary byte ``i`` is at
 history address ``65536 - D + i`` and page position ``p`` at ``p``. A
 dictionary job is a 4 KB or 16 KB page, which ends below 16 KB, so the page
-never writes a dictionary line and copy B never holds one. A job without the
+never writes a dictionary line and copy B never holds one. The dictionary
+lies at or above 48 KB, in macro rows 6 and 7 of each bank of copy A, so
+the replica rows of a 4 KB job (rows 1 and 2) never overwrite it. A job without the
 flag sees no dictionary, whatever the lane holds, and runs exactly as it
 does without dictionaries.
 
@@ -407,7 +469,7 @@ job does and reads its source. Dictionary beats do not enter the stream CRC
 and do not reach the write side, and a verify pass loads the same way.
 
 Window load. In the start cycle of a dictionary job the copy engine reads
-copy A at row 511 of both banks, which are lines 1022 and 1023, the last
+copy A on ``READ_A`` at address 511 of both banks, which are lines 1022 and 1023, the last
 128 bytes of the history. The pair is captured a cycle later in the gather
 stage's far register and written to the whole window in the cycle after
 that. The window is indexed by address modulo 128, so dictionary byte ``D -
@@ -427,12 +489,12 @@ Far reads. The source address of a far read is ``(op - offset) mod 65536``,
 formed by the sums that give the bank rows, so a copy that starts in the
 dictionary and runs on into the page reads line 1023 and line 0 of copy A in
 one access. A far read of a match that the parser marked as starting before
-the page takes copy A. Layout reads only the registered mark, so no sum over
-the offset lies in front of the take decision. When both far reads of a
-cycle belong to marked matches, the second waits a cycle, and when only the
-second does, the two swap copies. The mark belongs to the whole match, so a
-later chunk of a marked match that lies wholly in the page still takes copy
-A and can still make the other far read wait. This is correct because copy A
+the page takes ``READ_A``. Layout reads only the registered mark, so no sum
+over the offset lies in front of the take decision. A second marked far
+match of a cycle waits a cycle. In a 16 KB job, when only the second far
+match of a cycle is marked, the two swap copies. The mark belongs to the
+whole match, so a later chunk of a marked match that lies wholly in the page
+still takes ``READ_A`` and can still make another marked far read wait. This is correct because copy A
 holds the page as well as the dictionary, and it costs a cycle only when two
 such matches meet. On the dictionary pages of the copy engine testbench,
 which are built to make far reads meet, it adds 69 waits to 17,147, and the
@@ -642,6 +704,21 @@ data pin of an output buffer macro, fed by the copy engine's window, at BC.
 Once the clock tree was built, 175 endpoints missed setup, the worst by
 360 ps at the copy engine's ``s3_err_r``, and the timing repair of that
 step closed them.
+
+With the four far reads of a 4 KB job and the one-row RAMs of copy A, the
+history and the lane (with the parser that pushes literals and matches as
+separate segments) give the following by the layout estimate.
+
+=============  =======  ==========  ===========  =============================================
+Unit           Cells    Area (µm²)  Slack (ps)   Latest path
+=============  =======  ==========  ===========  =============================================
+``tmc_dobuf``  27,917   44,963      47           ``g_bank_a[1].rd_hot_r[4]`` to ``o_rd_double``
+``tmc_dlane``  232,037  71,157      26           parser ``win_r`` to ``state_r``
+=============  =======  ==========  ===========  =============================================
+
+The slack is beyond the margin. The history's one-hot row select through
+the SECDED check is the latest path of ``tmc_dobuf``, and no path of the
+copy engine or the history is among the lane's worst paths by the estimate.
 
 The loops of one cycle close without an added stage. The segment queue head
 is a register, the copy layout places all four slots from clipped lengths at
