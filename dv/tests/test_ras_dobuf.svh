@@ -41,8 +41,9 @@ class test_ras_dobuf extends test_ras_base;
     mask[63:0] = '1;
     value[63:0] = word64(page, LINE_BYTES * SOURCE_LINE);
     parts = '{"u_dut0.", "u_dobuf."};
-    if (tb_inject_pkg::arm(parts, mask, value, flip) != 16) begin
-      tb_report::error("expected 16 history banks to arm");
+    // each lane's copy A bank is eight one-row RAMs and its copy B bank one
+    if (tb_inject_pkg::arm(parts, mask, value, flip) != 72) begin
+      tb_report::error("expected 72 history RAMs to arm");
     end
   endfunction
 
