@@ -113,6 +113,11 @@ module tmc_dcopy
   logic  [  FAR_READ_W-1:0] port             [       SLOTS];
   logic  [  FAR_READ_W-1:0] open_ahead       [       SLOTS];
   logic  [COPY_COUNT_W-1:0] lits_left        [       SLOTS];
+  logic                     far_here         [       SLOTS];
+  logic                     lit_take         [       SLOTS];
+  logic  [COPY_COUNT_W-1:0] lit_end          [       SLOTS];
+  logic                     lit_line         [       SLOTS];
+  logic  [      SIZE_W-1:0] lit_rem;
   logic  [      SIZE_W-1:0] pair_base        [       SLOTS];
   logic                     pair_high        [       SLOTS];
   logic                     pair_edge        [       SLOTS];
@@ -236,27 +241,35 @@ module tmc_dcopy
       rem_long[s] = (rem > SIZE_W'(COPY_BYTES));
       rem_short[s] = rem_long[s] ? COPY_COUNT_W'(COPY_BYTES) : COPY_COUNT_W'(rem);
       placed[s] = sum;
+      // A far match whose literals fill the rest of the cycle reads nothing
+      // yet, so it neither counts against the far reads nor waits for one.
+      far_here[s] = i_seg[s].far_match && (sum + 6'(lits_left[s]) < 6'(COPY_BYTES));
+      lit_end[s] = COPY_COUNT_W'(sum) + lits_left[s];
+      lit_line[s] = line_near && (7'(lit_end[s]) >= to_line_end);
       sum = sum + 6'(rem_short[s]);
       ends_in[s] = (sum <= 6'(COPY_BYTES));
       line_at[s] = line_near && (7'(sum) >= to_line_end);
       // The parser marks a match that starts in the dictionary, which only
       // copy A holds. Its later chunks keep copy A when they reach the page.
       in_dict[s] = i_seg[s].far_match && i_seg[s].before_page;
-      high[s] = big_r && i_seg[s].far_match
+      high[s] = big_r && far_here[s]
               && (pair_high[s] || (pair_edge[s]
                                     && (5'(pair_base[s][3:0]) + 5'(placed[s][3:0]) >= 5'd16)));
-      high[s] = high[s] || in_dict[s];
-      far_second[s] = i_seg[s].far_match && far_count == 2'd1;
+      high[s] = high[s] || (in_dict[s] && far_here[s]);
+      far_second[s] = far_here[s] && far_count == 2'd1;
       // A 4 KB job has a read port for every slot. Other jobs have two.
       far_full = !small_r && far_count == 2'd2;
       fits = taking && (SEGQ_COUNT_W'(s) < i_seg_count) && (placed[s] < 6'(COPY_BYTES));
-      waits = i_seg[s].far_match && !far_full && high_seen && high[s];
-      take[s] = fits && !(i_seg[s].far_match && far_full) && !waits;
+      waits = far_here[s] && !far_full && high_seen && high[s];
+      take[s] = fits && !(far_here[s] && far_full) && !waits;
+      // A far match that cannot be read this cycle still lets its literals
+      // go, and the cycle ends at the match.
+      lit_take[s] = fits && far_here[s] && (far_full || waits) && (lits_left[s] != '0);
       copy_wait = copy_wait || (fits && waits);
-      if (i_seg[s].far_match && high[s]) begin
+      if (far_here[s] && high[s]) begin
         high_seen = 1'b1;
       end
-      if (i_seg[s].far_match) begin
+      if (far_here[s]) begin
         far_count = far_count + 1'b1;
       end
       taking = take[s];
@@ -338,9 +351,23 @@ module tmc_dcopy
     lay_count = '0;
     lay_pops = '0;
     lay_partial = 1'b0;
+    lit_rem = '0;
     for (int s = 0; s < SLOTS; s++) begin
       lay[s] = '0;
       room   = COPY_COUNT_W'(COPY_BYTES) - COPY_COUNT_W'(placed[s]);
+      if (lit_take[s]) begin
+        lay[s].valid = 1'b1;
+        lay[s].is_match = 1'b1;
+        lay[s].kstart = COPY_COUNT_W'(placed[s]);
+        lay[s].count = lits_left[s];
+        lay[s].mstart = lit_end[s];
+        lay[s].offset = i_seg[s].offset;
+        lay[s].lit_base = (s == 0) ? COPY_IDX_W'(done_r) : '0;
+        lay[s].data = i_seg[s].data;
+        lay_count = lit_end[s];
+        lay_partial = 1'b1;
+        lit_rem = rem_full[s] - SIZE_W'(lits_left[s]);
+      end
       if (take[s]) begin
         lay[s].valid = 1'b1;
         lay[s].is_match = i_seg[s].is_match;
@@ -363,8 +390,18 @@ module tmc_dcopy
     end
   end
 
-  assign lay_rem  = lay_partial ? cut_rem : '0;
-  assign lay_done = lay_partial ? cut_done : '0;
+  // the literals of a waiting match are all placed, so its done count is
+  // its literal count
+  always_comb begin
+    lay_rem  = lay_partial ? cut_rem : '0;
+    lay_done = lay_partial ? cut_done : '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (lit_take[s]) begin
+        lay_rem  = lit_rem;
+        lay_done = i_seg[s].lits;
+      end
+    end
+  end
 
   // A line leaves at the write stage three cycles after layout. Room for it
   // is reserved here so the pipeline behind layout never stalls. Layout waits
@@ -381,7 +418,7 @@ module tmc_dcopy
   always_comb begin
     lay_line = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      lay_line = lay_line || (take[s] && line_at[s]);
+      lay_line = lay_line || (take[s] && line_at[s]) || (lit_take[s] && lit_line[s]);
     end
   end
 
@@ -773,6 +810,10 @@ module tmc_dcopy
         done = ((s == 0) ? int'(done_r) : 0) + COPY_BYTES - int'(placed[s]);
         taken_done = COPY_COUNT_W'((done > LIT_BYTES) ? LIT_BYTES : done);
       end
+      if (lit_take[s]) begin
+        taken_rem  = SIZE_W'(32'(rem_full[s]) - 32'(lits_left[s]));
+        taken_done = i_seg[s].lits;
+      end
     end
   end
 
@@ -826,6 +867,7 @@ module tmc_dcopy
     logic high_before;
     logic marked_before;
     logic waiter;
+    logic reaches;
     far_seen = 0;
     far_taken = 0;
     first = 0;
@@ -851,12 +893,13 @@ module tmc_dcopy
       s1_pair_end[s] = 32'(s1_op_r) + 32'(s1_slot_r[s].mstart) + LINE_BYTES
                      - 32'(s1_slot_r[s].offset);
       // the slot that waits, and the far reads ahead of it
-      if (i_seg[s].far_match && SEGQ_COUNT_W'(s) < i_seg_count && waiter && !take[s]) begin
+      reaches = i_seg[s].far_match && 32'(placed[s]) + 32'(lits_left[s]) < COPY_BYTES;
+      if (reaches && SEGQ_COUNT_W'(s) < i_seg_count && waiter && !take[s]) begin
         wait_pair_high = high_before && pair_end[s] >= PAGE_16K;
         wait_marked = marked_before && i_seg[s].before_page;
         waiter = 1'b0;
       end
-      if (i_seg[s].far_match && take[s]) begin
+      if (reaches && take[s]) begin
         high_before |= (pair_end[s] >= PAGE_16K) || i_seg[s].before_page;
         marked_before |= i_seg[s].before_page;
         ports_in_order &= (32'(lay[s].port) == far_seen);
@@ -873,7 +916,7 @@ module tmc_dcopy
       if (SEGQ_COUNT_W'(s) < i_seg_count && !dict_r) begin
         marks_need_dict &= !i_seg[s].before_page;
       end
-      if (lay[s].valid && lay[s].far_match && i_seg[s].before_page) begin
+      if (lay[s].valid && lay[s].far_read && i_seg[s].before_page) begin
         marked_port_a &= (lay[s].port == FAR_READ_W'(READ_A));
       end
       if (s1_slot_r[s].valid && s1_slot_r[s].far_read && s1_slot_r[s].port == FAR_READ_W'(READ_B)) begin
