@@ -53,21 +53,28 @@ nothing. The decompression proof is split into five tasks that meet at the
 seam between the parser and the segment queue. The ``input`` task proves the
 input bounds, and the ``push`` task proves the parser's side of the seam
 (``g_push``: at most four pushes a cycle, only with queue room and not once
-done, none of zero length, all ending inside the page) and ``g_commit``:
-every match that the queue holds at its input has a nonzero offset and
-starts no further back than the dictionary's first byte, unless the parser
-takes the pushes back in that cycle. Its lemma ``l_pend_pair`` ties a held
-match that breaks the rule to the second sequence of a pair, whose offset
-the parser checks a cycle late. The ``queue``, ``op`` and ``lines`` tasks
+done, none of zero length, all ending inside the page, a match with at most
+16 literals ahead of it and fewer than its length, a literal segment of at
+most 16 bytes) and ``g_commit``: every match that the queue holds at its
+input has a nonzero offset and starts no further back than the dictionary's
+first byte, unless the parser takes the pushes back in that cycle. A match
+starts at its segment's start plus the segment's literals, so the rule reads
+``offset + len <= end + lits + dictionary``. Its lemma ``l_pend_pair`` ties
+a held match that breaks the rule to the second sequence of a pair, which
+is always in slot 1 and whose offset the parser checks a cycle late. The
+``queue``, ``op`` and ``lines`` tasks
 replace the parser's outputs with free values (``cutpoint``) and assume
 ``g_push``. The ``queue`` task also assumes ``g_commit`` and proves the
 lemmas on the queue's pointers, lengths, offsets (``l_held_offsets``) and
-head registers, the copy engine's page register and the layout's result
+head registers, the copy engine's page register, the literals it has placed
+from a partly issued head (``l_queue_head``) and the layout's result
 (``l_layout_ends``). The ``op`` task assumes these and proves
 ``a_op_in_page`` with the lemmas on segment ends, and ``a_read_in_dict``:
 every match in the copy engine's resolve stage, whose far reads it issues,
 starts no further back than the dictionary's first byte (page position 0
-for a job without one), with the lemma ``l_lay_offsets`` on the layout. The
+for a job without one), with the lemma ``l_lay_offsets`` on the layout. Both
+are stated at the match's first byte in the issue (``mstart``), behind the
+slot's literals. The
 ``lines`` task also assumes ``a_op_in_page``. No task assumes what a later
 one proves, so the chain is sound. The time bounds have a proof file of their
 own, ``ddecode_time.sby``, run by ``formal-ddecode_time``. Its ``stall``
@@ -173,6 +180,15 @@ by a free value in every cycle (Yosys ``cutpoint``), which covers every input
 byte sequence. A read error, a history error and a stop all end the job in the
 same drain, so one free input stands for the three. History read data and
 the write side's line drain are free.
+
+The copy engine takes every page of at most 4 KB as a 4 KB job
+(``small_r``), so the 256-byte page runs its four far read ports, with up
+to four far matches an issue. The two-port rules of 16 KB and 64 KB jobs
+are outside the proofs. Data on all four ports is free, and no harness
+property names a port. That a match starting in the dictionary reads port
+0, and that ports 2 and 3 read only inside the first 4 KB, are assertions of
+the copy engine itself and are checked in simulation only (the simulation
+twin included).
 
 The exactly-once harness uses two queues with rings of eight descriptors and
 one compression and one decompression lane in service, the other six being
@@ -407,21 +423,23 @@ then also waited within its limit for make's job slots. In a CI run with
 formal on four make jobs beside the test and coverage steps, the ``op`` and
 ``lines`` tasks waited about twelve minutes and ran past a 900 s limit. The
 induction tasks of both decompression proof files and of the completion
-writer therefore have 1,800 s, although the ``op`` task's induction step alone
-took 128 s. Each task now runs in its own ``sby`` call on one process, so a
+writer therefore have 1,800 s. The ``op`` task's induction step alone now
+takes about 13 minutes. Each task now runs in its own ``sby`` call on one process, so a
 wait for a job slot no longer counts against its limit. Its time in CI on two
 cores is given under Continuous integration in ``doc/verification.rst``.
 
 ==========================  ==============================================
 Target                      Time
 ==========================  ==============================================
-``formal-ddecode``          with the dictionary, the six tasks passed in
-                            292 s with ``make -j2`` beside
-                            ``formal-ddecode_time``: ``op`` 246 s, ``queue``
-                            56 s, ``push`` 44 s, ``lines`` 21 s, ``cover``
-                            19 s, ``input`` 14 s
-``formal-ddecode_time``     with the dictionary, 71 s for ``stall`` and 16 s
-                            for ``cycle`` in the same run
+``formal-ddecode``          with one segment per sequence and four far
+                            reads, the six tasks passed with ``make -j2``
+                            on two cores beside ``formal-ddecode_time``, at
+                            a load average near 5: ``op`` 819 s, ``push``
+                            262 s, ``queue`` 80 s, ``cover`` 45 s, ``lines``
+                            32 s, ``input`` 31 s. The three targets took
+                            933 s in all.
+``formal-ddecode_time``     302 s for ``stall`` and 30 s for ``cycle`` in
+                            the same run
 ``formal-once``             165 s for ``prove`` and 201 s for ``cover``,
                             each run alone
 ``formal-cpl_once``         113 s for its four tasks with ``make -j2``,
@@ -537,8 +555,8 @@ Testbench                   Harnesses                    Result (seed 1)
 ``tmc_fv_axi_tb``           read and write engines       pass, 104 read beats and 44
                                                          write responses followed
 ``tmc_fv_job_table_tb``     job table                    pass, 40 completions followed
-``tmc_fv_ddecode_tb``       parser, queue and copy       pass, 457 pages decoded, 133
-                            engine                       decode errors, 10 stops, 300
+``tmc_fv_ddecode_tb``       parser, queue and copy       pass, 452 pages decoded, 133
+                            engine                       decode errors, 15 stops, 300
                                                          jobs with the dictionary
 ``tmc_fv_once_tb``          fetcher, dispatcher, job     pass, 84 descriptors followed
                             table, RAS controller        to their release

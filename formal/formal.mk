@@ -33,7 +33,7 @@ FORMAL_SIM_TARGETS := $(addprefix formal-sim.,$(FORMAL_SIMS))
 # Every task and twin is a target of its own, and runs in one of the job slots
 # that CI shares between its steps (dv/regress.py --hold). The longest tasks
 # come first and take a freed slot ahead of the rest.
-FORMAL_LONG := formal-fill.dict formal-disp.cover formal-disp.ids formal-ddecode_time.stall formal-ddecode.op \
+FORMAL_LONG := formal-fill.dict formal-disp.cover formal-disp.ids formal-ddecode.op formal-ddecode_time.stall formal-ddecode.push \
 	formal-once.cover formal-once.prove formal-axi_rd.counts formal-axi_rd.order
 FORMAL_HOLD = python3 $(CURDIR)/dv/regress.py --hold $(if $(filter $1,$(FORMAL_LONG)),--long)
 

@@ -17,9 +17,9 @@ module tmc_ddecode_fv
     input logic                  i_stop,
     input logic                  i_drain_end,
     input logic                  i_line_send,
-    input logic [    PAIR_W-1:0] i_rd_data   [FAR_COPIES],
-    input logic [PAIR_WORDS-1:0] i_rd_single [FAR_COPIES],
-    input logic [PAIR_WORDS-1:0] i_rd_double [FAR_COPIES]
+    input logic [    PAIR_W-1:0] i_rd_data   [FAR_READS],
+    input logic [PAIR_WORDS-1:0] i_rd_single [FAR_READS],
+    input logic [PAIR_WORDS-1:0] i_rd_double [FAR_READS]
 );
 
   localparam int unsigned PAGE_LINES = PAGE_BYTES / LINE_BYTES;
@@ -61,9 +61,10 @@ module tmc_ddecode_fv
   dseg_t                           seg_head        [     SLOTS];
   logic       [  PUSH_COUNT_W-1:0] pop_count;
   logic       [WLINES_COUNT_W-1:0] line_free;
-  logic                            rd_en           [FAR_COPIES];
-  logic       [   BANK_ADDR_W-1:0] rd_even_addr    [FAR_COPIES];
-  logic       [   BANK_ADDR_W-1:0] rd_odd_addr     [FAR_COPIES];
+  logic                            replica;
+  logic                            rd_en           [ FAR_READS];
+  logic       [   BANK_ADDR_W-1:0] rd_even_addr    [ FAR_READS];
+  logic       [   BANK_ADDR_W-1:0] rd_odd_addr     [ FAR_READS];
   logic                            line_valid;
   logic       [    LINE_IDX_W-1:0] line_idx;
   logic       [        LINE_W-1:0] line_data;
@@ -170,6 +171,7 @@ module tmc_ddecode_fv
       .i_seg         (seg_head),
       .o_pop_count   (pop_count),
       .i_line_free   (line_free),
+      .o_replica     (replica),
       .o_rd_en       (rd_en),
       .o_rd_even_addr(rd_even_addr),
       .o_rd_odd_addr (rd_odd_addr),
@@ -258,6 +260,12 @@ module tmc_ddecode_fv
     end
   end
 
+  // literals ahead of a match, or a literal segment of at most 16 bytes
+  function automatic logic seg_sound(input dseg_t seg);
+    return 32'(seg.lits) <= LIT_BYTES && 32'(seg.lits) <= 32'(seg.len)
+        && (seg.is_match ? 32'(seg.lits) < 32'(seg.len) : 32'(seg.len) <= LIT_BYTES);
+  endfunction
+
   // Bytes pushed by the parser since the start, and after this cycle. The
   // parser's side of the seam to the queue is push_ok.
   localparam int unsigned END_W = SIZE_W + 1;
@@ -282,7 +290,7 @@ module tmc_ddecode_fv
       if (PUSH_COUNT_W'(t) < push_count) begin
         push_total = sum;
         wide = wide + 32'(push_seg[t].len);
-        push_ok &= push_seg[t].len != '0;
+        push_ok &= push_seg[t].len != '0 && seg_sound(push_seg[t]);
       end
     end
     push_ok &= wide <= PAGE_BYTES;
@@ -310,13 +318,13 @@ module tmc_ddecode_fv
       if (u_dcopy.lay[s].valid && u_dcopy.lay[s].is_match) begin
         lay_ok &= u_dcopy.lay[s].offset != '0
             && END_W'(u_dcopy.lay[s].offset)
-               <= END_W'(u_dcopy.op_r) + END_W'(u_dcopy.lay[s].kstart) + END_W'(dict_bytes);
+               <= END_W'(u_dcopy.op_r) + END_W'(u_dcopy.lay[s].mstart) + END_W'(dict_bytes);
       end
       if (u_dcopy.s1_slot_r[s].valid && u_dcopy.s1_slot_r[s].is_match) begin
         s1_ok &= END_W'(u_dcopy.s1_slot_r[s].offset)
-                 <= END_W'(u_dcopy.s1_op_r) + END_W'(u_dcopy.s1_slot_r[s].kstart) + END_W'(dict_bytes);
+                 <= END_W'(u_dcopy.s1_op_r) + END_W'(u_dcopy.s1_slot_r[s].mstart) + END_W'(dict_bytes);
         s1_in_dict |= END_W'(u_dcopy.s1_slot_r[s].offset)
-                      > END_W'(u_dcopy.s1_op_r) + END_W'(u_dcopy.s1_slot_r[s].kstart);
+                      > END_W'(u_dcopy.s1_op_r) + END_W'(u_dcopy.s1_slot_r[s].mstart);
       end
     end
   end
@@ -457,10 +465,7 @@ module tmc_ddecode_fv
   logic              commit_ok;
   logic              commit_but_second;
   logic              pend_ok           [SLOTS];
-  logic [SLOT_W-1:0] pend_second;
   logic              slots_ok;
-
-  assign pend_second = u_dparse.bchk_slot_r;
 
   always_comb begin
     commit_ok = 1'b1;
@@ -469,11 +474,11 @@ module tmc_ddecode_fv
       pend_ok[t] = !u_dsegq.pend_seg_r[t].is_match
           || (u_dsegq.pend_seg_r[t].offset != '0
               && END_W'(u_dsegq.pend_seg_r[t].offset) + END_W'(u_dsegq.pend_seg_r[t].len)
-                 <= pend_end_r[t] + END_W'(dict_bytes));
+                 <= pend_end_r[t] + END_W'(u_dsegq.pend_seg_r[t].lits) + END_W'(dict_bytes));
       if (PUSH_COUNT_W'(t) < u_dsegq.pend_count_r) begin
         commit_ok &= pend_ok[t];
       end
-      if (PUSH_COUNT_W'(t) < u_dsegq.pend_count_r && SLOT_W'(t) != pend_second) begin
+      if (PUSH_COUNT_W'(t) < u_dsegq.pend_count_r && t != 1) begin
         commit_but_second &= pend_ok[t];
       end
     end
@@ -482,22 +487,22 @@ module tmc_ddecode_fv
       if (slot_used[i] && u_dsegq.slots_r[i].is_match) begin
         slots_ok &= u_dsegq.slots_r[i].offset != '0
             && END_W'(u_dsegq.slots_r[i].offset) + END_W'(u_dsegq.slots_r[i].len)
-               <= slot_end_r[i] + END_W'(dict_bytes);
+               <= slot_end_r[i] + END_W'(u_dsegq.slots_r[i].lits) + END_W'(dict_bytes);
       end
     end
   end
 
-  // The second sequence's offset and the output position it was pushed at.
-  // Sequences that ride behind it are judged so that they never break the
-  // rule.
+  // The second sequence, always in slot 1, with its offset and the position
+  // its match starts at. Sequences that ride behind it are judged so that
+  // they never break the rule.
   l_pend_pair :
   assert property (@(posedge i_clk)
     !i_rst_n || state_r != JS_RUN || commit_ok
-    || (u_dparse.bchk_r && commit_but_second && u_dsegq.pend_count_r > PUSH_COUNT_W'(pend_second)
-        && pend_second != '0 && u_dsegq.pend_seg_r[pend_second].is_match
-        && u_dsegq.pend_seg_r[pend_second].offset == u_dparse.bchk_off_r
+    || (u_dparse.bchk_r && commit_but_second && u_dsegq.pend_count_r > PUSH_COUNT_W'(1)
+        && u_dsegq.pend_seg_r[1].is_match
+        && u_dsegq.pend_seg_r[1].offset == u_dparse.bchk_off_r
         && END_W'(u_dparse.bchk_reach_r)
-           == pend_end_r[pend_second] - END_W'(u_dsegq.pend_seg_r[pend_second].len)
+           == pend_end_r[1] - END_W'(u_dsegq.pend_seg_r[1].len) + END_W'(u_dsegq.pend_seg_r[1].lits)
               + END_W'(dict_bytes)));
 
   g_commit :
@@ -515,7 +520,9 @@ module tmc_ddecode_fv
       if (SEGQ_COUNT_W'(h) < u_dsegq.count_r) begin
         head_match &= u_dsegq.head_r[h].len == u_dsegq.slots_r[PTR_W'(head_ptr+PTR_W'(h))].len
             && u_dsegq.head_r[h].offset == u_dsegq.slots_r[PTR_W'(head_ptr+PTR_W'(h))].offset
+            && u_dsegq.head_r[h].lits == u_dsegq.slots_r[PTR_W'(head_ptr+PTR_W'(h))].lits
             && u_dsegq.head_r[h].is_match == u_dsegq.slots_r[PTR_W'(head_ptr+PTR_W'(h))].is_match
+            && u_dsegq.head_r[h].before_page == u_dsegq.slots_r[PTR_W'(head_ptr+PTR_W'(h))].before_page
             && u_dsegq.head_r[h].far_match == u_dsegq.slots_r[PTR_W'(head_ptr+PTR_W'(h))].far_match;
       end
     end
@@ -540,11 +547,19 @@ module tmc_ddecode_fv
   l_queue_heads :
   assert property (@(posedge i_clk) !i_rst_n || head_match);
 
+  // bytes of a partly issued head, of which done_r counts up to 16
+  logic [SIZE_W-1:0] head_taken;
+
+  assign head_taken = u_dsegq.head_r[0].len - u_dcopy.head_rem_r;
+
   l_queue_head :
   assert property (@(posedge i_clk)
-    !i_rst_n || state_r != JS_RUN || !u_dcopy.head_partial_r
-    || (u_dsegq.count_r != '0 && u_dcopy.head_rem_r != '0
-        && u_dcopy.head_rem_r < u_dsegq.head_r[0].len));
+    !i_rst_n || state_r != JS_RUN
+    || (u_dcopy.head_partial_r
+        ? (u_dsegq.count_r != '0 && u_dcopy.head_rem_r != '0
+           && u_dcopy.head_rem_r < u_dsegq.head_r[0].len
+           && 32'(u_dcopy.done_r) == ((32'(head_taken) > LIT_BYTES) ? LIT_BYTES : 32'(head_taken)))
+        : u_dcopy.done_r == '0));
 
   l_copy_page :
   assert property (@(posedge i_clk)
@@ -602,12 +617,12 @@ module tmc_ddecode_fv
     lens_nonzero = 1'b1;
     for (int i = 0; i < SEGQ_DEPTH; i++) begin
       if (slot_used[i]) begin
-        lens_nonzero &= u_dsegq.slots_r[i].len != '0;
+        lens_nonzero &= u_dsegq.slots_r[i].len != '0 && seg_sound(u_dsegq.slots_r[i]);
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (PUSH_COUNT_W'(s) < u_dsegq.pend_count_r) begin
-        lens_nonzero &= u_dsegq.pend_seg_r[s].len != '0;
+        lens_nonzero &= u_dsegq.pend_seg_r[s].len != '0 && seg_sound(u_dsegq.pend_seg_r[s]);
       end
     end
   end

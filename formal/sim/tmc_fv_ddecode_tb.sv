@@ -26,9 +26,9 @@ module tmc_fv_ddecode_tb;
   logic                         stop;
   logic                         drain_end;
   logic                         line_send;
-  logic        [    PAIR_W-1:0] rd_data      [FAR_COPIES];
-  logic        [PAIR_WORDS-1:0] rd_single    [FAR_COPIES];
-  logic        [PAIR_WORDS-1:0] rd_double    [FAR_COPIES];
+  logic        [    PAIR_W-1:0] rd_data      [FAR_READS];
+  logic        [PAIR_WORDS-1:0] rd_single    [FAR_READS];
+  logic        [PAIR_WORDS-1:0] rd_double    [FAR_READS];
 
   tmc_ddecode_fv #(
       .PAGE_BYTES(PAGE_BYTES),
@@ -194,12 +194,12 @@ module tmc_fv_ddecode_tb;
     line_send <= ($urandom_range(2) != 0);
     drain_end <= ($urandom_range(3) == 0);
     stop <= ($urandom_range(999) == 0);
-    for (int c = 0; c < FAR_COPIES; c++) begin
+    for (int p = 0; p < FAR_READS; p++) begin
       for (int w = 0; w < PAIR_W / 32; w++) begin
-        rd_data[c][32*w+:32] <= $urandom;
+        rd_data[p][32*w+:32] <= $urandom;
       end
-      rd_single[c] <= '0;
-      rd_double[c] <= '0;
+      rd_single[p] <= '0;
+      rd_double[p] <= '0;
     end
   end
 
