@@ -188,7 +188,10 @@ are outside the proofs. Data on all four ports is free, and no harness
 property names a port. That a match starting in the dictionary reads port
 0, and that ports 2 and 3 read only inside the first 4 KB, are assertions of
 the copy engine itself and are checked in simulation only (the simulation
-twin included).
+twin included). A cover of an issue with four far reads was tried in the
+``cover`` task at its depth of 16. Its search of step 12 alone ran past ten
+minutes, so the cover was left out, and the twin counts these issues
+instead.
 
 The exactly-once harness uses two queues with rings of eight descriptors and
 one compression and one decompression lane in service, the other six being
@@ -555,9 +558,11 @@ Testbench                   Harnesses                    Result (seed 1)
 ``tmc_fv_axi_tb``           read and write engines       pass, 104 read beats and 44
                                                          write responses followed
 ``tmc_fv_job_table_tb``     job table                    pass, 40 completions followed
-``tmc_fv_ddecode_tb``       parser, queue and copy       pass, 452 pages decoded, 133
-                            engine                       decode errors, 15 stops, 300
-                                                         jobs with the dictionary
+``tmc_fv_ddecode_tb``       parser, queue and copy       pass, 430 pages decoded, 153
+                            engine                       decode errors, 19 stops, 300
+                                                         jobs with the dictionary, 371
+                                                         cycles reading ports 2 or 3,
+                                                         50 reading all four
 ``tmc_fv_once_tb``          fetcher, dispatcher, job     pass, 84 descriptors followed
                             table, RAS controller        to their release
 ``tmc_fv_cpl_once_tb``      completion writer            pass, 820 records followed
@@ -574,7 +579,10 @@ The decompression testbench feeds LZ4 blocks of one 256-byte page that it
 writes itself (random sequences under the end-of-block rules), half of them
 corrupted by bit flips, truncation, a longer stated length or random bytes,
 with random beat gaps, line drain and rare stops. Every second job has the
-64-byte dictionary, and a third of its matches reach into it. The exactly-once testbench
+64-byte dictionary, and a third of its matches reach into it. A quarter of
+the pages are made of sequences of 0 to 3 literals and 4- to 6-byte matches,
+at offsets above 128 wherever the page allows, and the testbench fails unless
+at least 10 cycles read all four far ports. The exactly-once testbench
 drives the fetcher with valid and malformed descriptors, read errors, aborts
 and halts followed by restarts, lanes that finish, fail or hang until
 stopped, a watchdog of 6 to 15 cycles and lane write errors, and it fails

@@ -15,6 +15,8 @@ module tmc_fv_ddecode_tb;
   int unsigned                  decoded_jobs;
   int unsigned                  failed_jobs;
   int unsigned                  stopped_jobs;
+  int unsigned                  replica_reads;
+  int unsigned                  four_reads;
 
   logic                         start;
   logic                         dict;
@@ -71,21 +73,26 @@ module tmc_fv_ddecode_tb;
   endfunction
 
   // An LZ4 block of one page: random sequences under the end-of-block
-  // rules, then the last literals.
+  // rules, then the last literals. A quarter of the pages are made of
+  // sequences of 0 to 3 literals and 4- to 6-byte matches, far back where
+  // the page allows, so that one issue can take four far matches.
   function automatic void make_stream();
     int unsigned op;
     int unsigned lits;
     int unsigned match;
     int unsigned offset;
     int unsigned token_at;
+    logic        short_far;
     stream_len = 0;
     op = 0;
-    while (PAGE_BYTES - op > MFLIMIT + MIN_MATCH && $urandom_range(
-        9
-    ) != 0) begin
+    short_far = ($urandom_range(3) == 0);
+    while (PAGE_BYTES - op > MFLIMIT + MIN_MATCH && (short_far || $urandom_range(9) != 0)) begin
       lits = $urandom_range(0, (op == 0) ? 20 : 8);
       if ($urandom_range(7) == 0) begin
         lits = $urandom_range(14, 40);
+      end
+      if (short_far) begin
+        lits = $urandom_range(0, 3);
       end
       if (op + lits == 0) begin
         lits = 1;
@@ -94,6 +101,9 @@ module tmc_fv_ddecode_tb;
         break;
       end
       match = $urandom_range(MIN_MATCH, ($urandom_range(3) == 0) ? 60 : 20);
+      if (short_far) begin
+        match = $urandom_range(MIN_MATCH, MIN_MATCH + 2);
+      end
       if (op + lits + match > PAGE_BYTES - LAST_LITERALS) begin
         match = PAGE_BYTES - LAST_LITERALS - op - lits;
       end
@@ -107,6 +117,9 @@ module tmc_fv_ddecode_tb;
       // a dictionary job also reaches back into its dictionary
       if (dict && $urandom_range(2) == 0) begin
         offset = op + lits + $urandom_range(1, DICT_BYTES);
+      end
+      if (short_far && op + lits > WINDOW_BYTES) begin
+        offset = $urandom_range(WINDOW_BYTES + 1, op + lits + (dict ? DICT_BYTES : 0));
       end
       token_at = stream_len++;
       stream[token_at] = 8'({((lits < 15) ? lits : 15), 4'(0)} | ((match - MIN_MATCH < 15) ? match - MIN_MATCH : 15));
@@ -213,6 +226,8 @@ module tmc_fv_ddecode_tb;
     dict = 1'b0;
     failed_jobs = 0;
     stopped_jobs = 0;
+    replica_reads = 0;
+    four_reads = 0;
     start = 1'b0;
     beat_valid = 1'b0;
     beats_sent = 0;
@@ -246,6 +261,12 @@ module tmc_fv_ddecode_tb;
         if (u_fv.state_r == u_fv.JS_RUN && stop && !u_fv.parse_err_valid) begin
           stopped_jobs++;
         end
+        if (u_fv.rd_en[READ_A1] || u_fv.rd_en[READ_A2]) begin
+          replica_reads++;
+        end
+        if (u_fv.rd_en[READ_A] && u_fv.rd_en[READ_B] && u_fv.rd_en[READ_A1] && u_fv.rd_en[READ_A2]) begin
+          four_reads++;
+        end
         @(posedge clk);
         #1;
         cycles++;
@@ -266,9 +287,12 @@ module tmc_fv_ddecode_tb;
       $fatal(1, "TEST FAILED tmc_fv_ddecode_tb, only %0d decoded and %0d failed jobs",
              decoded_jobs, failed_jobs);
     end
+    if (four_reads < 10) begin
+      $fatal(1, "TEST FAILED tmc_fv_ddecode_tb, only %0d cycles reading all four ports", four_reads);
+    end
     $display(
-        "TEST PASSED tmc_fv_ddecode_tb, %0d decoded, %0d decode errors, %0d stopped, %0d with a dictionary",
-        decoded_jobs, failed_jobs, stopped_jobs, dict_jobs);
+        "TEST PASSED tmc_fv_ddecode_tb, %0d decoded, %0d decode errors, %0d stopped, %0d with a dictionary, %0d cycles reading a replica row, %0d reading all four ports",
+        decoded_jobs, failed_jobs, stopped_jobs, dict_jobs, replica_reads, four_reads);
     $finish;
   end
 
