@@ -13,6 +13,11 @@ import zlib
 GZIP_MAGIC = b'\x1f\x8b'
 FLAG_HCRC, FLAG_EXTRA, FLAG_NAME, FLAG_COMMENT = 2, 4, 8, 16
 
+# A stage in gatesyn's short form has 's' in the extra flags byte and its
+# length in the time field. eqcheck leaves out such a stage as "missing or too
+# large" unless that length grows with the boxes.
+SHORT_FORM = ord('s')
+
 
 def header_length(raw):
     flags = raw[3]
@@ -46,8 +51,12 @@ def main():
     deflater = zlib.compressobj(6, zlib.DEFLATED, -zlib.MAX_WBITS)
     body = deflater.compress(text) + deflater.flush()
     trailer = struct.pack('<II', zlib.crc32(text) & 0xffffffff, len(text) & 0xffffffff)
+    header = bytearray(raw[:start])
+    if header[8] == SHORT_FORM:
+        stated = struct.unpack('<I', header[4:8])[0]
+        header[4:8] = struct.pack('<I', (stated + len(boxes)) & 0xffffffff)
     with open(stage_path, 'wb') as stage_file:
-        stage_file.write(raw[:start] + body + trailer)
+        stage_file.write(bytes(header) + body + trailer)
 
 
 if __name__ == '__main__':
