@@ -696,7 +696,15 @@ With one segment for each sequence and third and fourth sequences of up to
 three literals, the parser alone comes to 40,076 cells and 4,724 µm², and it
 meets the clock with 51 ps to spare beyond the margin, its latest path
 running from the window through the step choice back to the window. The
-lane and the whole top have not yet been synthesized with it.
+lane with this parser, the four far reads and the one-row RAMs of copy A
+(commit d984075) comes to 247,696 cells and 72,974 µm², of which the 184
+macros take 42,196 µm², and it meets the clock with 8 ps to spare beyond the
+margin (the synthesis run of ``make pnr-tmc_dlane``). Its latest path runs
+in the parser from ``win_r[100]`` to ``room_above_r``, and the next from
+``win_r[119]`` to ``win_r[122]`` (16 ps). The whole top meets it with 4 ps
+(``make synth``), its latest path lying in a compression lane's match
+finder, and a decompression lane's latest, from the parser's ``win_r[96]``
+to ``room_above_r``, has 6 ps.
 
 The sums of the output position and the room for each kind of step carry
 the keep attribute, so synthesis builds each beside the decoding instead of
@@ -714,27 +722,28 @@ meets the clock with 50 ps to spare beyond the margin (7 ps with the
 subtract), and the whole top with 4 ps, its latest path now lying in the
 dispatcher. The path table above is that of the lane before dictionaries.
 
-The lane with the parser's whole sequences was laid out alone from the RTL
-of commit e2ae441 and the top-level constraints with ``make pnr-tmc_dlane
-PNR_CORES=3``, whose synthesis run gives the netlist figures above (186,242
-cells, 6 ps), and its routed netlist was proved equal to the RTL with
-``make equiv-tmc_dlane EQUIV_THREADS=3``. It meets every sign-off limit at
-the slow (WC) and the fast (BC) corner.
+The lane of commit d984075 was laid out alone with the top-level
+constraints (``make pnr-tmc_dlane``), and its routed netlist was proved
+equal to the RTL with ``make equiv-tmc_dlane``. With the placement density
+of 0.55 and the hold margin of 20 ps that the other units use, the reset
+input to ``job_r`` missed setup at WC by 19 ps, behind 51 hold buffers, and
+the input buffer's output slots missed hold at WC by 5 ps behind a macro
+read. The lane is therefore placed at a density of 0.45 with a hold margin
+of 40 ps, and then meets every sign-off limit at the slow (WC) and the fast
+(BC) corner.
 
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Unrouted
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
-302,477    184     74,248      34%          209            62            1,078          24            0    0
+372,879    184     81,724      33%          149            55            996            38            0    0
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 
-The die is 472 µm square. The worst setup path at WC runs from the reset
-input through 42 hold buffers to ``job_r``, and at BC from the input
+The die is 498 µm square. The worst setup path at WC runs from the reset
+input through 48 hold buffers to ``job_r``, and at BC from the input
 buffer's ``next_addr_r`` to ``o_rd_req_valid``. The least hold slack is at
-the input buffer's output slots behind a macro read at WC and at a write
-data pin of an output buffer macro, fed by the copy engine's window, at BC.
-Once the clock tree was built, 175 endpoints missed setup, the worst by
-360 ps at the copy engine's ``s3_err_r``, and the timing repair of that
-step closed them.
+the input buffer's output slots behind a macro read at WC and between the
+copy engine's ``s2_lane_r`` and ``s3_lane_r`` at BC. The repair inserted
+14,557 hold buffers.
 
 With the four far reads of a 4 KB job and the one-row RAMs of copy A, the
 history and the lane (with the parser that pushes literals and matches as

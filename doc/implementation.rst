@@ -144,6 +144,27 @@ copies).
 Synthesis results
 -----------------
 
+``make synth SYNTH_THREADS=1`` at commit d984075, whose decompression lane
+takes one segment for each sequence, third and fourth sequences of up to three
+literals and four far reads a cycle in a 4 KB job, meets the clock with 4 ps
+to spare after the 50 ps margin by the estimate. Its latest path runs in the
+match finder of a compression lane, from ``u_cmf`` ``u_hash``
+``queue_rd_r[0]`` to ``u_measure`` ``head_need_hi_r[0]``, whose RTL did not
+change. The latest path of a decompression lane runs in the parser from
+``win_r[96]`` to ``room_above_r`` (6 ps), and the next from ``win_r[204]``
+to ``win_r[107]`` (22 ps). The dispatcher path from ``rr_ptr_r[0]`` to
+``resv_hold_r`` has 16 ps. The least segment is 0.4 ps, from the compression
+packer's ``aw_beats_m1_r[0]`` to the port ``o_wr_aw[12]``, and that of the
+decompression lane 4.9 ps, from ``err_r[5]`` to ``o_err[5]``. The top has
+1,856,965 cells (259,383 of them registers) and 621,382 µm², which is
+268,271 cells and 30,540 µm² more than at commit e2ae441, with the same
+1,132 macros. The fan-out slack is -2,576 ps, on the same packer path to
+``o_wr_aw[12]``. The decompression lane synthesized alone for its layout
+(``make pnr-tmc_dlane``) meets the clock with 8 ps to spare after the margin,
+on the parser's path from ``win_r[100]`` to ``room_above_r``, with 247,696
+cells (17,324 of them registers) and 72,974 µm², of which the 184 macros
+take 42,196 µm².
+
 ``make synth`` on three threads at commit e2ae441, whose parser decodes a
 whole sequence of 15 to 31 literals in one step and up to four short matches
 a step, meets the clock with 5 ps to spare after the 50 ps margin by the
@@ -687,25 +708,26 @@ file, which the final constraints of each unit still hold.
 Sign-off at both corners
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decompression lane was laid out again from the RTL of commit e2ae441,
-whose parser decodes a whole sequence of 15 to 31 literals in one step and
-up to four short matches a step. Only the parser changed against the RTL of
-commit eaf62fe (release 1.3.1), so the other five children of ``tmc_top``
-keep their layouts and proofs of that commit, which were made in one build
-folder together with the lane of that release. Their RTL is the same at
-commits 3606e76, eaf62fe and e2ae441. Every layout was made against the
-constraint file of commit 18a0a19, with its minimum output delay of -24 ps,
-and judged on all four slacks by ``syn/signoff.tcl`` and
-``syn/pnr_report.py`` of commit 8e0e809, and none of these files has changed
-since. Each ran as ``make pnr-UNIT`` with the settings of ``syn/config.mk``
-as committed, with ``PNR_CORES=3`` for the two lanes and 1 for the others,
-and each routed netlist was proved equal to its RTL with ``make equiv-UNIT``
-on as many threads. The table gives the rows that ``make pnr-report``
-printed at commit eaf62fe for the five units and the row that ``make
-pnr-tmc_dlane`` printed at commit e2ae441 for the lane, with the macros
-counted in each final netlist and the verdict of ``make equiv-UNIT``. All
-six meet the sign-off limits at the first attempt, and no setting was
-changed.
+The decompression lane was laid out again from the RTL of commit d984075,
+whose lane takes one segment for each sequence and four far reads a cycle in
+a 4 KB job. Only the lane changed against the RTL of commit eaf62fe (release
+1.3.1), and no other child of ``tmc_top`` instantiates its units or imports
+its package, so the other five keep their layouts and proofs of that commit,
+which were made in one build folder together with the lane of that release.
+Their RTL is the same at commits 3606e76, eaf62fe, e2ae441 and d984075. Every
+layout was made against the constraint file of commit 18a0a19, with its
+minimum output delay of -24 ps, and judged on all four slacks by
+``syn/signoff.tcl`` and ``syn/pnr_report.py`` of commit 8e0e809, and none of
+these files has changed since. Each ran as ``make pnr-UNIT`` with the
+settings of ``syn/config.mk``, with ``PNR_CORES=3`` for the compression lane,
+2 for the decompression lane and 1 for the others, and each routed netlist
+was proved equal to its RTL with ``make equiv-UNIT``. The table gives the
+rows that ``make pnr-report`` printed at commit eaf62fe for the five units
+and the row that ``make pnr-tmc_dlane`` printed at commit d984075 for the
+lane, with the macros counted in each final netlist and the verdict of
+``make equiv-UNIT``. The five units met the sign-off limits at the first
+attempt. The lane met them after its own placement density and hold margin
+were set (see Decompression lane with four far reads below).
 
 ==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
 Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)    DRC  Unrouted  Equivalent
@@ -715,7 +737,7 @@ Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  WC h
 ``tmc_sched``     83,374       0      10,500          49%            158            67            888            30      0         0  proved
 ``tmc_ctl``       60,228       4       8,173          47%            167            62            835            27      0         0  proved
 ``tmc_clane``    258,757      98      82,768          32%            137            37          1,066            11      0         0  proved
-``tmc_dlane``    302,477     184      74,248          34%            209            62          1,078            24      0         0  proved
+``tmc_dlane``    372,879     184      81,724          33%            149            55            996            38      0         0  proved
 ==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
 
 The five units other than the decompression lane give the cells, area and
@@ -750,6 +772,55 @@ The layout of the lane from the RTL of commit eaf62fe had 287,392 cells and
 16 ps at BC. Its worst setup path passed 62 hold buffers, and the repair
 inserted 21,753 in all, in two passes after the clock tree and one after
 global routing.
+
+Decompression lane with four far reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane of commit d984075 synthesized alone has 247,696 cells and
+72,974 µm², against 186,242 cells and 65,470 µm² at commit e2ae441, with the
+same 184 macros. Laid out with the settings shared by every unit (``make
+pnr-tmc_dlane PNR_CORES=3``), it routed every net with no DRC violation but
+missed two limits at WC.
+
+=====================================  =======  ======  ==========  =============  ============  =============  ============  ======
+Settings                                 Cells  Macros  Area (µm²)  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  Result
+=====================================  =======  ======  ==========  =============  ============  =============  ============  ======
+shared                                 380,102     184      82,138            -19            -5            999            22  missed
+setup margin 30 ps, hold margin 40 ps  377,289     184      82,046              5            47          1,017            40  met
+density 0.45, hold margin 40 ps        372,879     184      81,724            149            55            996            38  met
+=====================================  =======  ======  ==========  =============  ============  =============  ============  ======
+
+The setup miss is on the reset input, from ``i_rst_n`` to ``job_r[191]``.
+The path passes 51 hold buffers, 22 of them on the reset input ahead of its
+input buffer, where they cover the input's minimum delay of 47 ps against a
+clock tree of about 650 ps at WC, and 27 behind the load select of
+``job_r``, where they serve another input of the same gate. The hold miss is
+at the input buffer's output slots (``u_dibuf`` ``u_out.slots_r[0][67]``)
+behind a read of its macro, whose clock pin is reached about 350 ps before
+those of the slots. After global routing the repair had left 20 ps of hold
+at every end and -9 ps of setup, and the router took at least 25 ps from
+that hold end and 10 ps from that setup end. The repair reported 726 hold
+fixes whose cells wanted places in full rows, where every move made for them
+cost setup.
+
+Both attempts kept the lane's RTL and the constraints and changed only
+OpenROAD's variables for the lane, and ran beside each other on two threads
+each (``make pnr-tmc_dlane PNR_CORES=2`` with ``BUILD`` and ``PNR_CONFIG``
+set to a trial folder and a copy of the settings). The first kept 30 ps of
+setup in hand through every repair (``SETUP_SLACK_MARGIN``), and the second
+lowered ``PLACE_DENSITY`` to 0.45, and both raised ``HOLD_SLACK_MARGIN`` to
+40 ps. Both met every limit, and the second, with 149 ps of setup at WC, is
+now in ``syn/config.mk`` for the lane alone. The die is 498 µm square,
+against 472 µm at commit e2ae441, because the floorplan sizes the core for
+30% utilization of the larger netlist, and 33% of the core is used.
+
+The worst setup path at WC is still the reset input to ``job_r``
+(``job_r[102]``, through 48 hold buffers), and at BC it runs from the input
+buffer's ``next_addr_r[6]`` to ``o_rd_req_valid``. The least hold slack is
+at the input buffer's output slots behind a macro read at WC
+(``u_out.slots_r[1][214]``, 55 ps) and between two stages of the copy engine
+at BC (``u_dcopy`` ``s2_lane_r[15][0]`` to ``s3_lane_r[15][0]``, 38 ps). The
+repair inserted 14,557 hold buffers in all.
 
 Results
 ~~~~~~~
@@ -1054,6 +1125,16 @@ e2ae441 was proved equal to its RTL in 121 s on three threads (``make
 equiv-tmc_dlane EQUIV_THREADS=3``), with the 184 macros compared at their
 pins. The other five units keep their proofs of commit eaf62fe.
 
+The stages of the lane of commit d984075 come packed in a short form whose
+header states a length, and the equivalence include first appended the macro
+boxes without raising it. The checker then left out every stage, and the
+proof of the layout with the shared settings was stopped by hand after 16
+minutes without a verdict. Since commit ba37cb9 the stated length grows with
+the boxes. The layout of the lane at a density of 0.45 (see Decompression
+lane with four far reads) was then proved equal to its RTL in 330 s on two
+threads (``make equiv-tmc_dlane EQUIV_THREADS=2``, with ``BUILD`` set to the
+folder of that layout), with the 184 macros compared at their pins.
+
 A copy of the routed ``tmc_ctl`` of commit 1ebbc60, with the two lowest read
 address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
 in 200 s on three threads. That check was run by hand, outside the make
@@ -1138,6 +1219,59 @@ On the netlist of commit 3606e76 (``make synth``, which misses the held
 margin by 9 ps), ``make gate-reset`` passed in 8 s, ``make gate-smoke`` in
 36 s and ``make gate-top-dict_basic`` in 160 s, with up to 4.1 GB, and the
 last gave the same counts again.
+
+On the netlist of commit d984075 (``make synth``, which meets the held
+margin with 4 ps to spare), ``make gate-reset`` passed in 23 s, ``make
+gate-smoke`` in 57 s and ``make gate-top-latency`` in 211 s, each on one CPU,
+with up to 4.6 GB. The latency test now adds twelve pages built almost
+wholly of sequences of 0 to 3 literals and a 4-byte match (F to H2), and
+prints the mix of each beside its time. All 59 figure lines of the netlist
+are the same as those of ``make test ONLY='^top_latency$'`` on the RTL of
+the same commit.
+
+===========================================================================  ==========  ======
+Page                                                                         Compressed  Cycles
+===========================================================================  ==========  ======
+Corpus page 0 (kind 6)                                                       1,861 B     627
+Corpus page 2 (kind 3)                                                       2,143 B     628
+Corpus page 9 (kind 10)                                                      1,964 B     627
+Corpus page 10 (kind 5)                                                      1,854 B     627
+Corpus page 31 (kind 8)                                                      2,031 B     627
+Corpus page 661 (kind 7)                                                     2,231 B     628
+Page A 0                                                                     2,045 B     629
+Page A 1                                                                     2,045 B     630
+Page B, runs of 8 to 40 bytes, draw 2                                        2,060 B     628
+Page B, runs of 8 to 40 bytes, draw 7                                        2,055 B     628
+Page B, runs of 8 to 40 bytes, draw 8                                        2,043 B     627
+Page B, runs of 8 to 40 bytes, draw 10                                       2,067 B     628
+Page B, runs of 6 to 24 bytes, draw 8                                        2,051 B     628
+Page B, runs of 6 to 24 bytes, draw 9                                        2,059 B     627
+Page B, runs of 6 to 24 bytes, draw 11                                       2,041 B     628
+Page B, runs of 6 to 24 bytes, draw 12                                       2,055 B     628
+Page D, tag 4, draw 0, 101 records                                           2,036 B     630
+Page D, tag 4, draw 1, 101 records                                           2,041 B     636
+Page D, tag 5, draw 0, 107 records                                           2,050 B     627
+Page D, tag 5, draw 1, 107 records                                           2,046 B     628
+Page E, draw 5, 2,828 bytes of words                                         2,034 B     634
+Page E, draw 8, 2,848 bytes of words                                         2,033 B     637
+Page F, 1 random byte and a tag of 8, draw 0, 506 records                    2,053 B     636
+Page F, 1 random byte and a tag of 8, draw 1, 506 records                    2,050 B     635
+Page G 0/1, 0 or 1 random byte in turn and a tag of 8, draw 0, 578 records   2,050 B     638
+Page G 0/1, 0 or 1 random byte in turn and a tag of 8, draw 1, 578 records   2,050 B     638
+Page G 0/2, 0 or 2 random bytes in turn and a tag of 8, draw 0, 506 records  2,051 B     635
+Page G 0/2, 0 or 2 random bytes in turn and a tag of 8, draw 1, 506 records  2,051 B     636
+Page G 0/3, 0 or 3 random bytes in turn and a tag of 8, draw 0, 450 records  2,051 B     635
+Page G 0/3, 0 or 3 random bytes in turn and a tag of 8, draw 1, 450 records  2,052 B     636
+Page H, words of 48, none of the last 40 used, draw 0, 661 records           2,051 B     637
+Page H, words of 48, none of the last 40 used, draw 1, 661 records           2,051 B     638
+Page H2, words of 128, none of the last 100 used, draw 0, 634 records        2,052 B     640
+Page H2, words of 128, none of the last 100 used, draw 2, 634 records        2,052 B     641
+===========================================================================  ==========  ======
+
+The worst of all 34 pages is 641 cycles (page H2, draw 2) against the target
+of at most 700. The worst of the six corpus pages is 628 cycles, of the two
+A pages 630, of the eight B pages 628, of the four D pages 636, of the two E
+pages 637 and of the twelve pages F to H2 641.
 
 On the netlist of commit e2ae441 (``make synth``, which meets the held
 margin with 5 ps to spare), ``make gate-reset`` passed in 23 s, ``make
@@ -1364,6 +1498,16 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make gate-smoke``                                        e2ae441  1        59 s      8 to 6    passed
 ``make gate-top-latency``                                  e2ae441  1        121 s     8 to 6    passed, 641 cycles
 ``make test ONLY=top_latency JOBS=1``                      e2ae441  1        23 s      6         passed, 641 cycles
+``make synth SYNTH_THREADS=1``                             d984075  1        134 s     3 to 5    met with 4 ps (estimate)
+``make pnr-tmc_dlane PNR_CORES=3``                         d984075  3        12.7 min  3 to 6    missed: WC setup -19, WC hold -5
+``make test ONLY='^top_latency$' JOBS=1``                  d984075  1        17 s      4         passed, 641 cycles
+``make gate-reset``                                        d984075  1        23 s      4 to 5    passed
+``make gate-smoke``                                        d984075  1        57 s      5         passed
+``make gate-top-latency``                                  d984075  1        211 s     5 to 6    passed, 641 cycles
+``make equiv-tmc_dlane EQUIV_THREADS=3``                   d984075  3        16 min    5 to 6    stopped by hand, ladder left out
+``make pnr-tmc_dlane PNR_CORES=2``, setup margin 30 ps     d984075  2        20.5 min  5 to 6    met at both corners
+``make pnr-tmc_dlane PNR_CORES=2``, density 0.45           d984075  2        19.8 min  5 to 6    met at both corners
+``make equiv-tmc_dlane EQUIV_THREADS=2``, density 0.45     d984075  2        5.5 min   5 to 6    equivalent
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
@@ -1431,6 +1575,14 @@ layout, the proof and the synthesis on three threads and the simulator held
 to one CPU with ``taskset``, while other work kept the machine's load
 between 3 and 9. The loads of the last four rows are the nearest readings.
 
+The rows of commit d984075 were held to four cores with ``taskset``. The
+synthesis of the top and the first layout of the lane started together, the
+synthesis on one thread, and the gate-level runs followed the synthesis on
+one CPU beside the layout. The proof of the missed layout was stopped by hand
+after 16 minutes without a verdict, to free its cores for the two attempts,
+which ran beside each other on two cores each (the first on one core for its
+first four minutes). The loads are the nearest readings.
+
 Not run
 -------
 
@@ -1438,8 +1590,11 @@ The following steps were not run, and no figure above depends on them:
 
 - ``make pnr`` as one target (its steps were run one by one, see above);
 - layouts and proofs of the five children of ``tmc_top`` other than
-  ``tmc_dlane`` on the RTL of commit e2ae441, whose RTL is that of commit
-  eaf62fe, and ``make pnr-report`` at commit e2ae441;
+  ``tmc_dlane`` on the RTL of commits e2ae441 and d984075, whose RTL is that
+  of commit eaf62fe, and ``make pnr-report`` at those commits;
+- ``make synth-units`` at commit d984075, so the unit table holds no row of
+  the lane's changed units (``tmc_dparse``, ``tmc_dcopy``, ``tmc_dsegq``,
+  ``tmc_dobuf``) at that commit;
 - ``make synth-units SYNTH_GOAL=speed`` on the RTL of commit 87a2e96, so
   the least periods in the unit table are those of earlier commits;
 - layout of the whole top in one run, so paths between units are timed only

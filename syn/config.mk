@@ -61,4 +61,14 @@ export PRE_CTS_TCL = $(SYN_DIR)/time_reset.tcl
 # timing repair
 export HOLD_SLACK_MARGIN = 20
 export TNS_END_PERCENT   = 100
+
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/signoff.tcl
+
+# The decompression lane's hold buffers crowd the rows at 0.55, and the
+# legalizer's moves then cost setup, so the reset input to job_r missed WC
+# setup by 19 ps and a history read missed WC hold by 5 ps after routing. A
+# looser placement and a wider hold margin met both.
+ifeq ($(DESIGN_NAME),tmc_dlane)
+export PLACE_DENSITY     = 0.45
+export HOLD_SLACK_MARGIN = 40
+endif
