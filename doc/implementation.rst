@@ -810,7 +810,9 @@ set to a trial folder and a copy of the settings). The first kept 30 ps of
 setup in hand through every repair (``SETUP_SLACK_MARGIN``), and the second
 lowered ``PLACE_DENSITY`` to 0.45, and both raised ``HOLD_SLACK_MARGIN`` to
 40 ps. Both met every limit, and the second, with 149 ps of setup at WC, is
-now in ``syn/config.mk`` for the lane alone. The die is 498 µm square,
+now in ``syn/config.mk`` for the lane alone. ``make pnr-tmc_dlane
+PNR_CORES=2`` with the settings as committed then gave a routed netlist equal
+byte for byte to that of the second attempt, with the same four slacks. The die is 498 µm square,
 against 472 µm at commit e2ae441, because the floorplan sizes the core for
 30% utilization of the larger netlist, and 33% of the core is used.
 
@@ -1133,7 +1135,9 @@ minutes without a verdict. Since commit ba37cb9 the stated length grows with
 the boxes. The layout of the lane at a density of 0.45 (see Decompression
 lane with four far reads) was then proved equal to its RTL in 330 s on two
 threads (``make equiv-tmc_dlane EQUIV_THREADS=2``, with ``BUILD`` set to the
-folder of that layout), with the 184 macros compared at their pins.
+folder of that layout), with the 184 macros compared at their pins. The
+same netlist, laid out again with the settings as committed, was proved in
+373 s on three threads (``make equiv-tmc_dlane EQUIV_THREADS=3``).
 
 A copy of the routed ``tmc_ctl`` of commit 1ebbc60, with the two lowest read
 address pins of one ``fakeregfile_64x64`` swapped, was found not equivalent
@@ -1507,6 +1511,8 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make equiv-tmc_dlane EQUIV_THREADS=3``                   d984075  3        16 min    5 to 6    stopped by hand, ladder left out
 ``make pnr-tmc_dlane PNR_CORES=2``, setup margin 30 ps     d984075  2        20.5 min  5 to 6    met at both corners
 ``make pnr-tmc_dlane PNR_CORES=2``, density 0.45           d984075  2        19.8 min  5 to 6    met at both corners
+``make pnr-tmc_dlane PNR_CORES=2``, as committed           d984075  2        14.0 min  5 to 1    met, the netlist of density 0.45
+``make equiv-tmc_dlane EQUIV_THREADS=3``, as committed      d984075  3        6.2 min   1 to 2    equivalent
 ``make equiv-tmc_dlane EQUIV_THREADS=2``, density 0.45     d984075  2        5.5 min   5 to 6    equivalent
 =========================================================  =======  =======  ========  ========  =========================================
 
