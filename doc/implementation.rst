@@ -1511,9 +1511,9 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make equiv-tmc_dlane EQUIV_THREADS=3``                   d984075  3        16 min    5 to 6    stopped by hand, ladder left out
 ``make pnr-tmc_dlane PNR_CORES=2``, setup margin 30 ps     d984075  2        20.5 min  5 to 6    met at both corners
 ``make pnr-tmc_dlane PNR_CORES=2``, density 0.45           d984075  2        19.8 min  5 to 6    met at both corners
-``make pnr-tmc_dlane PNR_CORES=2``, as committed           d984075  2        14.0 min  5 to 1    met, the netlist of density 0.45
-``make equiv-tmc_dlane EQUIV_THREADS=3``, as committed      d984075  3        6.2 min   1 to 2    equivalent
 ``make equiv-tmc_dlane EQUIV_THREADS=2``, density 0.45     d984075  2        5.5 min   5 to 6    equivalent
+``make pnr-tmc_dlane PNR_CORES=2``, as committed           d984075  2        14.0 min  5 to 1    met, the netlist of density 0.45
+``make equiv-tmc_dlane EQUIV_THREADS=3``, committed        d984075  3        6.2 min   1 to 2    equivalent
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
