@@ -335,6 +335,10 @@ In a 4 KB job a far match marked ``before_page`` takes ``READ_A``, and a
 second marked far match of the cycle waits, so layout ends the cycle before
 it. Unmarked far matches take the free ports in slot order.
 
+A far match counts against the far reads of a cycle, and can wait, only when
+bytes of its match land in that cycle. A far match that must wait still
+places the literals ahead of it, and the cycle ends where the match starts.
+
 In jobs of 16 KB and 64 KB the first far match of a cycle reads copy A and
 the second reads copy B. In a 64 KB job a far read whose line pair reaches
 line 256 (16 KB) or above must read copy A. If only the second far match of
@@ -602,42 +606,40 @@ beat of a 4 KB page (``make test ONLY=dlane_unit``, seed 1):
 =================================================  ============  ======
 Page                                               Input bytes   Cycles
 =================================================  ============  ======
-far-match page (pairs at offsets 256, 384)         2,044         281
+far-match page (pairs at offsets 256, 384)         2,044         278
 512 ascending 8-byte pointers                      2,057         276
-text of short words                                2,029         278
-mixed literals and matches                         2,651         278
+text of short words                                2,029         277
+mixed literals and matches                         2,651         277
 17 literals and a 31-byte match at 300             2,045         278
 20-byte records, 16 literals and a 4-byte tag      2,040         284
-20-byte records, 15 literals and a 5-byte tag      2,034         278
+20-byte records, 15 literals and a 5-byte tag      2,034         277
 4-byte words repeated from 16                      2,036         284
-32 literals and a 4-byte tag                       2,036         280
+32 literals and a 4-byte tag                       2,036         278
 =================================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
-the far-match page comes to about 627 cycles from doorbell to the
-completion's B response, against 700. The parser decodes two sequences in
-255 of the 256 busy cycles of the pointer page, and up to four on the page
-of repeated words, whose sequences carry no literals.
+the far-match page comes to about 624 cycles from doorbell to the
+completion's B response, against 700.
 
-The copy engine places at most four segments a cycle, and a sequence with
-literals takes two. Sequences of one to three literals and a match of four
-to six bytes, which make fewer than eight bytes, therefore run below 16
-bytes a cycle whatever the parser does. On segments of one to four bytes the
-copy engine writes 4,096 bytes in 469 cycles. Pages made of nothing but such
-sequences run in a testbench row of their own (``dlane_short_rate``, listed
-as a known failure): 0- and 3-literal sequences in turn with 4-byte matches
-take 352 cycles, records of one literal and a 4-byte tag 379, and of two
-literals and a 4-byte tag 335. The engine's own byte mode mixes such
-sequences with others (see the known issues of the README).
+Pages made of nothing but sequences of 0 to 3 literals and 4- to 6-byte
+matches run in a row of their own (``make test ONLY=dlane_short_rate``, seed
+1): 1 literal and a 4-byte tag from a pool of eight, 0 and 1, 0 and 2, 0 and
+3, 1 and 2 literals in turn, 3 literals only, random mixes at near and far
+offsets, and 4-byte matches with 0 or 1 literals at offsets from 130 to 200
+and up to 4,000. Each of the 15 pages takes 279 to 287 cycles. Four
+sequences of a step are four segments, and a 4 KB job places four far
+matches a cycle, so none of these shapes falls below 16 bytes a cycle once
+its input has arrived.
 
 Half-size pages are held to the copy engine's rate. The lane testbench
 allows 256 cycles of copying and 32 of fill and drain, 288 in all, for the
 page of 48-byte runs above, for four pages of random sequences with literal
-counts around 15 and 16 and matches of 19 to 40 bytes, and for the four
-pages of records and words in the table. A 64 KB page of runs copied from
-up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
-cycles, of which 1,240 have a far read waiting for copy A.
+counts around 15 and 16 and matches of 19 to 40 bytes, for the four pages of
+records and words in the table and for the pages of short sequences. A 64 KB
+page of runs copied from up to 65,535 bytes back (39,292 input bytes, the
+same memory) takes 4,848 cycles, of which 1,246 have a far read waiting for
+copy A.
 
 Timing
 ------
@@ -819,8 +821,16 @@ Testbench          Checks
                    records of a 4-byte or 5-byte tag and random bytes, words repeated
                    from 16, and 32-literal runs with 4-byte matches), each held to the
                    limit of the extension pages. With ``+short_literals`` it runs only
-                   three pages of one to three literals and 4-byte matches, held to the
-                   same limit
+                   the 15 pages of short sequences (see Latency and rate), held to the
+                   same limit. With ``+short_fuzz`` it runs 512 random streams of 0- to
+                   3-literal sequences with 4- to 18-byte matches at short, near and
+                   far offsets, mixed with literal runs of 14 to 33 and long matches,
+                   on 4 KB, 16 KB and (one in 16) 64 KB pages, a third of the smaller
+                   ones with dictionaries, with random memory timing, each followed by
+                   two corrupted copies (bit flips, truncations, zero offsets and
+                   offsets one beyond the page or the dictionary, placed among short
+                   sequences and near the end of the input), and verify passes, all
+                   against the model's status, cause, size and CRCs
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
