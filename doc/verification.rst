@@ -817,6 +817,58 @@ stream (4,082 literals and a 4-byte match, then a token of 0x0F with offset
 1 and extension bytes 255 and 0) reached the check with the cause that the
 model gives, and the case was not added.
 
+On the lane of commit f14c9be, whose parser sends one segment per sequence
+and whose copy engine has four far read ports, a plain ``make coverage`` with
+``COV_JOBS=3``, held to three cores, ran the 34 kept rows and
+``ram_1r1w``, ``dlane_short_rate`` and ``dlane_short_fuzz``, which the
+ranking has not seen. It reached 1,147 of 1,162 line points (98.7%), 1,512
+of 1,526 branch points (99.1%) and 202 of 275 bins, each empty bin with its
+reason, and ended with ``35 passed, 2 failed``. ``ram_1r1w`` is the known
+failure. ``rand_init`` stopped at the first clock edge on the
+``a_replica_write`` assertion of the output history, which is not disabled in
+reset and sees the random register values of that row, so its points count as
+not hit. The row fails in the simulator as well, on ``a_replica_read`` and
+``a_replica_write``, and passes on the RTL of commit b3f45e2. From an empty
+build folder and without ccache the step took 40.1 minutes and 3,636 CPU-s
+on a shared machine, of which the top-level build took 15 minutes,
+``parse_ext`` 19.5, ``dlane_short_fuzz`` 5.5 and ``dlane_unit`` 2.5.
+
+=================  ============  ============  ==================  =====================
+Module             Lines         Branches      Changed lines hit   Changed branches hit
+=================  ============  ============  ==================  =====================
+``tmc_dparse``     169 of 170    143 of 144    17 of 17            14 of 14
+``tmc_dcopy``      78 of 78      116 of 118    25 of 25            60 of 62
+``tmc_dsegq``      20 of 20      10 of 10      none                none
+``tmc_dobuf``      4 of 4        12 of 12      4 of 4              12 of 12
+``tmc_dlane``      26 of 27      60 of 62      none                none
+=================  ============  ============  ==================  =====================
+
+The changed columns count the points that stand on lines changed since
+commit b3f45e2. Points of the pattern index function of ``tmc_dcopy`` are
+excluded, as the table below says. Every point missed in these files has a
+reason:
+
+- ``tmc_dcopy`` line 365, the then arm of ``s == 0`` for the literals of a
+  waiting far match. Slot 0 never waits, because no far read is counted
+  ahead of it, so its literals never go alone.
+- ``tmc_dcopy`` line 934, the then arm of the dictionary port check. It is
+  part of the check code of ``a_far_in_dict`` and is reached only by a
+  dictionary read on a port other than copy A.
+- ``tmc_dparse`` line 688, the else arm of the window bound in ``seq_seg``.
+  No caller reads beyond byte 33 of the 36 window bytes (``seg_b`` starts at
+  most at byte 18 and takes at most 16 bytes).
+- ``tmc_dparse`` line 894, the end-of-block check of the match extension
+  state, which was missed before for the reason given above.
+- ``tmc_dlane`` lines 238, 248 and 258, a stop in the one-cycle states
+  ``LS_LOAD_START`` and ``LS_START`` and in ``LS_CHECK``. These lines did not
+  change. A stop must reach the lane in exactly that cycle, and no kept row
+  times it so. Whether a row of the skip list reaches them was not measured.
+
+No whole-list run was made on the new RTL, so the ranking was not taken
+again. Every point on the changed lines
+is hit apart from the two arms above. ``dlane_short_fuzz`` and
+``dlane_short_rate`` run until a new ranking weighs them.
+
 The target rows run on fewer pages here than in ``make test``, which measures
 the targets on the full rows. Each ``detect`` part runs on its first 500
 pages, 2,000 of the 20,000 in all, and ``throughput``, ``pasid_throughput``
@@ -2295,3 +2347,95 @@ RTL of commit eaf62fe (``77 passed, 0 failed``). Of the RTL and the rows'
 testbenches, only ``tmc_dparse`` and the decompression lane testbenches have
 changed since, and the 13 other rows whose test is ``dlane_unit`` were not
 run again.
+
+Mutants of segments with literals and four far reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lane of commit f14c9be sends a sequence of up to 16 literals and its match
+as one segment, lets the third and fourth sequences of a parser step ride with
+up to three literals, and gives the copy engine four far read ports in a 4 KB
+job, two of them on the replica rows 1 and 2 of copy A. Of the rows on the
+changed files, ``python3 dv/mutants.py follow`` moved 29 and found three whose
+text is gone. It moved four of them wrongly, and they were set by hand. The
+rows M69, M70, M79 and M83 all change a line ``err = 1'b1;``, and ``follow``
+took the nearest line of that text for each, which is the first error of the
+token step for all four, because the parser block that holds them moved down
+by 91 lines. They were placed on the same errors as before (offset before the
+page start and output overrun of a long match, end of block and output overrun
+of a whole step), which the unchanged text of that block around them shows.
+The run applies a row at the nearest line of its text as well, so such a row
+would be run on the wrong line too.
+
+The three rows whose text is gone were drawn again on the line that took over
+their role, with the first operator that the draw script finds there, and
+keep their ids.
+
+===  =====================  ===================================================
+Row  Line                   Change
+===  =====================  ===================================================
+M47  ``tmc_dcopy`` 259      second far read test on ``far_here`` in place of
+                            the segment's far flag (same operator)
+M54  ``tmc_dcopy`` 269      the flag of a 16 KB or dictionary read ahead,
+                            ``and_to_or``, which replaces the old first-read
+                            test
+M78  ``tmc_dparse`` 1027    a span's push count with its zero-literal test
+                            inverted, ``ne_to_eq``, which replaces the removed
+                            branch for a span without literals
+===  =====================  ===================================================
+
+The twelve rows M91 to M102 were drawn with ``python3 dv/mutants.py draw
+--since b3f45e2 --count 12 --seed segments --test dlane=dlane_unit``, so that
+only lines changed by this work were candidates. Each new row was then run
+against ``dlane_unit``, its own unit testbench and ``dlane_short_fuzz``, and
+its test was set to the cheapest one that kills it.
+
+====  ==============  ====  ===============  ==========================================  ====================
+Row   File            Line  Operator         Change                                      Test
+====  ==============  ====  ===============  ==========================================  ====================
+M91   ``tmc_dparse``  438   and_to_or        third sequence rides without the first two  ``dlane_parse_unit``
+M92   ``tmc_dcopy``   577   ne_to_eq         uncorrectable error on every clean read     ``dlane_copy_unit``
+M93   ``tmc_dcopy``   461   lt_to_le         literal and match boundary a byte late      ``dlane_copy_unit``
+M94   ``tmc_dcopy``   517   bitor_to_bitand  even line of a far read from the wrong      ``dlane_copy_unit``
+                                             line pair
+M95   ``tmc_dcopy``   261   eq_to_ne         far reads of a 16 KB or 64 KB job full at   ``dlane_unit``
+                                             any count but two
+M96   ``tmc_dcopy``   342   eq_to_ne         head's done count added to every cut slot   ``dlane_copy_unit``
+                                             but the first
+M97   ``tmc_dcopy``   313   and_to_or        dictionary match counted as taken when it   ``dlane_copy_unit``
+                                             waits
+M98   ``tmc_dcopy``   511   false_to_true    every far read port enabled                 ``dlane_copy_unit``
+M99   ``tmc_dobuf``   86    eq_to_ne         replica read blocked by writes to other     ``dlane_copy_unit``
+                                             lines, not its own
+M100  ``tmc_dparse``  392   lt_to_le         rider data read one byte past the window    ``dlane_unit``
+M101  ``tmc_dobuf``   91    eq_to_ne         copy A read enables every row but the       ``dlane_copy_unit``
+                                             addressed one
+M102  ``tmc_dobuf``   67    eq_to_ne         even and odd banks of copy A read each      ``dlane_copy_unit``
+                                             other's address
+====  ==============  ====  ===============  ==========================================  ====================
+
+The draw gave rows on the rider judgement, the literal and match boundary,
+the far port choice, the 4 KB-only gate of the far read count and the replica
+reads. It drew none on the short offsets behind literals or on the replica
+writes, and no row was added by hand for them.
+
+M91 to M96, M99, M101 and M102 fail on bytes, causes or the cycle watchdog of
+their testbench. M97 and M98 pass the checks of every testbench and are killed
+only by assertions of the RTL: M97 by ``a_small_page_copies``, since the later
+matches of the cycle take the next ports, and M98 by ``a_replica_read`` of the
+history. M100 is killed only by ``dlane_unit``, on ``a_head_matches`` of the
+segment queue. A rider 33 bytes into the window has no literals, and the
+mutant reads byte 36 of the 36-byte window into its unused third data byte,
+which is X in the simulator and reaches the queue. ``dlane_parse_unit`` and
+``dlane_short_fuzz`` pass it. Outside four-state simulation the read is
+undefined, so the row stays killed by its test and was not taken to a proof.
+
+All 49 rows of the decompression lane (every ``dlane`` row of the table) were
+run in the simulator by ``dv/mutants.py run`` with two jobs held to three
+cores, from a copy of the tree whose table held only them, each new row once
+per candidate test. The run took 10.8 minutes and 1,140 CPU-s. Every row was
+killed, waived or proved. M44, M47 and M54 were killed by assertions of the
+copy engine alone (``a_copy_wait_high`` and ``a_small_page_copies``), and
+the other moved rows on bytes, causes or the watchdog. The candidate run of
+M95 on ``dlane_copy_unit`` filled its log with ``a_issue_progress`` failures
+and was stopped by hand, and counts for nothing. M100 survived
+``dlane_parse_unit`` and ``dlane_short_fuzz``, as said above.
