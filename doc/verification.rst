@@ -2441,8 +2441,8 @@ and was stopped by hand, and counts for nothing. M100 survived
 ``dlane_parse_unit`` and ``dlane_short_fuzz``, as said above.
 
 The survivors M62, M80 and M81 count as proved. Their proofs were taken on
-the RTL before this work and were run again on the new RTL with eqy, one
-proof at a time on at most three cores. M81 was proved equivalent again by
+the RTL before this work and were run again on the new RTL with eqy on
+the same three cores. M81 was proved equivalent again by
 ``make formal-m81``'s script in 18.6 minutes on one job. M80 failed on 16
 partitions of the new rider pair judgement ``take_d_at``, which reads the
 input-left clip like ``take_c_at``, while the parser is idle after reset.
@@ -2450,5 +2450,5 @@ With ``take_d_at`` added to the nets that the script leaves unmatched, eqy
 proved M80 equivalent in 4.9 minutes on three jobs. That change to
 ``formal/dparse_equiv.sh`` is not part of this commit, so ``make formal-m80``
 still fails on this RTL. The proof of M62 on the new copy engine was stopped
-after 15 minutes on one job with 499 of its 3,232 partitions proved and none
+after 16 minutes on one job with 500 of its 3,232 partitions proved and none
 failed, so M62 is not shown equivalent on this RTL.
