@@ -2433,7 +2433,8 @@ All 49 rows of the decompression lane (every ``dlane`` row of the table) were
 run in the simulator by ``dv/mutants.py run`` with two jobs held to three
 cores, from a copy of the tree whose table held only them, each new row once
 per candidate test. The run took 10.8 minutes and 1,140 CPU-s. Every row was
-killed, waived or proved. M44, M47 and M54 were killed by assertions of the
+killed except M10, which is waived, and M62, M80 and M81, which survived and
+count as proved (see below). M44, M47 and M54 were killed by assertions of the
 copy engine alone (``a_copy_wait_high`` and ``a_small_page_copies``), and
 the other moved rows on bytes, causes or the watchdog. The candidate run of
 M95 on ``dlane_copy_unit`` filled its log with ``a_issue_progress`` failures
