@@ -16,7 +16,7 @@ case "$mutant" in
     # state) until a start loads the flag, so the state and the flag are
     # proved together with the nets that differ in those cycles.
     unmatched="state_r state_nxt rem_above_r rem_above_nxt rem_clip lits_rem take_b_at take_b
-      take_c_at take_c take_d ext_ok_at head_fits_at head_whole token_starved token_last"
+      take_c_at take_d_at take_c take_d ext_ok_at head_fits_at head_whole token_starved token_last"
     ;;
   M81)
     # A literal extension byte of 17 makes head_short true in the mutant, but

@@ -475,6 +475,7 @@ module tmc_dlane
 
   tmc_dobuf u_dobuf (
       .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
       .i_wr_en       (line_valid || load_wr),
       .i_wr_line     (line_idx),
       .i_wr_pair     (line_pair),

@@ -3,6 +3,8 @@ module tmc_dobuf
   import tmc_dlane_pkg::*;
 (
     input logic i_clk,
+    // used by the assertions only
+    input logic i_rst_n,
 
     input logic                  i_wr_en,
     input logic [LINE_IDX_W-1:0] i_wr_line,
@@ -188,7 +190,8 @@ module tmc_dobuf
   // the replica ports read lines of a 4 KB page only
   for (genvar read = READ_A1; read < FAR_READS; read++) begin : g_replica_check
     a_replica_read :
-    assert property (@(posedge i_clk) i_rd_en[read] |-> i_replica
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rd_en[read] |-> i_replica
       && 32'(i_rd_even_addr[read]) < PAGE_4K / (2 * LINE_BYTES)
       && 32'(i_rd_odd_addr[read]) < PAGE_4K / (2 * LINE_BYTES));
   end
@@ -197,7 +200,8 @@ module tmc_dobuf
   for (genvar bank = 0; bank < 2; bank++) begin : g_replica_write
     for (genvar row = 1; row <= REPLICA_ROWS; row++) begin : g_row
       a_replica_write :
-      assert property (@(posedge i_clk) !$isunknown({i_wr_en, i_replica, i_wr_line})
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$isunknown({i_wr_en, i_replica, i_wr_line})
         |-> g_bank_a[bank].g_row[row].wr_en
         == (bank_wr_en[COPY_A][bank]
             && (i_replica ? i_wr_line[LINE_IDX_W-1:1] < BANK_ADDR_W'(ROW_DEPTH)
@@ -207,7 +211,8 @@ module tmc_dobuf
 
   // the main port leaves the replica rows to their own ports
   a_main_not_replica :
-  assert property (@(posedge i_clk) i_replica && i_rd_en[READ_A] |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replica && i_rd_en[READ_A] |->
     (32'(i_rd_even_addr[READ_A]) / ROW_DEPTH == 0 || 32'(i_rd_even_addr[READ_A]) / ROW_DEPTH > REPLICA_ROWS)
     && (32'(i_rd_odd_addr[READ_A]) / ROW_DEPTH == 0 || 32'(i_rd_odd_addr[READ_A]) / ROW_DEPTH > REPLICA_ROWS));
 

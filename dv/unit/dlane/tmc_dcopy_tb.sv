@@ -79,6 +79,7 @@ module tmc_dcopy_tb;
 
   tmc_dobuf u_obuf (
       .i_clk         (clk),
+      .i_rst_n       (rst_n),
       .i_wr_en       (line_valid || load_wr),
       .i_wr_line     (line_idx),
       .i_wr_pair     (line_pair),

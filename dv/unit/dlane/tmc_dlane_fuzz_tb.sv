@@ -170,6 +170,7 @@ module tmc_dlane_fuzz_tb;
 
   tmc_dobuf u_dobuf (
       .i_clk         (clk),
+      .i_rst_n       (rst_n),
       .i_wr_en       (line_valid || load_wr),
       .i_wr_line     (line_idx),
       .i_wr_pair     (line_pair),
