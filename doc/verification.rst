@@ -2404,12 +2404,12 @@ M96   ``tmc_dcopy``   342   eq_to_ne         head's done count added to every cu
 M97   ``tmc_dcopy``   313   and_to_or        dictionary match counted as taken when it   ``dlane_copy_unit``
                                              waits
 M98   ``tmc_dcopy``   511   false_to_true    every far read port enabled                 ``dlane_copy_unit``
-M99   ``tmc_dobuf``   86    eq_to_ne         replica read blocked by writes to other     ``dlane_copy_unit``
+M99   ``tmc_dobuf``   88    eq_to_ne         replica read blocked by writes to other     ``dlane_copy_unit``
                                              lines, not its own
 M100  ``tmc_dparse``  392   lt_to_le         rider data read one byte past the window    ``dlane_unit``
-M101  ``tmc_dobuf``   91    eq_to_ne         copy A read enables every row but the       ``dlane_copy_unit``
+M101  ``tmc_dobuf``   93    eq_to_ne         copy A read enables every row but the       ``dlane_copy_unit``
                                              addressed one
-M102  ``tmc_dobuf``   67    eq_to_ne         even and odd banks of copy A read each      ``dlane_copy_unit``
+M102  ``tmc_dobuf``   69    eq_to_ne         even and odd banks of copy A read each      ``dlane_copy_unit``
                                              other's address
 ====  ==============  ====  ===============  ==========================================  ====================
 
