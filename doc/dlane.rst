@@ -699,14 +699,12 @@ three literals, the parser alone comes to 40,076 cells and 4,724 µm², and it
 meets the clock with 51 ps to spare beyond the margin, its latest path
 running from the window through the step choice back to the window. The
 lane with this parser, the four far reads and the one-row RAMs of copy A
-(commit d984075) comes to 247,696 cells and 72,974 µm², of which the 184
-macros take 42,196 µm², and it meets the clock with 8 ps to spare beyond the
+(commit f0934bb) comes to 248,178 cells and 73,090 µm², of which the 184
+macros take 42,196 µm², and it meets the clock with 20 ps to spare beyond the
 margin (the synthesis run of ``make pnr-tmc_dlane``). Its latest path runs
-in the parser from ``win_r[100]`` to ``room_above_r``, and the next from
-``win_r[119]`` to ``win_r[122]`` (16 ps). The whole top meets it with 4 ps
-(``make synth``), its latest path lying in a compression lane's match
-finder, and a decompression lane's latest, from the parser's ``win_r[96]``
-to ``room_above_r``, has 6 ps.
+in the parser from ``win_r`` to ``op_r``. The whole top meets it with 6 ps
+(``make synth``), its latest path lying in the dispatcher
+(``iss_lane_r``).
 
 The sums of the output position and the room for each kind of step carry
 the keep attribute, so synthesis builds each beside the decoding instead of
@@ -724,7 +722,7 @@ meets the clock with 50 ps to spare beyond the margin (7 ps with the
 subtract), and the whole top with 4 ps, its latest path now lying in the
 dispatcher. The path table above is that of the lane before dictionaries.
 
-The lane of commit d984075 was laid out alone with the top-level
+The lane of commit f0934bb was laid out alone with the top-level
 constraints (``make pnr-tmc_dlane``), and its routed netlist was proved
 equal to the RTL with ``make equiv-tmc_dlane``. With the placement density
 of 0.55 and the hold margin of 20 ps that the other units use, the reset
@@ -737,15 +735,15 @@ of 40 ps, and then meets every sign-off limit at the slow (WC) and the fast
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Unrouted
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
-372,879    184     81,724      33%          149            55            996            38            0    0
+372,577    184     81,939      33%          125            32            1,019          38            0    0
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 
-The die is 498 µm square. The worst setup path at WC runs from the reset
-input through 48 hold buffers to ``job_r``, and at BC from the input
-buffer's ``next_addr_r`` to ``o_rd_req_valid``. The least hold slack is at
-the input buffer's output slots behind a macro read at WC and between the
-copy engine's ``s2_lane_r`` and ``s3_lane_r`` at BC. The repair inserted
-14,557 hold buffers.
+The die is 498 µm square. The same settings laid out commit d984075, before
+the copy engine let the literals of a waiting far match go, at 372,879
+cells with 149 and 55 ps at WC and 996 and 38 ps at BC; on that layout the
+worst setup path at WC ran from the reset input through 48 hold buffers to
+``job_r`` and the least hold slack at WC lay at the input buffer's output
+slots behind a macro read.
 
 With the four far reads of a 4 KB job and the one-row RAMs of copy A, the
 history and the lane (with the parser that pushes literals and matches as

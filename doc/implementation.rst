@@ -144,6 +144,16 @@ copies).
 Synthesis results
 -----------------
 
+``make synth SYNTH_THREADS=2`` at commit f0934bb, whose copy engine lets the
+literals of a waiting far match go, meets the clock with 6 ps to spare after
+the 50 ps margin by the estimate, its latest path running in the dispatcher
+from ``iss_lane_r[0]`` to ``iss_lane_r[1]``, whose RTL did not change. The
+top has 1,859,608 cells (259,375 of them registers) and 622,641 µm² with the
+same 1,132 macros. The decompression lane synthesized alone for its layout
+(``make pnr-tmc_dlane``) meets the clock with 20 ps to spare after the
+margin, on the parser's path from ``win_r`` to ``op_r``, with 248,178 cells
+(17,322 of them registers) and 73,090 µm².
+
 ``make synth SYNTH_THREADS=1`` at commit d984075, whose decompression lane
 takes one segment for each sequence, third and fourth sequences of up to three
 literals and four far reads a cycle in a 4 KB job, meets the clock with 4 ps
@@ -708,13 +718,13 @@ file, which the final constraints of each unit still hold.
 Sign-off at both corners
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The decompression lane was laid out again from the RTL of commit d984075,
+The decompression lane was laid out again from the RTL of commit f0934bb,
 whose lane takes one segment for each sequence and four far reads a cycle in
 a 4 KB job. Only the lane changed against the RTL of commit eaf62fe (release
 1.3.1), and no other child of ``tmc_top`` instantiates its units or imports
 its package, so the other five keep their layouts and proofs of that commit,
 which were made in one build folder together with the lane of that release.
-Their RTL is the same at commits 3606e76, eaf62fe, e2ae441 and d984075. Every
+Their RTL is the same at commits 3606e76, eaf62fe, e2ae441 and f0934bb. Every
 layout was made against the constraint file of commit 18a0a19, with its
 minimum output delay of -24 ps, and judged on all four slacks by
 ``syn/signoff.tcl`` and ``syn/pnr_report.py`` of commit 8e0e809, and none of
@@ -723,7 +733,7 @@ settings of ``syn/config.mk``, with ``PNR_CORES=3`` for the compression lane,
 2 for the decompression lane and 1 for the others, and each routed netlist
 was proved equal to its RTL with ``make equiv-UNIT``. The table gives the
 rows that ``make pnr-report`` printed at commit eaf62fe for the five units
-and the row that ``make pnr-tmc_dlane`` printed at commit d984075 for the
+and the row that ``make pnr-tmc_dlane`` printed at commit f0934bb for the
 lane, with the macros counted in each final netlist and the verdict of
 ``make equiv-UNIT``. The five units met the sign-off limits at the first
 attempt. The lane met them after its own placement density and hold margin
@@ -737,7 +747,7 @@ Unit               Cells  Macros  Area (µm²)  Utilization  WC setup (ps)  WC h
 ``tmc_sched``     83,374       0      10,500          49%            158            67            888            30      0         0  proved
 ``tmc_ctl``       60,228       4       8,173          47%            167            62            835            27      0         0  proved
 ``tmc_clane``    258,757      98      82,768          32%            137            37          1,066            11      0         0  proved
-``tmc_dlane``    372,879     184      81,724          33%            149            55            996            38      0         0  proved
+``tmc_dlane``    372,577     184      81,939          33%            125            32          1,019            38      0         0  proved
 ==============  ========  ======  ==========  ===========  =============  ============  =============  ============  =====  ========  ==========
 
 The five units other than the decompression lane give the cells, area and
@@ -1224,6 +1234,12 @@ margin by 9 ps), ``make gate-reset`` passed in 8 s, ``make gate-smoke`` in
 36 s and ``make gate-top-dict_basic`` in 160 s, with up to 4.1 GB, and the
 last gave the same counts again.
 
+On the netlist of commit f0934bb (``make synth``, which meets the held
+margin with 6 ps to spare), ``make gate-reset``, ``make gate-smoke`` and
+``make gate-top-latency`` passed, and the 59 figure lines of the latency
+test are the same as those of ``make test ONLY='^top_latency$'`` on the RTL
+of the same commit (worst 641 cycles of 34 pages).
+
 On the netlist of commit d984075 (``make synth``, which meets the held
 margin with 4 ps to spare), ``make gate-reset`` passed in 23 s, ``make
 gate-smoke`` in 57 s and ``make gate-top-latency`` in 211 s, each on one CPU,
@@ -1514,6 +1530,10 @@ eight units of ``make synth-units``, ``make -j2``          4d6a873  2 x 1    36 
 ``make equiv-tmc_dlane EQUIV_THREADS=2``, density 0.45     d984075  2        5.5 min   5 to 6    equivalent
 ``make pnr-tmc_dlane PNR_CORES=2``, as committed           d984075  2        14.0 min  5 to 1    met, the netlist of density 0.45
 ``make equiv-tmc_dlane EQUIV_THREADS=3``, committed        d984075  3        6.2 min   1 to 2    equivalent
+``make synth SYNTH_THREADS=2``                             f0934bb  2        3 min     3 to 6    met with 6 ps (estimate)
+``make pnr-tmc_dlane PNR_CORES=3``                         f0934bb  3        13 min    3 to 6    met at both corners
+``make equiv-tmc_dlane EQUIV_THREADS=3``                   f0934bb  3        3 min     3 to 6    equivalent
+``make gate-reset``, ``gate-smoke``, ``gate-top-latency``  f0934bb  1        9 min     3 to 6    passed, 641 cycles
 =========================================================  =======  =======  ========  ========  =========================================
 
 The layout runs include the synthesis of the unit. At commit a37d9c8 the
