@@ -2441,15 +2441,12 @@ M95 on ``dlane_copy_unit`` filled its log with ``a_issue_progress`` failures
 and was stopped by hand, and counts for nothing. M100 survived
 ``dlane_parse_unit`` and ``dlane_short_fuzz``, as said above.
 
-The survivors M62, M80 and M81 count as proved. Their proofs were taken on
-the RTL before this work and were run again on the new RTL with eqy on
-the same three cores. M81 was proved equivalent again by
-``make formal-m81``'s script in 18.6 minutes on one job. M80 failed on 16
-partitions of the new rider pair judgement ``take_d_at``, which reads the
-input-left clip like ``take_c_at``, while the parser is idle after reset.
-With ``take_d_at`` added to the nets that the script leaves unmatched, eqy
-proved M80 equivalent in 4.9 minutes on three jobs. That change to
-``formal/dparse_equiv.sh`` is not part of this commit, so ``make formal-m80``
-still fails on this RTL. The proof of M62 on the new copy engine was stopped
-after 16 minutes on one job with 500 of its 3,232 partitions proved and none
-failed, so M62 is not shown equivalent on this RTL.
+The survivors M62, M80 and M81 count as proved. Their proofs were run again
+on the RTL of commit f0934bb. ``make formal-m81`` proved M81 equivalent in
+18.6 minutes on one job. M80 first failed on 16 partitions of the new rider
+pair judgement ``take_d_at``, which reads the input-left clip like
+``take_c_at`` while the parser is idle after reset. With ``take_d_at`` among
+the nets that ``formal/dparse_equiv.sh`` leaves unmatched, ``make
+formal-m80`` proved it equivalent in 15 minutes with two jobs on one core.
+``make formal-m62`` proved M62 equivalent on the new copy engine in 10
+minutes with two jobs (3,232 partitions).
