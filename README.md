@@ -60,24 +60,73 @@ writes a 16-byte completion record per job.
 
 ## Release
 
-This is release 1.3.2 (RTL of commit 9ddaa06), which mends the
-decompression latency of release 1.3.1 on half-size pages of short
-sequences. Its synthesized logic is that of commit e2ae441, and commit
-9ddaa06 adds two parser assertions, which synthesis leaves out. Every
-feature above is built and tested at the top level. `VERSION` reads
-0x00010300 and `CAPABILITY[26]` shows per-queue preset dictionaries. Every
-child of `tmc_top` is laid out with every net routed, no router DRC
-violation and no negative setup or hold slack at the slow and the fast
-corner, and each routed netlist is proved equal to its RTL (the
-decompression lane from commit e2ae441, the other five, whose RTL is
-unchanged, from commit eaf62fe). The whole top meets 2,353 ps in synthesis
-with the 50 ps margin held back on every path. The synthesized top passes
-`gate-reset`, `gate-smoke` and the latency row. The three invariants of the
-design (every compressed page decodes to its original, decompression stays
-within its page, its dictionary, its input and a cycle bound, and every
-accepted descriptor gets exactly one completion) are checked by the tests,
-and the last two are proved at small sizes by the proofs listed below.
-Batched packing and access counters are later work.
+This is release 1.3.3 (RTL of commit f0934bb), which mends the
+decompression latency of release 1.3.2 on half-size pages of one- to
+three-literal sequences and of far 4-byte matches. Every feature above is
+built and tested at the top level. `VERSION` reads 0x00010300 and
+`CAPABILITY[26]` shows per-queue preset dictionaries. Every child of
+`tmc_top` is laid out with every net routed, no router DRC violation and no
+negative setup or hold slack at the slow and the fast corner, and each
+routed netlist is proved equal to its RTL (the decompression lane from
+commit f0934bb, the other five, whose RTL is unchanged, from commit
+eaf62fe). The whole top meets 2,353 ps in synthesis with the 50 ps margin
+held back on every path. The synthesized top passes `gate-reset`,
+`gate-smoke` and the latency row. The three invariants of the design
+(every compressed page decodes to its original, decompression stays within
+its page, its dictionary, its input and a cycle bound, and every accepted
+descriptor gets exactly one completion) are checked by the tests, and the
+last two are proved at small sizes by the proofs listed below. Batched
+packing and access counters are later work.
+
+Changes of release 1.3.3 since release 1.3.2:
+
+- A decompression segment carries up to 16 literals and a match, so a
+  sequence with at most 16 literals is one entry of the segment queue and
+  the copy engine places four sequences a cycle. Longer literal runs go
+  ahead of it as 16-byte segments.
+- The parser takes a third and a fourth sequence of 0 to 3 literals each
+  behind any first and second sequence of fewer than 15 literals, where
+  none of their checks can fail (more than 64 input bytes and at least 111
+  page bytes left, an offset within the output made before the step). The
+  checks keep the order of the decoding rules, and every status, cause,
+  size and CRC is unchanged.
+- In a 4 KB job the copy engine reads four far matches (offset above 128) a
+  cycle. Macro rows 1 and 2 of history copy A hold a second and a third copy
+  of the page, written with every line, and have read ports of their own:
+  each bank of copy A is now eight one-row RAMs of 64 x 576, with the same
+  184 macros a lane. Jobs of 16 KB and 64 KB keep two far reads. A far match
+  counts against the far reads only when its match bytes land in the cycle,
+  and one that must wait for copy A lets its literals go.
+- Half-size pages that byte mode writes almost wholly of such sequences
+  took 702 to 784 cycles from doorbell to record and now take 635 to 642:
+  records of one random byte and a 4-byte tag (F) 725 to 727, now 636;
+  records of none and one random byte in turn (G) 756 to 758, now 638;
+  none and two 727, now 636; none and three 702 to 705, now 636; 4-byte
+  words at offsets of 164 to 476 (H) 783 to 784, now 638; and at offsets of
+  404 to 1,128 (H2) 759 to 761, now 641. Only cycle counts fell elsewhere:
+  the six corpus pages of `top_latency` 641 to 628, `top_page64_latency`
+  4,802 to 4,748, and `top_dict_latency` 640 and 1,496 to 634 and 1,490.
+- `top_latency` and `top_pasid_latency` also time two pages of each of
+  these six kinds, 34 pages per row. `dlane_short_rate` holds 15 such pages
+  to the lane's 288 cycles and is an ordinary row (279 to 287 cycles). A new
+  row, `dlane_short_fuzz`, runs 512 random streams of short sequences and
+  two corrupted copies of each against the model on 4 KB, 16 KB and 64 KB
+  pages, with and without dictionaries. The parser's unit testbench gained
+  trains of every mix of 0 to 3 literals on the first four sequences, each
+  with a fault, and rate checks; the copy engine's, pages of combined
+  segments, errors on all four read ports and rate pages of far matches.
+  A lane harness outside the list (`dv/unit/dlane/tmc_dlane_fuzz.sh`) ran
+  about 52 million sequences against the model with no mismatch.
+- The decode proofs take the new segments and the four read ports with
+  their bounds and depths unchanged. Mutant rows M91 to M102 cover the
+  changed lines and are killed, and M62, M80 and M81 are proved equivalent
+  again on the new RTL.
+- The decompression lane was laid out again, with a placement density and
+  hold margin of its own, and proved equal to its RTL, and the whole top
+  synthesized and run at gate level again.
+
+Release 1.3.2 (RTL of commit 9ddaa06) mended the decompression latency of
+release 1.3.1 on pages of records and repeated words.
 
 Changes of release 1.3.2 since release 1.3.1:
 
@@ -368,7 +417,7 @@ without dictionaries are those of the eight-core CI run of commit 1d9c3bb
 (release 1.2), and every one of them is the same in the two-core run of
 commit c905e1a. The dictionary rows' figures are those of `make test` on the
 feature's RTL. The decompression latency rows give `make test` on the RTL of
-release 1.3.2, where only their cycle counts changed. The synthesis, layout and gate-level figures name their
+release 1.3.3, where only their cycle counts changed. The synthesis, layout and gate-level figures name their
 commits.
 
 | Figure | Target | Measured | Measured by |
@@ -376,17 +425,17 @@ commits.
 | Compression throughput, word mode, 4 lanes, 512 corpus pages | at least 26 input bytes a cycle | 29.17 | `make test`, test `top_throughput` |
 | Compression throughput, byte mode, 4 lanes, 512 corpus pages | at least 12 input bytes a cycle | 13.44 | `make test`, test `top_throughput` |
 | Compression throughput as above, every queue bound to a PASID, no walk latency | at least 26 (word) and 12 (byte) input bytes a cycle | 29.17 and 13.44 | `make test`, test `top_pasid_throughput` |
-| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 641 (worst of 22 pages: 6 corpus pages 629 to 641, 2 built A pages 629 and 630, 8 built B pages 630 to 638, 4 built D pages of records 628 to 636, 2 built E pages of repeated words 634 and 637) | `make test`, test `top_latency` |
-| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 641 (worst of 22 pages: corpus pages each the same as untagged, A pages at most 630, and on other draws B pages at most 638, D pages at most 633, E pages at most 637) | `make test`, test `top_pasid_latency` |
+| Decompression latency, 4 KB page at about half size, doorbell to completion B | at most 700 cycles | 641 (worst of 34 pages: 6 corpus pages at most 628, 2 built A pages at most 630, 8 built B pages at most 628, 4 built D pages of records at most 636, 2 built E pages of repeated words at most 637, and 12 built pages of short sequences at most 641: F 636, G 638, 636 and 636, H 638, H2 641) | `make test`, test `top_latency` |
+| Decompression latency as above on a PASID queue, translation adding no cycles | at most 700 cycles | 642 (worst of 34 pages: corpus pages each the same as untagged, A pages at most 630, and on other draws B pages at most 629, D pages at most 633, E pages at most 637, pages of short sequences at most 642) | `make test`, test `top_pasid_latency` |
 | Byte-mode size against the lz4 library's default compressor, 512 corpus pages | within 8% | 6.6% larger | `make test`, test `top_ratio` |
 | Corrupted pages flagged, of 20,000 | at least 99.9% | 100% (20,000) | `make test`, test `top_detect` |
 | Compression throughput, 4 lanes, 8 pages of 64 KB (each 16 consecutive corpus pages), word and byte mode | none of its own | 28.13 and 12.63 input bytes a cycle | `make test`, test `top_page64_throughput` |
-| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 4,802 cycles | `make test`, test `top_page64_latency` |
+| Decompression latency, one 64 KB page compressed to 32,053 bytes, doorbell to completion B | none of its own | 4,748 cycles | `make test`, test `top_page64_latency` |
 | Byte-mode size against the lz4 library's default compressor, 16 pages of 64 KB | none of its own | 6.4% larger (515,658 against 484,831 bytes) | `make test`, test `top_page64_ratio` |
 | Compression throughput with a cached 16 KB dictionary, 4 lanes, 512 corpus pages on one queue, byte and word mode | none of its own | 13.32 and 29.11 input bytes a cycle, no load (below the no-dictionary figures, see the known issues) | `make test`, test `top_dict_throughput_1` |
 | Compression throughput as above, four queues with 16 KB dictionaries of their own | none of its own | 12.43 and 25.70 input bytes a cycle, with 12 and 11 loads | `make test`, test `top_dict_throughput_4` |
 | Byte-mode size with a 16 KB dictionary, 512 corpus pages | none of its own | 4.0% smaller than without it (988,394 against 1,030,050 bytes), 8.96% larger than the lz4 library's dictionary compressor (907,095) | `make test`, test `top_dict_ratio` |
-| Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 640 cycles with the dictionary cached, 1,496 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
+| Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 634 cycles with the dictionary cached, 1,490 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
 | Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.8% (1,119 of 1,133 points), RTL of commit e2ae441 | `make coverage COVERAGE_ALL=1` |
 | Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (1,484 of 1,496 points), RTL of commit e2ae441 | `make coverage COVERAGE_ALL=1` |
@@ -402,13 +451,13 @@ commits.
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 23 min 24 s and 7,290 CPU-s on six cores (`taskset -c 2-7`) beside the two-core run, every step passing (commit 15ac8e7) | `make ci` |
 | CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 75 minutes | 60 min 45 s and 7,131 CPU-s, every step passing (commit 15ac8e7, beside the six-core run for its first 23 minutes) | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
-| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 5 ps beyond the margin (commit e2ae441), latest path in a decompression lane's parser (`win_r` to `rem_r`); 1,588,694 cells, 590,842 µm², 1,132 macros, against 1,578,345 cells, 589,356 µm² and 1,132 macros in release 1.3.1 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
+| Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 6 ps beyond the margin (commit f0934bb), latest path in the dispatcher (`iss_lane_r`); 1,859,608 cells, 622,641 µm², 1,132 macros, against 1,588,694 cells, 590,842 µm² and 1,132 macros in release 1.3.2 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
-| Layout at 2,353 ps of every child of `tmc_top`, 50 ps setup margin held back, minimum output delay -1% of the cycle | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and the fast (BC) corner | met by all six (`tmc_dlane` at commit e2ae441, the other five at commit eaf62fe): least setup 137 ps beyond the margin (`tmc_clane`, WC), least hold 11 ps (`tmc_clane`, BC); `tmc_dlane` 209 and 62 ps at WC, 1,078 and 24 ps at BC | `make pnr-UNIT` for each unit, `make pnr-report` |
-| Routed units equal to their RTL | proof | proved for all six (`tmc_dlane` at commit e2ae441, the other five at commit eaf62fe), macros compared at their pins | `make equiv-UNIT` for each unit |
+| Layout at 2,353 ps of every child of `tmc_top`, 50 ps setup margin held back, minimum output delay -1% of the cycle | every net routed, no router DRC violation, no negative setup or hold slack at the slow (WC) and the fast (BC) corner | met by all six (`tmc_dlane` at commit f0934bb, the other five at commit eaf62fe): least setup 125 ps beyond the margin (`tmc_dlane`, WC), least hold 11 ps (`tmc_clane`, BC); `tmc_dlane` 125 and 32 ps at WC, 1,019 and 38 ps at BC | `make pnr-UNIT` for each unit, `make pnr-report` |
+| Routed units equal to their RTL | proof | proved for all six (`tmc_dlane` at commit f0934bb, the other five at commit eaf62fe), macros compared at their pins | `make equiv-UNIT` for each unit |
 | Clock, each unit that dictionaries changed, alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by every one (commits 8e09fc8, 4d6a873, for `tmc_clane` dd6d944, and for `tmc_dcopy` and `tmc_dlane` 3606e76), the least by 3 ps (`tmc_cmf_hash`, `tmc_cmf_measure`), then 5 ps (`tmc_dlane`) and 8 ps (`tmc_dcopy`) | `make synth-units` |
-| Clock, decompression parser and lane alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met, `tmc_dparse` by 17 ps beyond the margin and `tmc_dlane` by 6 ps (commit e2ae441), against 51 and 8 ps at commit eaf62fe | `make synth-units` |
-| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `gate-reset`, `gate-smoke` and `gate-top-latency` pass on the netlist of commit e2ae441, the latency row with the RTL's figures (worst 641 cycles of 22 pages); `gate-top-dict_basic` passed on the release 1.3 netlist | `make gate-reset`, `make gate-smoke`, `make gate-top-latency` |
+| Clock, decompression parser and lane alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met, `tmc_dparse` by 51 ps beyond the margin (commit 330084e, the parser of the release) and `tmc_dlane` by 20 ps (commit f0934bb, the synthesis run of `make pnr-tmc_dlane`), against 17 and 6 ps at commit e2ae441 | `make build/synth/units-balanced/tmc_dparse/summary.txt`, `make pnr-tmc_dlane` |
+| Synthesized top in the simulator | one top-level test passes; every control output known after reset from X | `gate-reset`, `gate-smoke` and `gate-top-latency` pass on the netlist of commit f0934bb, the latency row with the RTL's figures (worst 641 cycles of 34 pages); `gate-top-dict_basic` passed on the release 1.3 netlist | `make gate-reset`, `make gate-smoke`, `make gate-top-latency` |
 
 Details of the test plan are in `doc/verification.rst`, of the proofs in
 `doc/formal.rst`, and of synthesis and layout in `doc/implementation.rst`.
@@ -419,17 +468,19 @@ Each line is a missed target or a weakness found, with its reason. No
 feature is unbuilt, and no data corruption or hang is known.
 
 - The timing margins of the release are thin and move between builds. The
-  whole top meets the held 50 ps margin with 5 ps to spare (`make synth`,
-  commit e2ae441), and release 1.3 missed it by 9 ps on a dispatcher path
+  whole top meets the held 50 ps margin with 6 ps to spare (`make synth`,
+  commit f0934bb), and release 1.3 missed it by 9 ps on a dispatcher path
   (`rr_ptr_r` to `resv_hold_r`) whose RTL has not changed since, so the
-  estimate moves by about 30 ps between builds of equal RTL. Its latest path
-  runs in a decompression lane's parser (`win_r` to `rem_r`). The lane
-  alone meets the margin by 6 ps and the parser by 17 ps (`make
-  synth-units`), and the top's least segment is a compression lane's error
-  report to its port (-9 ps). The laid-out decompression lane keeps 209 ps
-  of setup slack at WC, its worst path again running from the reset input
-  through hold buffers (`make pnr-tmc_dlane`). The least hold slack of any
-  unit is 11 ps, at a dictionary bank macro of the compression lane.
+  estimate moves by about 30 ps between builds of equal RTL. Its latest
+  path now runs in the dispatcher (`iss_lane_r`), and at commit d984075 it
+  ran in a compression lane's match finder (4 ps), neither of them changed.
+  The decompression lane alone meets the margin by 20 ps and its parser by
+  51 ps. The decompression lane misses setup at WC by 19 ps and hold by 5 ps
+  with the placement density and hold margin of the other units (commit
+  d984075), so it is placed at a density of 0.45 with a hold margin of 40
+  ps, and then keeps 125 ps of setup and 32 ps of hold slack at WC (`make
+  pnr-tmc_dlane`). The least hold slack of any unit is 11 ps, at a
+  dictionary bank macro of the compression lane.
 - The minimum output delay was corrected to -1% of the cycle in release
   1.3.1. Every output path starts at a register, so the layouts changed
   by at most a few cells, and the least hold slack at an output is 52 ps at
@@ -465,29 +516,27 @@ feature is unbuilt, and no data corruption or hang is known.
   order of the checks of a whole sequence of 15 to 31 literals is tested
   (unit cases, `parse_ext` and about 6 million fuzzed streams against the
   model at parser level, outside the test list), not asserted.
-- The copy engine places at most four segments a cycle, and a sequence with
-  literals takes two, so sequences of one to three literals and a match of
-  four to six bytes run below 16 bytes a cycle whatever the parser does.
-  Streams made only of them miss the lane's copy-rate limit of 288 cycles
-  (`dlane_short_rate`, a known failure of the test list): 0- and 3-literal
-  sequences in turn take 352 cycles in the lane, records of one literal and
-  a 4-byte tag 379, of two literals 335. With the 350 or so cycles that
-  the D and E pages spend outside the lane, they would come to about 700,
-  730 and 690 from doorbell to record, estimated and not run. Byte mode
-  writes such sequences mixed with others, because a one-byte literal soon
-  repeats an earlier one and a tag position can lose its hash bank. On
-  half-size pages that byte mode compressed from records and words of eight
-  such shapes (`latency_shapes`, outside the test list, two pages each, seed
-  1) the worst took 686 cycles (records of a 4-byte tag and one random byte)
-  and the far-offset words 679, because at most two far matches (offset
-  above 128) are placed a cycle.
-- Each latency row judges 22 pages, and its worst page (641 cycles) leaves
-  59 cycles to the target. Over seeds 2 to 21 of both rows, whose memory
-  delays and corpus pages follow the seed, the worst page took 645 cycles (a
-  corpus page, seeds 18, 20 and 21) and no built page more than 643 (a B
-  page, seed 16). The corpus page of 2,073 bytes that took 694 cycles on
-  seed 414 in the sweep of release 1.3.1 now takes 629, and that run's
-  worst page 639 (`doc/verification.rst`).
+- Each latency row judges 34 pages, and its worst page (641 and 642
+  cycles) leaves 58 cycles to the target. Over seeds 2 to 21 of both rows,
+  whose memory delays and corpus pages follow the seed, the worst page took
+  642 cycles (a page of far words), no corpus page more than 632 and no
+  other built page more than 637. Byte mode's pages of short sequences at
+  far offsets are the slowest kind: a stream made only of 4-byte far
+  matches places 16 bytes a cycle with all four read ports busy, so the
+  lane holds no cycle in reserve on them.
+- The coverage rows of CI were not ranked again after the mend, so
+  `dlane_short_fuzz` (about 330 s in the coverage build) and
+  `dlane_short_rate` run there until a whole-list coverage run weighs them.
+- The copy engine's replica flag (4 KB job) stays set after a 4 KB job,
+  through a dictionary load and the start cycle of the next job. It steers
+  only rows 1 and 2 of copy A, which hold no dictionary line, so no read or
+  write changes, and the history asserts that the main port never reads
+  those rows while the flag is set.
+- The mutant script's `follow` moves a row whose text repeats in its file to
+  the nearest copy of that text. Four parser rows (M69, M70, M79, M83) were
+  placed by hand after the mend. M100 is killed only by an unknown value
+  that four-state simulation shows, where it reads a window byte that no
+  rider uses.
 - The two-core time of CI depends on the machine's speed on the day. Release
   1.3's two-core run took 99 min 4 s and 11,822 CPU-s, and on another day
   its four main steps alone took 4,630 CPU-s against 11,778, coverage
@@ -528,7 +577,14 @@ feature is unbuilt, and no data corruption or hang is known.
 - The decompression proofs keep their 256-byte page, now with a 64-byte
   dictionary beside it, so the copy A rule, its wait, the page-size decode,
   the dictionary load, the window loaded from the dictionary and the copy A
-  choice of dictionary reads are checked in simulation only. The fill
+  choice of dictionary reads are checked in simulation only. The proofs'
+  page is a 4 KB job's, so the four far read ports are inside them, but no
+  property names a port: that a marked match reads copy A's main port and
+  that the replica ports read only the first 4 KB are checked by assertions
+  in simulation, and a cover of one issue on all four ports did not finish
+  within 10 minutes and is left out (the decode twin counts such issues).
+  The longest decode task (`formal-ddecode`, task `op`) now takes 12 to 14
+  minutes against about 4 before the mend. The fill
   proof takes 64 KB jobs at the compression lane's own sizes, and
   `formal-disp` gives 16 KB and 64 KB jobs only to idle lanes.
 - A double-bit history error now reaches the lane's error report one cycle
