@@ -115,33 +115,35 @@ second sequence is judged for each of the 16 literal counts of the first at
 once, from the byte where its token would sit, and the literal count of the
 first picks the result.
 
-Sequences without literals can be decoded up to four a cycle. When the
-second sequence has no literals, a third one is decoded in the same cycle,
-and when the first has no literals either, a fourth, so a cycle never
-pushes more than four segments.
-Each of the two must have no literals and a match nibble below 15, and it is
-taken only where none of its checks can fail, judged from the registers and
-the window at the start of the cycle:
+Up to four whole sequences can be decoded a cycle. Behind a first and a
+second sequence with literal nibbles below 15, a third sequence (c) and a
+fourth (d) ride along when each has at most three literals and a match
+nibble below 15, and only where none of its checks can fail, judged from the
+registers and the window at the start of the cycle:
 
-- it lies entirely in the bytes held;
+- it lies entirely in the bytes held and in the first 36 bytes of the
+  window;
 - more than 64 input bytes are left, so it is not the last sequence and
   ends within the stated length;
-- at least 77 bytes of the page are left, the 72 that four matches of 18
-  bytes can make and the five last literals, so every match starts at or
-  before ``N - 12`` and ends five bytes short of the page;
+- at least 111 bytes of the page are left, the 106 that a and b (14
+  literals and a match of 18 bytes each) and c and d (3 literals and 18
+  bytes each) can make and the five last literals, so every match starts at
+  or before ``N - 12`` and ends five bytes short of the page;
 - its offset is not zero and is at most the output position at the start of
   the cycle.
 
 Such an offset passes rule 9 at any later position and never reaches before
 the page, so the match is never marked (see below). A sequence that misses a
-condition is left for the next cycle. The third sequence is judged for each
-literal count of the first, like the second.
-
-The offset of a second sequence (rules 7 and 9) is checked in the following
-cycle from registers, ahead of any other check. A failure there takes back
-the segments still held at the queue input, those of a third and a fourth
-sequence included, and ends the job with that cause, so the cause never
-depends on how the sequences were grouped.
+condition is left for the next cycle. The token of c sits at window byte
+``6 + lit_a + lit_b`` and that of d three bytes and c's literals behind it.
+Each rider is judged once at every byte where its token can sit, with the
+literal nibble of that byte selecting its offset bytes and fill, and d is
+judged behind every place of c. The literal nibble of b picks the result
+for each literal count of a, and the literal count of a picks among those.
+A page made only of sequences of 0 to 3 literals and 4- to 6-byte matches
+is therefore decoded at 16 output bytes a step or more on average once the
+input has arrived. Steps of four such sequences are not every step, because
+a beat is appended only when 32 bytes or fewer are held.
 
 Longer sequences take these states:
 
@@ -163,8 +165,7 @@ State            Work per cycle
 ===============  ==================================================================
 
 A token with a literal nibble of 15 and an extension byte below 255 takes
-as many of its literals as have arrived, up to 31, in two segments of 16 and
-up to 15 bytes. When the run ends within them and the offset and, for a
+as many of its literals as have arrived, up to 31. When the run ends within them and the offset and, for a
 match nibble of 15, the first match extension byte have arrived and lie
 within the stated length, the same cycle takes them and makes the checks of
 the match. A sequence of 15 to 31 literals whose match takes at most one
@@ -195,22 +196,46 @@ window is shifted by the chunk, or in the token state by two bytes and the
 first chunk, which follows from the fill and the extension byte, both
 registers. Whether the step ends there or also takes the offset and an
 extension byte only picks a shift of 0, 2 or 3 bytes behind it. The segments
-of a third and a fourth sequence sit where they belong whether or not they
-are taken, so only the push count waits for their judgement.
+of a second, third and fourth sequence sit where they belong whether or not
+they are taken, so only the push count waits for their judgement. The input
+bytes and output bytes of a step of three and of four sequences are formed
+for each literal count of a, as those of two are, and the window after
+them is the window after two shifted by a further 3 to 12 bytes.
 
-The parser pushes up to four segments a cycle. A literal segment carries up
-to 16 bytes and a match segment its offset and length. The queue holds the
-pushes of one cycle in a register before it writes them, and it marks a
-match as far there. The parser marks a match of a dictionary job whose
-first source byte lies before page position 0 (``before_page``), that is,
-whose offset exceeds the output position at the match's start. It makes
-the compares a cycle after the push, from registers, and marks the pushes
-still held at the queue input, so no compare hangs on the window shift.
-The first match of a step sits behind up to two literal segments, in slot 0,
-1 or 2, and is compared with the output position and literal count
-registered beside its offset. The match of a second sequence is compared
-with the registers of its offset check. A job without the flag never has a
-marked match.
+The parser pushes up to four segments a cycle, one for each whole sequence
+in the order of the stream. A segment carries up to 16 literals (``lits``)
+followed by a match, or literals alone, and ``len`` counts both.
+
+=================================  ============  ==========  =========================
+Segment                            ``is_match``  ``lits``    ``len``
+=================================  ============  ==========  =========================
+sequence of 0 to 16 literals and   1             literals    literals and match length
+its match
+match after ``MATCH_EXT``          1             0           match length
+literals alone                     0             1 to 16     ``lits``
+=================================  ============  ==========  =========================
+
+Literals go alone in the last sequence, when the offset or the first match
+extension byte has not yet arrived, and as the first 16 of a longer run in
+the same step. The token step of 17 to 31 literals pushes a 16-byte literal
+segment and then a segment of the rest with the match, and a run of 16 or
+fewer is one segment. The last chunk of the ``LITERALS`` state and its
+match are one segment. An assertion checks on every push that a match
+segment counts at least four bytes beyond its literals and a literal segment
+counts exactly its 1 to 16 literals.
+
+The queue holds the pushes of one cycle in a register before it writes them,
+and it marks a match as far there. The parser marks a match of a dictionary
+job whose first source byte lies before page position 0 (``before_page``),
+that is, whose offset exceeds the output position at the match's start, the
+segment's start plus ``lits``. It makes the compares a cycle after the push,
+from registers, and marks the pushes still held at the queue input, so no
+compare hangs on the window shift. The first match of a step is in slot 0,
+or in slot 1 behind a 16-byte literal segment, and is compared with the
+output position and literal count registered beside its offset. The match
+of a second sequence is in slot 1 and is compared with the registers of its
+offset check. A job without the flag never has a marked match, and the
+riders in slots 2 and 3 are never marked.
 
 The four head entries that the copy engine reads are registers. The next
 head is picked from eight entries that are ready at the start of the cycle
@@ -220,13 +245,40 @@ steers the eight entries, so it does not wait for the wide mux. The parser's
 room flag is kept in a register for every count of held pushes and picked by
 the held count, so the parser's push count goes straight into a register.
 
+Segments
+--------
+
+A segment (``dseg_t``) is a run of literals followed by an optional match.
+A sequence with at most 16 literals is one segment, and a longer run of
+literals goes ahead of it as 16-byte literal-only segments. The match
+starts at the segment's start plus ``lits``, and its offset check and its
+dictionary mark are about that position.
+
+===============  ==================================================================
+Field            Meaning
+===============  ==================================================================
+``is_match``     the segment ends in a match
+``far_match``    set by the queue when ``is_match`` and the offset is above 128
+``before_page``  set by the queue from the parser's late mark on a match segment
+``lits``         literal bytes ahead of the match, 0 to 16
+``len``          all output bytes of the segment, ``lits`` plus the match length
+``offset``       offset of the match, counted from the match's first byte
+``data``         literal ``i`` in ``data[8*i +: 8]``, for ``i`` below ``lits``
+===============  ==================================================================
+
+A match segment has ``lits`` below ``len``, and a literal-only segment has
+1 to 16 bytes. The copy engine takes every byte of a segment with
+``is_match`` clear as a literal, whatever its ``lits`` field holds.
+
 Copy engine
 -----------
 
 The copy engine writes 16 bytes a cycle from up to four segments of the
-queue. A segment may be split across cycles. At most two segments of one
-cycle may be far matches (offset above 128), and in a 64 KB job two far
-matches may take one cycle only when the copy rule below allows it.
+queue. A segment may be split across cycles anywhere, in its literals or in
+its match. The head's done count stops at 16, so it also tells whether the
+literals of the head segment are finished. A 4 KB job can place up to four
+far matches (offset above 128) a cycle, and jobs of 16 KB and 64 KB two,
+where a 64 KB job places two only when the copy rule below allows it.
 
 =====  ===========  ==================================================================
 Stage  Name         Work
@@ -243,17 +295,19 @@ S4     line         finished line written to the history, the write side and the
 
 Layout places every segment from the lengths of the segments ahead of it,
 each clipped to 16 bytes, so the placement, the byte count and the pop count
-of every slot are formed side by side. In the resolve stage every slot forms
-a candidate source for each of the 16 bytes, and the slot that covers the
-byte selects it.
+of every slot are formed side by side. Each slot places its literals left
+and then its match bytes, and the match's start in the cycle is kept in the
+slot register. In the resolve stage every slot forms a candidate source for
+each of the 16 bytes, and the slot that covers the byte selects it.
 
 A byte of a match with an offset of 16 or more comes from an earlier cycle.
 It is read from the window when the offset is at most 128 and from the
 history otherwise. A byte of a match with an offset from 1 to 15 is reduced
 with a constant remainder table to the first ``offset`` bytes before the
-segment, which are either in the window or earlier in the same cycle. Two
-rounds of pointer following resolve the three hops that four segments can
-chain. This covers runs that cross a 16-byte copy boundary.
+match's piece in this cycle, which are the slot's own literals, earlier
+slots or the window. Two rounds of pointer following resolve the three hops
+that four segments can chain. This covers runs that cross a 16-byte copy
+boundary.
 
 The window is a 128-byte circular register indexed by output position. It
 also stages the lines, so a line is written from its half of the window in
@@ -263,21 +317,42 @@ bytes back. A far match reads at least 129 bytes back, so no far read meets a
 line still in flight. Layout stalls only for write room, and the stages
 behind it never stall.
 
-Far reads and the two copies. A far read takes the pair of adjacent lines
-that holds its 16 source bytes, one line from each bank of its copy. The
-first far match of a cycle reads copy A and the second reads copy B. In a
-64 KB job a far read whose line pair reaches line 256 (16 KB) or above must
-read copy A. If only the second far match of the cycle reaches 16 KB, the
-two swap copies. If both reach it, they would meet on both banks of copy A,
-so layout ends the cycle before the second one, which is placed first in
-the next cycle. Each far read takes a line from both banks, so two reads of
-copy A always share a bank. The test is made at layout from the output
-position, the offset and the slot's place in the cycle. Jobs of 4 KB and
-16 KB never reach 16 KB, so they keep the copy order and timing of a
+Far reads. A far read takes the pair of adjacent lines that holds its 16
+source bytes, one line from each bank, and starts at the match's first byte
+in the cycle, so it never begins before the match's first source byte.
+There are four read ports.
+
+===========  =====================================================  =======
+Port         Reads                                                  Jobs
+===========  =====================================================  =======
+``READ_A``   copy A, any line, the dictionary and the window load   all
+``READ_B``   copy B                                                 all
+``READ_A1``  macro row 1 of copy A, a second copy of a 4 KB page    4 KB
+``READ_A2``  macro row 2 of copy A, a third copy of a 4 KB page     4 KB
+===========  =====================================================  =======
+
+In a 4 KB job a far match marked ``before_page`` takes ``READ_A``, and a
+second marked far match of the cycle waits, so layout ends the cycle before
+it. Unmarked far matches take the free ports in slot order.
+
+A far match counts against the far reads of a cycle, and can wait, only when
+bytes of its match land in that cycle. A far match that must wait still
+places the literals ahead of it, and the cycle ends where the match starts.
+
+In jobs of 16 KB and 64 KB the first far match of a cycle reads copy A and
+the second reads copy B. In a 64 KB job a far read whose line pair reaches
+line 256 (16 KB) or above must read copy A. If only the second far match of
+the cycle reaches 16 KB, the two swap copies. If both reach it, they would
+meet on both banks of copy A, so layout ends the cycle before the second
+one, which is placed first in the next cycle. The test is made at layout
+from the output position, the offset and the slot's place in the cycle. A
+16 KB job never reaches 16 KB, so it keeps the copy order and timing of a
 history with two whole copies. Assertions in the copy engine check that
-copy B is never read at or above 16 KB, that 4 KB and 16 KB jobs keep that
-order, and that a far read waits only when both far reads of the cycle
-reach 16 KB.
+copy B is never read at or above 16 KB, that ``READ_A1`` and ``READ_A2``
+are used only in 4 KB jobs and for lines below 4 KB, that a marked far read
+is always on ``READ_A``, that each port takes at most one read a cycle, and
+that a far read of a 16 KB or 64 KB job waits only when both far reads of
+the cycle reach 16 KB.
 
 Output history
 --------------
@@ -285,25 +360,39 @@ Output history
 The history holds the page as 64-byte lines with SECDED on every 64-bit
 word. Copy A holds the whole page and copy B the lines below 16 KB. Every
 line is written to copy A, and a line below 16 KB to copy B as well. Each
-copy is split into an even-line and an odd-line bank. The 16 source bytes of
-one far match lie in at most two adjacent lines, one in each bank, so each
-of the two far matches of a cycle reads its own copy, and only a 64 KB job
-can wait for a bank, as described above.
+copy is split into an even-line and an odd-line bank, so the 16 source
+bytes of one far read are one line of each bank.
+
+A bank of copy A is eight RAMs of 64 lines, one macro row each, with a read
+enable and address of their own. In a 4 KB job (``i_replica``) rows 1 and 2
+are written together with row 0, at the same address within the row, and
+are read on ``READ_A1`` and ``READ_A2``. A 4 KB page uses only row 0, and a
+dictionary lies at or above 48 KB (rows 6 and 7), so the replicas never
+overwrite a line in use. In other jobs rows 1 and 2 serve ``READ_A`` like
+the other rows. The data of ``READ_A`` is picked after the edge by a one-hot
+row register, one flop per row, in one and-or level. Copy B is one RAM with
+the same one-hot row select (the ``ROW_ONEHOT`` option of ``tmc_ram_1r1w``).
 
 =====================  ============  ========  ========  ============  ======
 RAM                    Organization  Ports     Per lane  Per instance  Macros
 =====================  ============  ========  ========  ============  ======
 Input buffer           64 x 256      1R1W      1         4             4
-History bank, copy A   512 x 576     1R1W      2         8             72
+History row, copy A    64 x 576      1R1W      16        9             144
 History bank, copy B   128 x 576     1R1W      2         8             18
 =====================  ============  ========  ========  ============  ======
 
 The macros column gives the ``fakeregfile_64x64`` tiles of one RAM, 184 in
-a lane. A bank of copy A is eight rows of macros deep, so its read data is
-picked by a one-hot row register (the ``ROW_ONEHOT`` option of
-``tmc_ram_1r1w``) in one and-or level, and copy B does the same.
+a lane.
 
-Errors are taken only from the words that the cycle uses. The copy engine
+A far read takes a line of each bank, and one of the two may be a line that
+the read does not use. That line can be the one being written, a read that
+the macros leave undefined, so each RAM skips a read of the line being
+written in it and its output keeps the earlier line. An assertion checks
+that ``READ_A`` never reads rows 1 and 2 in a 4 KB job, and another that
+the replica rows are written exactly when row 0 is in a 4 KB job.
+
+Errors are taken only from the words that the cycle uses, on all four
+ports, and dictionary words only on ``READ_A`` (``o_ecc_dict``). The copy engine
 registers the error flags in the gather stage, so the history read and the
 SECDED check do not lie on a path into the lane state. A single-bit error is
 corrected and pulses ``o_ecc_corr`` two cycles after the read data arrives.
@@ -378,7 +467,9 @@ dict_cfg.size`` bytes (64 to 16,384) that lies before the page, as
 in the last ``D`` bytes of history copy A, so dictionary byte ``i`` is at
 history address ``65536 - D + i`` and page position ``p`` at ``p``. A
 dictionary job is a 4 KB or 16 KB page, which ends below 16 KB, so the page
-never writes a dictionary line and copy B never holds one. A job without the
+never writes a dictionary line and copy B never holds one. The dictionary
+lies at or above 48 KB, in macro rows 6 and 7 of each bank of copy A, so
+the replica rows of a 4 KB job (rows 1 and 2) never overwrite it. A job without the
 flag sees no dictionary, whatever the lane holds, and runs exactly as it
 does without dictionaries.
 
@@ -407,7 +498,7 @@ job does and reads its source. Dictionary beats do not enter the stream CRC
 and do not reach the write side, and a verify pass loads the same way.
 
 Window load. In the start cycle of a dictionary job the copy engine reads
-copy A at row 511 of both banks, which are lines 1022 and 1023, the last
+copy A on ``READ_A`` at address 511 of both banks, which are lines 1022 and 1023, the last
 128 bytes of the history. The pair is captured a cycle later in the gather
 stage's far register and written to the whole window in the cycle after
 that. The window is indexed by address modulo 128, so dictionary byte ``D -
@@ -427,12 +518,12 @@ Far reads. The source address of a far read is ``(op - offset) mod 65536``,
 formed by the sums that give the bank rows, so a copy that starts in the
 dictionary and runs on into the page reads line 1023 and line 0 of copy A in
 one access. A far read of a match that the parser marked as starting before
-the page takes copy A. Layout reads only the registered mark, so no sum over
-the offset lies in front of the take decision. When both far reads of a
-cycle belong to marked matches, the second waits a cycle, and when only the
-second does, the two swap copies. The mark belongs to the whole match, so a
-later chunk of a marked match that lies wholly in the page still takes copy
-A and can still make the other far read wait. This is correct because copy A
+the page takes ``READ_A``. Layout reads only the registered mark, so no sum
+over the offset lies in front of the take decision. A second marked far
+match of a cycle waits a cycle. In a 16 KB job, when only the second far
+match of a cycle is marked, the two swap copies. The mark belongs to the
+whole match, so a later chunk of a marked match that lies wholly in the page
+still takes ``READ_A`` and can still make another marked far read wait. This is correct because copy A
 holds the page as well as the dictionary, and it costs a cycle only when two
 such matches meet. On the dictionary pages of the copy engine testbench,
 which are built to make far reads meet, it adds 69 waits to 17,147, and the
@@ -515,42 +606,40 @@ beat of a 4 KB page (``make test ONLY=dlane_unit``, seed 1):
 =================================================  ============  ======
 Page                                               Input bytes   Cycles
 =================================================  ============  ======
-far-match page (pairs at offsets 256, 384)         2,044         281
+far-match page (pairs at offsets 256, 384)         2,044         278
 512 ascending 8-byte pointers                      2,057         276
-text of short words                                2,029         278
-mixed literals and matches                         2,651         278
+text of short words                                2,029         277
+mixed literals and matches                         2,651         277
 17 literals and a 31-byte match at 300             2,045         278
 20-byte records, 16 literals and a 4-byte tag      2,040         284
-20-byte records, 15 literals and a 5-byte tag      2,034         278
+20-byte records, 15 literals and a 5-byte tag      2,034         277
 4-byte words repeated from 16                      2,036         284
-32 literals and a 4-byte tag                       2,036         280
+32 literals and a 4-byte tag                       2,036         278
 =================================================  ============  ======
 
 Outside the lane a job spends about 346 cycles (four memory round trips of
 82 cycles and about 18 cycles of fetch, dispatch and completion logic), so
-the far-match page comes to about 627 cycles from doorbell to the
-completion's B response, against 700. The parser decodes two sequences in
-255 of the 256 busy cycles of the pointer page, and up to four on the page
-of repeated words, whose sequences carry no literals.
+the far-match page comes to about 624 cycles from doorbell to the
+completion's B response, against 700.
 
-The copy engine places at most four segments a cycle, and a sequence with
-literals takes two. Sequences of one to three literals and a match of four
-to six bytes, which make fewer than eight bytes, therefore run below 16
-bytes a cycle whatever the parser does. On segments of one to four bytes the
-copy engine writes 4,096 bytes in 469 cycles. Pages made of nothing but such
-sequences run in a testbench row of their own (``dlane_short_rate``, listed
-as a known failure): 0- and 3-literal sequences in turn with 4-byte matches
-take 352 cycles, records of one literal and a 4-byte tag 379, and of two
-literals and a 4-byte tag 335. The engine's own byte mode mixes such
-sequences with others (see the known issues of the README).
+Pages made of nothing but sequences of 0 to 3 literals and 4- to 6-byte
+matches run in a row of their own (``make test ONLY=dlane_short_rate``, seed
+1): 1 literal and a 4-byte tag from a pool of eight, 0 and 1, 0 and 2, 0 and
+3, 1 and 2 literals in turn, 3 literals only, random mixes at near and far
+offsets, and 4-byte matches with 0 or 1 literals at offsets from 130 to 200
+and up to 4,000. Each of the 15 pages takes 279 to 287 cycles. Four
+sequences of a step are four segments, and a 4 KB job places four far
+matches a cycle, so none of these shapes falls below 16 bytes a cycle once
+its input has arrived.
 
 Half-size pages are held to the copy engine's rate. The lane testbench
 allows 256 cycles of copying and 32 of fill and drain, 288 in all, for the
 page of 48-byte runs above, for four pages of random sequences with literal
-counts around 15 and 16 and matches of 19 to 40 bytes, and for the four
-pages of records and words in the table. A 64 KB page of runs copied from
-up to 65,535 bytes back (39,292 input bytes, the same memory) takes 4,850
-cycles, of which 1,240 have a far read waiting for copy A.
+counts around 15 and 16 and matches of 19 to 40 bytes, for the four pages of
+records and words in the table and for the pages of short sequences. A 64 KB
+page of runs copied from up to 65,535 bytes back (39,292 input bytes, the
+same memory) takes 4,848 cycles, of which 1,246 have a far read waiting for
+copy A.
 
 Timing
 ------
@@ -605,6 +694,18 @@ running from ``dict_r`` through an offset check to ``o_err_cause``. The
 whole top meets it with 5 ps (``make synth``), its latest path running in a
 lane's parser from the window to ``rem_r``.
 
+With one segment for each sequence and third and fourth sequences of up to
+three literals, the parser alone comes to 40,076 cells and 4,724 µm², and it
+meets the clock with 51 ps to spare beyond the margin, its latest path
+running from the window through the step choice back to the window. The
+lane with this parser, the four far reads and the one-row RAMs of copy A
+(commit f0934bb) comes to 248,178 cells and 73,090 µm², of which the 184
+macros take 42,196 µm², and it meets the clock with 20 ps to spare beyond the
+margin (the synthesis run of ``make pnr-tmc_dlane``). Its latest path runs
+in the parser from ``win_r`` to ``op_r``. The whole top meets it with 6 ps
+(``make synth``), its latest path lying in the dispatcher
+(``iss_lane_r``).
+
 The sums of the output position and the room for each kind of step carry
 the keep attribute, so synthesis builds each beside the decoding instead of
 one adder behind the pick of the step. Whether the room and the input left
@@ -621,27 +722,43 @@ meets the clock with 50 ps to spare beyond the margin (7 ps with the
 subtract), and the whole top with 4 ps, its latest path now lying in the
 dispatcher. The path table above is that of the lane before dictionaries.
 
-The lane with the parser's whole sequences was laid out alone from the RTL
-of commit e2ae441 and the top-level constraints with ``make pnr-tmc_dlane
-PNR_CORES=3``, whose synthesis run gives the netlist figures above (186,242
-cells, 6 ps), and its routed netlist was proved equal to the RTL with
-``make equiv-tmc_dlane EQUIV_THREADS=3``. It meets every sign-off limit at
-the slow (WC) and the fast (BC) corner.
+The lane of commit f0934bb was laid out alone with the top-level
+constraints (``make pnr-tmc_dlane``), and its routed netlist was proved
+equal to the RTL with ``make equiv-tmc_dlane``. With the placement density
+of 0.55 and the hold margin of 20 ps that the other units use, the reset
+input to ``job_r`` missed setup at WC by 19 ps, behind 51 hold buffers, and
+the input buffer's output slots missed hold at WC by 5 ps behind a macro
+read. The lane is therefore placed at a density of 0.45 with a hold margin
+of 40 ps, and then meets every sign-off limit at the slow (WC) and the fast
+(BC) corner.
 
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 Cells      Macros  Area (µm²)  Utilization  WC setup (ps)  WC hold (ps)  BC setup (ps)  BC hold (ps)  DRC  Unrouted
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
-302,477    184     74,248      34%          209            62            1,078          24            0    0
+372,577    184     81,939      33%          125            32            1,019          38            0    0
 =========  ======  ==========  ===========  =============  ============  =============  ============  ===  ========
 
-The die is 472 µm square. The worst setup path at WC runs from the reset
-input through 42 hold buffers to ``job_r``, and at BC from the input
-buffer's ``next_addr_r`` to ``o_rd_req_valid``. The least hold slack is at
-the input buffer's output slots behind a macro read at WC and at a write
-data pin of an output buffer macro, fed by the copy engine's window, at BC.
-Once the clock tree was built, 175 endpoints missed setup, the worst by
-360 ps at the copy engine's ``s3_err_r``, and the timing repair of that
-step closed them.
+The die is 498 µm square. The same settings laid out commit d984075, before
+the copy engine let the literals of a waiting far match go, at 372,879
+cells with 149 and 55 ps at WC and 996 and 38 ps at BC; on that layout the
+worst setup path at WC ran from the reset input through 48 hold buffers to
+``job_r`` and the least hold slack at WC lay at the input buffer's output
+slots behind a macro read.
+
+With the four far reads of a 4 KB job and the one-row RAMs of copy A, the
+history and the lane (with the parser that pushes literals and matches as
+separate segments) give the following by the layout estimate.
+
+=============  =======  ==========  ===========  =============================================
+Unit           Cells    Area (µm²)  Slack (ps)   Latest path
+=============  =======  ==========  ===========  =============================================
+``tmc_dobuf``  27,917   44,963      47           ``g_bank_a[1].rd_hot_r[4]`` to ``o_rd_double``
+``tmc_dlane``  232,037  71,157      26           parser ``win_r`` to ``state_r``
+=============  =======  ==========  ===========  =============================================
+
+The slack is beyond the margin. The history's one-hot row select through
+the SECDED check is the latest path of ``tmc_dobuf``, and no path of the
+copy engine or the history is among the lane's worst paths by the estimate.
 
 The loops of one cycle close without an added stage. The segment queue head
 is a register, the copy layout places all four slots from clipped lengths at
@@ -673,7 +790,14 @@ Testbench          Checks
                    eight zero-literal sequences with 4- to 18-byte matches, one of the
                    first four replaced by a zero offset, an offset one beyond, a nibble
                    of 15 or one literal, placed with 60 to 70 input bytes left, with 100
-                   to 140 bytes of room left and at the page start
+                   to 140 bytes of room left and at the page start, then trains of 8 to
+                   12 sequences of 0 to 3 literals and 4- to 18-byte matches behind two
+                   of 0 to 14 literals, in all 256 mixes of literal counts for the first
+                   four, with one of those four replaced by a zero offset, an offset one
+                   beyond the output, a match nibble of 15, four literals or a literal
+                   nibble of 15, placed in the same three ways, the longest riders with
+                   80 to 140 bytes of room left, and last seven pages of such short
+                   sequences, which must make at least 16 output bytes a step
 ``tmc_dcopy_tb``   random segment lists on 4 KB, 16 KB and 64 KB pages against a
                    byte-by-byte copy, every mix of literal and match slots, chained short
                    offsets, offsets around 16 and 128 and far ones up to 65,535, write
@@ -695,8 +819,16 @@ Testbench          Checks
                    records of a 4-byte or 5-byte tag and random bytes, words repeated
                    from 16, and 32-literal runs with 4-byte matches), each held to the
                    limit of the extension pages. With ``+short_literals`` it runs only
-                   three pages of one to three literals and 4-byte matches, held to the
-                   same limit
+                   the 15 pages of short sequences (see Latency and rate), held to the
+                   same limit. With ``+short_fuzz`` it runs 512 random streams of 0- to
+                   3-literal sequences with 4- to 18-byte matches at short, near and
+                   far offsets, mixed with literal runs of 14 to 33 and long matches,
+                   on 4 KB, 16 KB and (one in 16) 64 KB pages, a third of the smaller
+                   ones with dictionaries, with random memory timing, each followed by
+                   two corrupted copies (bit flips, truncations, zero offsets and
+                   offsets one beyond the page or the dictionary, placed among short
+                   sequences and near the end of the input), and verify passes, all
+                   against the model's status, cause, size and CRCs
 =================  ======================================================================
 
 The 64 KB part of the lane testbench runs after every 4 KB and 16 KB job,
@@ -744,7 +876,8 @@ Testbench          Dictionary checks
                    and 4 KB dictionaries offsets to the first byte and one beyond after
                    literal runs of 14 to 33 and 46 to 49, and offsets into the
                    dictionary, to its first byte and one beyond on one of the first four
-                   sequences of a zero-literal train, each against the model's cause
+                   sequences of a zero-literal train and of a train of short sequences
+                   with literals, each against the model's cause
 ``tmc_dcopy_tb``   pages from dictionaries of 64 bytes, 2 KB and 16 KB written to the top
                    of copy A, each starting with a copy from the dictionary into the page
                    at every output position below 16, at offsets 1 to 17, 64, 128, 129,
