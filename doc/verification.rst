@@ -1259,6 +1259,41 @@ step, the test step runs the new unit cases and six more latency pages per
 row, and the mutant step twelve more rows. How much of the rest is the
 machine's speed on the day was not measured.
 
+Runs of release 1.3.3
+^^^^^^^^^^^^^^^^^^^^^
+
+Commit 6f4fec3 was run twice in clean clones with an empty ``HOME``, one run
+held to cores 0 and 1 and the other, started 45 seconds later, to cores 2 to
+7, with nothing else of the project running. Both passed every step with
+``276 passed, 1 failed``, the failure being the known ``ram_1r1w`` in
+Verilator. Coverage reached 1,148 of 1,162 line points, 1,512 of 1,526
+branch points and 275 bins with 73 empty, each with its reason, on the
+ranked rows, and every mutant row was killed, waived or proved (101
+passed). The two-core run shared the machine with the six-core run for its
+first 39 minutes.
+
+========  =================  =================
+Step      2 cores wall, CPU  6 cores wall, CPU
+========  =================  =================
+lint      156 s, 37 s        72 s, 33 s
+elab      10 s, 2 s          8 s, 3 s
+formal    4,520 s, 3,221 s   1,485 s, 3,292 s
+test      5,716 s, 3,601 s   2,043 s, 4,092 s
+coverage  5,040 s, 3,941 s   2,360 s, 4,184 s
+mutants   5,426 s, 557 s     1,876 s, 704 s
+whole     5,725 s, 11,370 s  2,363 s, 12,315 s
+========  =================  =================
+
+The two-core run took 95 minutes 25 seconds, past the 90 minutes allowed.
+Against the runs of release 1.3.2 the whole took about 4,200 CPU-s more on
+two cores. The decode proofs take most of the formal step's growth (their
+task ``op`` alone about 12 to 20 minutes), and the mended decompression lane,
+larger in its parser and copy engine, is simulated in every lane of both
+instances in every top-level row, which lengthens the test and coverage
+steps (``parse_ext`` took 1,231 s in the coverage build against 762 CPU-s
+before). The mutant step runs twelve more rows. How much of the rest is the
+machine's speed on the day, or the six-core run beside it, was not measured.
+
 Steps of the dictionary release
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -437,9 +437,9 @@ commits.
 | Byte-mode size with a 16 KB dictionary, 512 corpus pages | none of its own | 4.0% smaller than without it (988,394 against 1,030,050 bytes), 8.96% larger than the lz4 library's dictionary compressor (907,095) | `make test`, test `top_dict_ratio` |
 | Decompression latency, 4 KB page at about half size with a 16 KB dictionary, doorbell to completion B | none of its own | 634 cycles with the dictionary cached, 1,490 cold (worst of 6 pages) | `make test`, test `top_dict_latency` |
 | Completion records written while records wait, one queue | at least one every 4 cycles (250 per 1,000) | 888 per 1,000 cycles | `make test`, test `top_cpl_rate` |
-| Line coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 98.8% (1,119 of 1,133 points), RTL of commit e2ae441 | `make coverage COVERAGE_ALL=1` |
-| Branch coverage of `rtl/`, whole test list in Verilator (target rows on fewer pages) | at least 90% | 99.2% (1,484 of 1,496 points), RTL of commit e2ae441 | `make coverage COVERAGE_ALL=1` |
-| Cover points of the test plan | every bin hit or given a reason | 202 of 275 hit, 73 empty, each with a reason (RTL of commit e2ae441) | `make coverage COVERAGE_ALL=1` |
+| Line coverage of `rtl/`, the ranked rows of CI in Verilator (target rows on fewer pages) | at least 90% | 98.8% (1,148 of 1,162 points), RTL of commit 6f4fec3; the whole list last reached 98.8% (1,119 of 1,133) at commit e2ae441 | `make ci` (coverage step), `make coverage COVERAGE_ALL=1` |
+| Branch coverage of `rtl/`, the ranked rows of CI in Verilator (target rows on fewer pages) | at least 90% | 99.1% (1,512 of 1,526 points), RTL of commit 6f4fec3; the whole list last reached 99.2% (1,484 of 1,496) at commit e2ae441 | `make ci` (coverage step), `make coverage COVERAGE_ALL=1` |
+| Cover points of the test plan | every bin hit or given a reason | 202 of 275 hit, 73 empty, each with a reason (ranked rows of CI, RTL of commit 6f4fec3) | `make ci` (coverage step) |
 | Decompression stays in the page and the stated length, never idles 8 cycles in a row, ends within 4,240 cycles not spent waiting on memory (256-byte page, any input) | proof at a small size | proved without a depth bound (k-induction) | `make formal-ddecode`, `make formal-ddecode_time` |
 | Exactly one completion per accepted descriptor (two queues, one lane of each kind, aborts, errors, watchdog), with the job's PASID handed to its lane and each record burst tagged with its queue's PASID | proof at a small size | proved without a depth bound, in two parts | `make formal-once`, `make formal-cpl_once` |
 | Page buffer filled in whole lines from the compression lane's ports | proof | proved without a depth bound (k-induction) | `make formal-fill` |
