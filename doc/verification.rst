@@ -1285,6 +1285,10 @@ whole     5,725 s, 11,370 s  2,363 s, 12,315 s
 ========  =================  =================
 
 The two-core run took 95 minutes 25 seconds, past the 90 minutes allowed.
+A second two-core run of the same commit, alone on the machine, took 102
+minutes 21 seconds and 12,217 CPU-s (formal 4,700 s and 3,106 CPU-s,
+coverage 5,289 s and 4,305 CPU-s, mutants 5,876 s and 666 CPU-s), every
+step passing with the same counts.
 Against the runs of release 1.3.2 the whole took about 4,200 CPU-s more on
 two cores. The decode proofs take most of the formal step's growth (their
 task ``op`` alone about 12 to 20 minutes), and the mended decompression lane,

@@ -449,7 +449,7 @@ commits.
 | A dictionary job offered only to a lane that holds its dictionary or holds no dictionary job, a load only on a lane with no dictionary job, and the reservation of a dictionary head (two queues, abstract lanes) | proof | proved without a depth bound (k-induction) | `make formal-disp` |
 | Decompression with a 64-byte dictionary beside the 256-byte page stays in the page, the dictionary and the stated length | proof at a small size | proved without a depth bound (k-induction), every earlier bound and depth kept | `make formal-ddecode`, `make formal-ddecode_time` |
 | CI wall time, `.ci/run` in a clean clone, 8 cores | about half an hour | 39 min 23 s and 12,315 CPU-s on six cores (`taskset -c 2-7`) beside the two-core run, every step passing (commit 6f4fec3) | `make ci` |
-| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | missed: 95 min 25 s and 11,370 CPU-s, every step passing (commit 6f4fec3, beside the six-core run for its first 39 minutes); a second run alone on the same commit had passed formal and coverage after 88 minutes and was still running at 95 | `make ci` |
+| CI wall time, `.ci/run` in a clean clone, 2 cores (`taskset -c 0,1`) | at most 90 minutes | missed: 95 min 25 s and 11,370 CPU-s, every step passing (commit 6f4fec3, beside the six-core run for its first 39 minutes); a second run alone on the same commit took 102 min 21 s and 12,217 CPU-s, every step passing | `make ci` |
 | CI CPU time, `.ci/run` in a clean clone, 2 cores | at most 60% of the release 1.1 schedule's, on the same machine and day | missed: 80% on the release 1.1 rows (3,991 against 5,016 CPU-s, commits 7c09888 and 6aea93f side by side); 120% with the 64 KB rows (6,171 against 5,164 CPU-s, commit c905e1a) | `make ci` |
 | Clock, ASAP7 slow corner, whole top, synthesis estimate | 2,353 ps with the 50 ps margin held back | met with 6 ps beyond the margin (commit f0934bb), latest path in the dispatcher (`iss_lane_r`); 1,859,608 cells, 622,641 µm², 1,132 macros, against 1,588,694 cells, 590,842 µm² and 1,132 macros in release 1.3.2 and 1,410,898 cells, 524,361 µm² and 1,068 macros in release 1.2 | `make synth` |
 | Clock, ASAP7 slow corner, each unit alone, synthesis estimate | 2,353 ps with the 50 ps margin held back | met by all 30 units (commit c905e1a), the least by 5 ps beyond the margin (`tmc_dwrite`); after the dispatcher's change `tmc_sched` by 6 ps and `tmc_dispatch` by 55 ps (commit c648e08) | `make synth-units` |
@@ -539,7 +539,8 @@ feature is unbuilt, and no data corruption or hang is known.
   rider uses.
 - CI misses its two-core limit of 90 minutes. The run of release 1.3.3
   took 95 min 25 s and 11,370 CPU-s on two cores, beside the six-core run
-  for its first 39 minutes, and a second run alone was no faster; that of
+  for its first 39 minutes, and 102 min 21 s and 12,217 CPU-s alone on the
+  same commit; that of
   release 1.3.2 took 60 min 45 s and 7,131 CPU-s (`doc/verification.rst`).
   The mended decompression lane is larger in its parser and copy engine:
   the decode proofs took about 1,800 CPU-s more (task `op` alone 12 to 20
